@@ -1,0 +1,77 @@
+// Job and table descriptor layouts (word numbers within 64 bytes)
+
+localparam integer LDM_DESC_WORDS = 16;
+localparam integer LDM_DESC_BYTES = 64;
+
+// JOB DESCRIPTOR WORDS
+localparam integer LDM_JD_CTRL     = 0;
+localparam integer LDM_JD_USER     = 1;
+localparam integer LDM_JD_ST_ITEM  = 12;
+localparam integer LDM_JD_ST_COUNT = 13;
+localparam integer LDM_JD_ST_LOOKUP = 14;
+localparam integer LDM_JD_STATUS   = 15;
+localparam integer LDM_JD_ST_FIRST = 12;  // status block, four words
+
+// GATHER and BACKWARD
+localparam integer LDM_JD_BAGS     = 2;   // [15:0] bag count B
+localparam integer LDM_JD_START    = 3;   // [15:0] first bag, [20:16] first lookup
+localparam integer LDM_JD_OFFSETS  = 4;
+localparam integer LDM_JD_INDICES  = 5;
+localparam integer LDM_JD_WEIGHTS  = 6;
+localparam integer LDM_JD_POOLED   = 7;   // pooled out (GATHER) or gradient in (BACKWARD), LQ
+localparam integer LDM_JD_SEED     = 8;   // BACKWARD and UPDATE
+
+// SELECT_PACK
+localparam integer LDM_JD_SP_FIRST   = 2;  // [22:0] first flat element
+localparam integer LDM_JD_SP_COUNT   = 3;  // [20:0] element count N
+localparam integer LDM_JD_SP_K       = 4;  // [14:0] k
+localparam integer LDM_JD_SP_RES_IN  = 5;
+localparam integer LDM_JD_SP_RES_OUT = 6;
+localparam integer LDM_JD_SP_ROUND   = 7;
+localparam integer LDM_JD_SP_PAYLOAD = 8;  // [10:0] payload bytes, 64 to 1024
+
+// FENCE
+localparam integer LDM_JD_FN_ADDR     = 2;
+localparam integer LDM_JD_FN_MASK     = 3;
+localparam integer LDM_JD_FN_VALUE    = 4;
+localparam integer LDM_JD_FN_INTERVAL = 5;  // [23:0] cycles between reads
+localparam integer LDM_JD_FN_LIMIT    = 6;  // [23:0] reads, zero for no limit
+
+// CTRL WORD FIELDS
+localparam integer LDM_CTRL_OP_LSB    = 0;
+localparam integer LDM_CTRL_OP_W      = 4;
+localparam integer LDM_CTRL_TABLE_LSB = 4;
+localparam integer LDM_CTRL_TABLE_W   = 3;
+localparam integer LDM_CTRL_IRQ       = 7;
+localparam integer LDM_CTRL_POOL_LSB  = 8;
+localparam integer LDM_CTRL_POOL_W    = 2;
+localparam integer LDM_CTRL_FMT       = 10;  // SELECT_PACK: 0 INT8, 1 raw 16-bit
+localparam integer LDM_CTRL_WAIT      = 11;  // FENCE: wait on a memory word
+localparam [31:0]  LDM_CTRL_USED_MASK = 32'h0000_0FFF;
+
+// STATUS WORD FIELDS
+localparam integer LDM_STW_CODE_LSB = 0;
+localparam integer LDM_STW_CODE_W   = 8;
+localparam integer LDM_STW_OP_LSB   = 8;
+localparam integer LDM_STW_DONE     = 31;
+
+// TABLE DESCRIPTOR WORDS
+localparam integer LDM_TD_BASE   = 0;
+localparam integer LDM_TD_ROWS   = 1;   // [16:0] 1 to 65536
+localparam integer LDM_TD_SHAPE  = 2;   // [7:0] dim, [11:8] fraction bits, [13:12] optimizer
+localparam integer LDM_TD_STRIDE = 3;   // [15:0] bytes between rows
+localparam integer LDM_TD_SNAP   = 4;
+localparam integer LDM_TD_STATE  = 5;
+localparam integer LDM_TD_LR     = 6;
+localparam integer LDM_TD_EPS    = 7;
+localparam integer LDM_TD_OPTCFG = 8;   // LQ optimizer shifts
+
+localparam integer LDM_TD_DIM_LSB  = 0;
+localparam integer LDM_TD_DIM_W    = 8;
+localparam integer LDM_TD_FRAC_LSB = 8;
+localparam integer LDM_TD_FRAC_W   = 4;
+localparam integer LDM_TD_OPT_LSB  = 12;
+localparam integer LDM_TD_OPT_W    = 2;
+
+localparam [1:0] LDM_OPT_SGD     = 2'd0;
+localparam [1:0] LDM_OPT_ADAGRAD = 2'd1;
