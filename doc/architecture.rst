@@ -9,18 +9,264 @@ slave, the AXI4 master and the two AXI4-Stream adapters around the same core.
 
 The core takes four parameters:
 
-============== ======================== ========= =========
-Parameter      Meaning                  LQ        LB
-============== ======================== ========= =========
-``ELEM_FMT``   row element format       0 (int16) 1 (bf16)
-``LANES``      pooling lanes            2         4
-``BUS_BYTES``  memory port data width   4         8
-``BURST_BOUND`` burst boundary in bytes 1024      4096
-============== ======================== ========= =========
+=============== ======================== ========= =========
+Parameter       Meaning                  LQ        LB
+=============== ======================== ========= =========
+``ELEM_FMT``    row element format       0 (int16) 1 (bf16)
+``LANES``       pooling lanes            2         4
+``BUS_BYTES``   memory port data width   4         8
+``BURST_BOUND`` burst boundary in bytes  1024      4096
+=============== ======================== ========= =========
 
 Shared constants sit in ``rtl/include``: ``ldm_defs.vh`` (opcodes, status
 codes, client numbers, channel widths), ``ldm_desc.vh`` (descriptor word and
 field positions) and ``ldm_regs.vh`` (register offsets and fields).
+
+Units
+-----
+
+=============================== ================================= ====================================================
+Unit                            Module                            Holds
+=============================== ================================= ====================================================
+Command processor               ``ldm_cmd``                       ring fetch and prefetch, checks, job context, status
+                                                                  write, interrupts, abort, FENCE
+Index fetcher and deduplicator  ``ldm_idx``                       bag lists, range checks, tag store, eviction, flush
+                                                                  order
+Row gather master (read engine) ``ldm_gather``                    every read: bursts, reorder buffer, realignment,
+                                                                  hazard check
+Write engine                    ``ldm_wr``                        every write: bursts, strobes, hazard entries,
+                                                                  barriers, error capture
+Pooling lanes                   ``ldm_pool``                      sum, mean, weighted sum, per-bag output
+Gradient accumulator            ``ldm_gacc``                      expansion, slot buffer, slot interlock, read-out
+Optimizer                       ``ldm_opt``                       SGD, Adagrad, inverse square root, LFSR, row and
+                                                                  state write-back
+Delta and feedback unit         ``ldm_dfb``                       acc, residual-out, first histogram feed
+Top-k selector                  ``ldm_topk``                      histogram passes, boundary search, emit pass
+Quantizer and packetizer        ``ldm_pkt``                       packet buffers, scale, LEB128, CRC-32, residual
+                                                                  correction
+Upload queue                    ``ldm_upq``                       ring slots, room check, producer index
+Power controller                ``ldm_pwr``                       clock gates, idle detection, Q-channel
+Register block                  ``ldm_regs``                      register map, doorbell, interrupt status
+LQ bus adapters                 ``ldm_apb_slv``, ``ldm_ahb_mst``  protocol conversion only
+LB bus adapters                 ``ldm_axil_slv``, ``ldm_axi_mst`` protocol conversion only
+LB stream adapters              ``ldm_axis_out``, ``ldm_axis_in`` stream packets, gradient buffer, flush
+=============================== ================================= ====================================================
+
+A unit that a job does not use keeps its clock gate closed for that job.
+
+Command processor
+-----------------
+
+``ldm_cmd`` reads a descriptor and its table descriptor on read client 0,
+checks them in the order of the Loudi-EMB interface specification and
+broadcasts the job context. While a job runs it may read the next entry ahead
+of time. That copy is dropped when the ring halts, because software may
+rewrite pending entries while halted, and it is read again after the resume.
+The status block is the last write of a job, behind a write barrier, except
+in SELECT_PACK where the producer index word shares its barrier.
+
+Read engine
+-----------
+
+Every client has a request queue. The request path splits a request into
+bursts of at most 16 beats that do not cross ``BURST_BOUND``, reserves a
+reorder slot for each burst, checks the burst against the hazard vector and
+issues it with the slot number as ID. Responses land in the slot by beat
+number, so any order and any interleaving between IDs is absorbed. Each
+client retires its slots in its own request order through a small queue of
+slot numbers, and a realignment shifter turns the bus words into the client's
+byte stream.
+
+Slot reservation follows the rule of the read client port: a client takes a
+free slot only while the slots still free afterwards cover every other active
+client that holds none. Without it, BACKWARD could deadlock during evictions.
+The bag-list client holds slots that it cannot retire while a lookup waits,
+the optimizer's row client fills its row buffer and then blocks the last slot
+with a burst it cannot deliver, and the state-word client that the eviction
+waits on never gets a slot.
+
+The AHB-Lite adapter runs one burst at a time in order, so on LQ the reorder
+buffer only realigns. On AXI the gather row client can hold seven or eight
+slots, which covers a misaligned 64-element bfloat16 row (two bursts of 16
+and 1 beats) behind 40 cycles of latency.
+
+Write engine and hazard table
+-----------------------------
+
+``ldm_wr`` accepts a request with its data, splits it into bursts with byte
+strobes and keeps one hazard entry per accepted request (``LDM_NHAZ`` of
+them) until its last response. A request waits for a free entry. A barrier
+request is issued only after every earlier write has been acknowledged. A
+unit of requests (a row and its state word) is issued whole once its first
+burst is out, even after a stop, and a unit not yet started when the stop
+arrives is acknowledged with an error and never reaches the bus.
+
+The optimizer adds one entry per held row, covering the row from its read
+until its write-back is acknowledged. A new row that the optimizer already
+holds waits, so one row is never held twice. Together these make every read
+see every earlier write of the engine, including a row updated by an eviction
+and met again a few lookups later.
+
+Deduplicator and slot buffer
+----------------------------
+
+The tag store has 4 ways of up to 64 sets. Row tags sit in a small RAM, while
+valid bits, first-touch bits and the set pointers sit in flops, so reset and
+UPDATE clear them in one cycle and no unwritten RAM word is ever used. The
+set index is the XOR fold of the row number given in the Loudi-EMB interface
+specification, section Deduplication, and
+the slot is set x 4 + way.
+
+The lookup pipeline reads a set, compares the four tags and writes the result
+two cycles later. A lookup to a set that is still in the pipeline stalls until
+the write has landed. A miss in a full set starts an eviction and holds the
+lookup until the victim's write-back is acknowledged, because freeing the way
+earlier would lose the victim's gradient if that write failed. Lookups behind
+it may go through the tag pipeline for other sets and start their own
+evictions, but contributions leave in lookup order. This keeps the applied
+lookups a prefix of the bag, which the status reports. BACKWARD throughput
+under heavy eviction is therefore about one write round trip per eviction in
+the worst case, and no throughput target applies to it.
+
+The slot buffer is eight 1024 x 32 two-port macros. Word w sits in bank
+``w mod 8`` at address ``w / 8``, so the two or four lanes of one cycle, which
+handle consecutive elements, always hit different banks. Each lane performs
+one read-modify-write per cycle: read, register the macro output, add (one
+saturating stage in LQ, the three-stage binary32 adder in LB) and write. A
+small table of the slots in flight blocks any access to slot s, contribution
+or read-out, while an earlier read-modify-write of s is still in the
+pipeline. The first contribution after allocation, marked by the first-touch
+bit, writes instead of adding. Read-outs for an eviction or an UPDATE flush
+travel in order with the contributions, so a read-out sees every earlier
+contribution.
+
+The window is ``min(256, 8192 / P)`` rows with P the dimension rounded up to
+a power of two. It stays at 256 rows up to 32 elements and shrinks to 128 and
+64 rows for wider tables. We keep the 32 KB buffer of the requirements and
+state the smaller window as a deviation, because 256 rows of 128 elements at
+32 bits would need 128 KB.
+
+Optimizer
+---------
+
+``ldm_opt`` takes a row's gradient from a slot read-out, reads the row and,
+for Adagrad, its state word, and holds all three in its row buffer of 512
+words. This is four rows of 128 elements or eight of up to 64, enough to keep
+the read and write channels busy behind 40 cycles of latency. Rows are
+written back in the order they entered.
+
+For Adagrad the row passes the lanes twice. The first pass squares and sums
+the gradient and computes the new state, the seed lookup and the Newton step.
+The second pass applies the update element by element. The LQ per-element
+path is one 32 x 16 multiply (two 16 x 16 pieces and an adder level), a
+variable shift, the stochastic-rounding compare and a saturating subtract.
+The LFSR advances 16 shifts per element, which is a fixed XOR network, and
+takes one step per lane per cycle. In LB the same slots in the pipeline carry
+binary32 multiplies (the 24 x 24 significand product from four 16 x 16
+pieces) and the three-stage adder, and the result is rounded to bfloat16.
+Within a row the twelve partial sums of squares come from four lanes that
+each keep three interleaved sums for the three-stage adder.
+
+Every constant the optimizer needs is a table: RD and RB by dimension and the
+48-entry inverse square root seed. Loudi-EMB arithmetic defines each by a
+formula, and the RTL tables may be generated from it.
+
+Delta, selection and packets
+----------------------------
+
+The region start (row and element of FIRST) comes from a restoring division
+by dim, one quotient bit per cycle for 23 cycles at job start, and counters
+follow the region from there. The delta pass streams current rows, snapshot
+rows and residual-in words on three read clients, forms acc, writes it to
+residual-out and hands its key to the first histogram pass.
+
+The histogram is 256 bins in a two-port RAM, one bank per element of a beat,
+summed when the pass ends. An increment forwards from every older increment
+that is still between the bin's read and its write, because the registered
+macro output makes that window several cycles long. A valid flag per bin
+clears the histogram in one cycle. Sixteen group counters in flops, each the
+sum of 16 bins, let the boundary search find the group first and then read
+only its 16 bins, a few tens of cycles in all. A pass is skipped when the
+whole boundary bin is taken. The next pass's reads do not depend on the
+boundary and are issued before the search ends, which matters on small
+regions behind 40 cycles of latency.
+
+The emit pass compares each key with the final prefix and counts ties against
+the number still needed, so the lowest indices win. Selected entries (20-bit
+region index and 32-bit acc) fill one of two packet buffers of 512 entries
+while the other is closed and written. The close computes the scale from the
+largest key of the packet, then a serializer reads the buffer once, emits the
+LEB128 delta and value of each entry through a byte packer, computes the
+CRC-32 at bus width and writes the residual corrections. ``ldm_upq`` keeps the
+slot address as a running sum, checks room against UPQ_CONS, advances
+UPQ_PROD after each packet's acknowledgements and writes the producer index
+at the end.
+
+LB streams
+----------
+
+``ldm_axis_out`` packs four binary32 elements per 128-bit beat, drives TKEEP
+for the last beat and TUSER with the bag number, and sets INVALID on the last
+beat of a vector that a failure cut short. ``ldm_axis_in`` holds two bags of
+gradient, checks TLAST against ``ceil(dim / 4)`` and hands whole bags to the
+accumulator. A failed BACKWARD never waits for gradient beats. It ends at once
+and sets STATUS.FLUSH, and the adapter then drops beats until software clears
+the flag, so a stalled accelerator cannot hold an abort.
+
+Errors and abort
+----------------
+
+A failure or abort raises ``job_stop`` or ``job_abort``. Every unit stops
+starting work at its own boundary (a bag for GATHER and BACKWARD, a row for
+UPDATE, at once for SELECT_PACK), the write engine completes every unit it
+has started, and the read engine drains every outstanding burst and drops its
+data. The command processor then writes the status block and halts the ring.
+The first failure of a job is the one reported. Reset clears all control
+state at once. RAM contents are kept but never read before they are written.
+
+Power
+-----
+
+``ldm_pwr`` drives one clock gate wrapper per unit from the unit's busy flag
+and its incoming valids, so a clock runs from the first input of a job until
+the unit is idle. The register block's gate also opens on a bus select. Every
+RAM wrapper drives its macro select only in a cycle that reads or writes.
+Sixteen cycles after the last job, every gate is closed and every select is
+low.
+
+The Q-channel answers a request with a denial while a job runs, a descriptor
+is pending, a burst is outstanding, the slot buffer holds gradients, the ring
+is halted or an enabled interrupt is pending, and accepts otherwise. All
+other state is in memory, so the domain can then be switched off.
+
+On-chip memories
+----------------
+
+====================== ================================ ============
+Memory                 Size                             Unit
+====================== ================================ ============
+Slot buffer            8 x 1024 x 32, two-port          ``ldm_gacc``
+Reorder buffer         8 bursts x 16 beats x bus width  ``ldm_gather``
+Tag store              64 sets x 4 ways x 16-bit tag    ``ldm_idx``
+Pooling accumulators   2 bags x 128 x 32, per lane      ``ldm_pool``
+Optimizer row buffers  512 x 32 (4 to 8 rows)           ``ldm_opt``
+Histogram              256 x 21 per bank                ``ldm_topk``
+Packet buffers         2 x 512 x (20 + 32)              ``ldm_pkt``
+Gradient buffer (LB)   2 bags x 128 x 32                ``ldm_axis_in``
+====================== ================================ ============
+
+Every memory sits behind ``ldm_ram_1p`` or ``ldm_ram_2p``. Arrays above 4,096
+bits map to SG13G2 SRAM macros, and smaller ones to flops.
+
+Timing
+------
+
+The clock period is 15.6 ns. The SG13G2 two-port 1024 x 32 macro needs about
+7.4 ns at the slow corner, so every macro output is registered before any
+logic uses it. A 16 x 16 multiply takes two stages and a binary32 add three.
+Wider products are built from 16 x 16 pieces with one stage per adder level.
+No path runs from a bus input to a bus output without a register, and every
+internal channel output comes from a flop.
 
 Internal channels
 -----------------

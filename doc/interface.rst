@@ -18,7 +18,8 @@ LQ    ``ldm_lq_top``    int16 fixed point, int32 sums  APB, AHB-Lite
 LB    ``ldm_lb_top``    bfloat16, binary32 arithmetic  AXI4-Lite, AXI4, AXI4-Stream
 ===== ================= ============================== ==============
 
-All multi-byte values in memory are little-endian.
+All multi-byte values in memory are little-endian. The arithmetic of every
+job is given to the bit in Loudi-EMB arithmetic.
 
 Clock and reset
 ---------------
@@ -135,11 +136,13 @@ BUILD            [23:16] version, 0x01
 CTRL             [0]     ENABLE: start jobs from the ring
 CTRL             [1]     ABORT: write 1 to abort the running job, reads 0
 CTRL             [2]     RESUME: write 1 to leave the halted state, reads 0
+CTRL             [3]     FLUSH_END: write 1 to clear STATUS.FLUSH, reads 0
 STATUS           [0]     BUSY: a job is being fetched, run or completed
 STATUS           [1]     HALTED: the ring stopped after a failed job
 STATUS           [2]     QSTOP: the Q-channel is in its stopped state
 STATUS           [3]     FENCE: a FENCE is waiting on its memory word
 STATUS           [4]     SLOTS: the slot buffer holds gradients
+STATUS           [5]     FLUSH: the gradient stream is being flushed (LB)
 STATUS           [11:8]  opcode of the running job, zero when idle
 IRQ_STATUS       [0]     DONE: a job with the IRQ flag completed without error
 IRQ_STATUS       [1]     ERROR: a job failed
@@ -273,7 +276,8 @@ Word Name   Meaning
 13   COUNT  GATHER and BACKWARD: first bag not completed (B on success);
             UPDATE: slots written back; SELECT_PACK: packets published;
             FENCE: reads made
-14   LOOKUP BACKWARD: lookups of bag COUNT already applied, else zero
+14   LOOKUP BACKWARD: lookups of bag COUNT already applied;
+            SELECT_PACK: NaN elements and histogram passes; else zero
 15   STATUS [7:0] status code, [11:8] opcode, [31] DONE (always 1)
 ==== ====== ==================================================================
 
@@ -352,6 +356,9 @@ Word Name    Meaning
 Row *r* sits at ``BASE + r * STRIDE`` and holds dim elements of 2 bytes.
 GATHER checks BASE, ROWS, dim and STRIDE and fails with BAD_TABLE when any is
 out of range.
+The other jobs check further fields, given with each job. The optimizer
+fields LR, EPS and OPTCFG are defined in Loudi-EMB arithmetic, sections LQ
+optimizer and LB optimizer.
 
 GATHER
 ------
@@ -448,6 +455,536 @@ is the number of reads made. A bus error on a read fails it with READ_ERROR
 any, has returned. A misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE
 is high while the FENCE waits.
 
+LB top level
+------------
+
+The LB build ``ldm_lb_top`` has the same clock, reset, interrupts, Q-channel
+and register map as LQ. Its configuration port is AXI4-Lite, its memory master
+is AXI4 and it exchanges pooled vectors and their gradients with a neural
+accelerator over two AXI4-Stream ports.
+
+================== === ===== ===================================================
+Port               Dir Width Function
+================== === ===== ===================================================
+``clk``            in  1     clock
+``rst_n``          in  1     asynchronous reset, active low
+``S_AXIL_AWVALID`` in  1     register write address valid
+``S_AXIL_AWREADY`` out 1     register write address ready
+``S_AXIL_AWADDR``  in  12    register byte address, bits [1:0] ignored
+``S_AXIL_AWPROT``  in  3     ignored
+``S_AXIL_WVALID``  in  1     register write data valid
+``S_AXIL_WREADY``  out 1     register write data ready
+``S_AXIL_WDATA``   in  32    register write data
+``S_AXIL_WSTRB``   in  4     register write strobes
+``S_AXIL_BVALID``  out 1     register write response valid
+``S_AXIL_BREADY``  in  1     register write response ready
+``S_AXIL_BRESP``   out 2     OKAY or SLVERR
+``S_AXIL_ARVALID`` in  1     register read address valid
+``S_AXIL_ARREADY`` out 1     register read address ready
+``S_AXIL_ARADDR``  in  12    register byte address, bits [1:0] ignored
+``S_AXIL_ARPROT``  in  3     ignored
+``S_AXIL_RVALID``  out 1     register read data valid
+``S_AXIL_RREADY``  in  1     register read data ready
+``S_AXIL_RDATA``   out 32    register read data
+``S_AXIL_RRESP``   out 2     OKAY or SLVERR
+``M_AXI_AWVALID``  out 1     write address valid
+``M_AXI_AWREADY``  in  1     write address ready
+``M_AXI_AWID``     out 3     write ID
+``M_AXI_AWADDR``   out 32    write address, 8-byte aligned
+``M_AXI_AWLEN``    out 8     beats minus one, 0 to 15
+``M_AXI_AWSIZE``   out 3     always 3 (8 bytes)
+``M_AXI_AWBURST``  out 2     always INCR
+``M_AXI_AWLOCK``   out 1     always low
+``M_AXI_AWCACHE``  out 4     always 0010 (normal, non-cacheable, non-bufferable)
+``M_AXI_AWPROT``   out 3     always 001 (data, secure, privileged)
+``M_AXI_WVALID``   out 1     write data valid
+``M_AXI_WREADY``   in  1     write data ready
+``M_AXI_WDATA``    out 64    write data
+``M_AXI_WSTRB``    out 8     write strobes
+``M_AXI_WLAST``    out 1     last beat of the burst
+``M_AXI_BVALID``   in  1     write response valid
+``M_AXI_BREADY``   out 1     write response ready
+``M_AXI_BID``      in  3     write response ID
+``M_AXI_BRESP``    in  2     write response
+``M_AXI_ARVALID``  out 1     read address valid
+``M_AXI_ARREADY``  in  1     read address ready
+``M_AXI_ARID``     out 3     read ID, the reorder slot
+``M_AXI_ARADDR``   out 32    read address, 8-byte aligned
+``M_AXI_ARLEN``    out 8     beats minus one, 0 to 15
+``M_AXI_ARSIZE``   out 3     always 3 (8 bytes)
+``M_AXI_ARBURST``  out 2     always INCR
+``M_AXI_ARLOCK``   out 1     always low
+``M_AXI_ARCACHE``  out 4     always 0010
+``M_AXI_ARPROT``   out 3     always 001
+``M_AXI_RVALID``   in  1     read data valid
+``M_AXI_RREADY``   out 1     read data ready
+``M_AXI_RID``      in  3     read data ID
+``M_AXI_RDATA``    in  64    read data
+``M_AXI_RRESP``    in  2     read response
+``M_AXI_RLAST``    in  1     last beat of the burst
+``M_AXIS_TVALID``  out 1     pooled-vector stream valid
+``M_AXIS_TREADY``  in  1     pooled-vector stream ready
+``M_AXIS_TDATA``   out 128   four binary32 elements
+``M_AXIS_TKEEP``   out 16    byte enables
+``M_AXIS_TLAST``   out 1     last beat of a bag's vector
+``M_AXIS_TUSER``   out 17    bag number and INVALID flag
+``S_AXIS_TVALID``  in  1     gradient stream valid
+``S_AXIS_TREADY``  out 1     gradient stream ready
+``S_AXIS_TDATA``   in  128   four binary32 elements
+``S_AXIS_TLAST``   in  1     last beat of a bag's gradient
+``irq_done``       out 1     completion interrupt, level
+``irq_error``      out 1     error interrupt, level
+``QREQn``          in  1     Q-channel quiescence request, active low
+``QACCEPTn``       out 1     Q-channel accept, active low
+``QDENY``          out 1     Q-channel deny
+``QACTIVE``        out 1     Q-channel activity
+================== === ===== ===================================================
+
+While the logic is in reset, ``S_AXIL_AWREADY``, ``S_AXIL_WREADY``,
+``S_AXIL_ARREADY``, ``M_AXI_RREADY``, ``M_AXI_BREADY`` and ``S_AXIS_TREADY``
+are low, and so is every valid output.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave holds one write and one read. It takes the write address and the
+write data in either order or together and answers with BRESP once it has
+both. When a write and a read are taken in the same cycle, the write takes
+effect first. SLVERR is returned where the register map refuses an access.
+
+AXI4 master
+~~~~~~~~~~~
+
+Read bursts use the reorder slot number as ARID, and an ID is not reused
+before the last beat of its burst has returned, so at most eight read bursts
+are outstanding. Read data of different IDs may return in any order and may
+interleave beat by beat. Write bursts carry AWID 0 to 7, and the memory may
+return write responses of different IDs in any order. Write data follows the
+order of the write addresses, and a data beat may come before its address, as
+AXI4 allows. No burst crosses a 4 KB boundary. WSTRB covers exactly the bytes
+of the request, in pairs, because every request is a whole number of 2-byte
+halfwords. A response other than OKAY is a bus error, for every request that
+the burst serves.
+
+Pooled-vector stream
+~~~~~~~~~~~~~~~~~~~~
+
+In LB, GATHER sends each bag's pooled vector on the ``M_AXIS`` port instead of
+writing it to memory. POOLED is not used. Every bag from START to B - 1 sends
+one packet, in bag order, an empty bag included. The values are those of
+Loudi-EMB arithmetic, section LB pooling.
+
+============= =================================================================
+Signal        Content
+============= =================================================================
+TDATA         element e of the vector in beat ``floor(e / 4)``, bits
+              ``[32 (e mod 4) + 31 : 32 (e mod 4)]``, binary32
+TKEEP         four bits per element, high for elements below dim; TDATA
+              bytes with TKEEP low are zero
+TLAST         high on beat ``ceil(dim / 4) - 1``, the last of the packet
+TUSER[15:0]   bag number b, the same on every beat of the packet
+TUSER[16]     INVALID: low on every beat except the last beat of a vector
+              that the failure of its job made invalid
+============= =================================================================
+
+A packet always has ``ceil(dim / 4)`` beats. The engine may leave idle cycles
+between beats. When GATHER fails, the stream carries a valid vector for each
+bag from START to COUNT - 1 and then at most one more packet, for bag COUNT,
+with INVALID set and unspecified data. An abort never makes a vector invalid,
+because it takes effect at a bag boundary.
+
+A job ends only after the stream has taken every packet that the job started,
+because AXI4-Stream cannot end a packet early. A receiver that stops taking
+beats therefore holds the job, and only a reset recovers from that.
+
+Gradient stream
+~~~~~~~~~~~~~~~
+
+In LB, BACKWARD takes the pooled gradient of each bag from the ``S_AXIS``
+port. The accelerator sends one packet per bag from START to B - 1, in bag
+order, including empty bags and a bag that is continued from a non-zero
+START[20:16]. A packet has ``ceil(dim / 4)`` beats with the layout of the
+pooled-vector stream. Elements past dim in the last beat are ignored.
+
+A packet whose TLAST comes before its last beat, or is missing on it, fails
+the job with STREAM_ERROR and ITEM = b. ``S_AXIS_TREADY`` is high only while a
+BACKWARD needs gradients or while STATUS.FLUSH is set. The engine may take the
+gradients of later bags before it applies earlier ones, and it takes nothing
+beyond the packet of bag B - 1.
+
+Gradient stream flush
+~~~~~~~~~~~~~~~~~~~~~
+
+Every failed LB BACKWARD sets STATUS.FLUSH when it ends, whatever its status
+code. A failed job never waits for gradient beats: an incomplete bag is
+dropped with its lookups not applied. While STATUS.FLUSH is set,
+``S_AXIS_TREADY`` is high and every beat is dropped. Software stops or
+restarts the accelerator so that nothing more of the failed job arrives, then
+writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. An LB BACKWARD that
+starts while STATUS.FLUSH is set fails with STREAM_ERROR (ITEM zero, ERR_TAG
+bits [31:24] zero) and reads nothing. This is its last check, after
+TABLE_MISMATCH. In LQ, STATUS.FLUSH stays low and CTRL.FLUSH_END has no effect.
+
+BACKWARD
+--------
+
+BACKWARD adds the pooled gradient of each bag into the slot of every row that
+the bag looked up. Its descriptor words are those of GATHER. The bag list is
+read and checked as in GATHER, and the job runs bags START to B - 1. In bag
+START it applies the lookups from position START[20:16] on, and in every later
+bag all of them.
+
+The gradient of bag b has dim elements. In LQ, element e is the int32 at
+``POOLED + (b * dim + e) * 4``, and the gradient of a bag with no lookup to
+apply is not read. In LB it is the bag's packet on the gradient stream. The
+contribution of a lookup and the slot arithmetic are given in Loudi-EMB
+arithmetic, sections Gradient expansion and Slot accumulation.
+
+Checks
+~~~~~~
+
+The checks run in the order given under Status block:
+
+- Job words: BAGS[31:16] non-zero, START[15:0] above B, or START[15:0] equal
+  to B with a non-zero START[20:16] give BAD_FIELD. So do OFFSETS or INDICES
+  not 4-byte aligned, WEIGHTS not 2-byte aligned with POOL 2, and POOLED not
+  4-byte aligned (LQ).
+- Table descriptor: BASE, ROWS, dim and STRIDE as in GATHER, an optimizer
+  field above 1, STATE not 4-byte aligned with Adagrad, and in LQ a non-zero
+  LR[31:16] or a reserved OPTCFG bit give BAD_TABLE.
+- TABLE_MISMATCH when the slot buffer holds another table's gradients.
+- STREAM_ERROR when STATUS.FLUSH is set (LB).
+
+During the job, a bag with more than 32 lookups fails with BAG_TOO_LONG and an
+index not below ROWS with INDEX_RANGE, as in GATHER. A START[20:16] at or
+above the lookup count of bag START applies nothing of that bag.
+
+Applying bags
+~~~~~~~~~~~~~
+
+A bag is released when its length and every index have passed the checks and
+its whole gradient has arrived. Its lookups are then applied one at a time in
+position order. Each lookup finds its slot as described in Deduplication, and
+its contribution is added to the slot. The results are those of applying
+every lookup completely before the next, although the hardware overlaps them.
+
+A lookup that finds its set full evicts a victim row. The victim is updated
+with its slot's gradient exactly as UPDATE would update it, with the table's
+optimizer parameters and the job's LFSR (SEED, word 8). The lookup waits
+until the victim's row write-back, and for Adagrad its state word, are
+acknowledged without error. Only then is the victim's way freed and given to
+the lookup's row, so the victim's gradient stays in the slot buffer until it
+is in memory. Victims are written back in the order of the lookups that evict
+them. A row evicted and looked up again in the same job gets a new slot, and
+its next update starts from the row as written.
+
+BACKWARD results and failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On success COUNT = B and LOOKUP = 0. The slot buffer holds the accumulated
+gradient of every row looked up since its last write-back, and every evicted
+row has been updated in memory.
+
+On failure, COUNT and LOOKUP name the first lookup that was not applied, as
+bag COUNT and position LOOKUP within it. Every lookup of the job before it
+has been applied exactly once, and none from it on. Software continues with
+``START = COUNT + (LOOKUP << 16)`` after the resume.
+
+- A failed check of a bag (BAG_TOO_LONG, INDEX_RANGE) stops the job before
+  that bag.
+- An abort takes effect at a bag boundary: a bag whose contributions have
+  started is completed, evictions included, and no further bag starts. An
+  abort after the last bag was released has no effect.
+- After a bus error or a stream error no further lookup is applied.
+- A failed job keeps every slot that has not been freed. A victim whose
+  write-back was issued before the failure is completed and, when
+  acknowledged without error, freed. This can also happen to the victim of a
+  lookup that was not applied, and the testbench sees such write-backs on the
+  bus. A victim whose write-back was not issued keeps its slot and gradient.
+- A row whose write-back met a bus error is undefined in memory, together
+  with its state word, and keeps its slot and gradient. Software restores the
+  row and state word before it continues, and the next write-back of the slot
+  applies the kept gradient to them.
+
+=========================================== ============== ===== ===============
+Failure                                     Code           ITEM  ERR_TAG[31:24]
+=========================================== ============== ===== ===============
+bag longer than 32                          BAG_TOO_LONG   b     0x00
+index out of range                          INDEX_RANGE    j     0x00
+bus error reading the bag list of bag b     READ_ERROR     b     0x81
+bus error reading the gradient of bag b     READ_ERROR     b     0x83
+(LQ)
+bus error reading victim row r              READ_ERROR     r     0x84
+bus error reading the state word of r       READ_ERROR     r     0x85
+bus error writing victim row r              WRITE_ERROR    r     0xC2
+bus error writing the state word of r       WRITE_ERROR    r     0xC3
+gradient packet of bag b malformed (LB)     STREAM_ERROR   b     0x00
+abort                                       ABORTED        0     0x00
+=========================================== ============== ===== ===============
+
+ERR_ADDR holds the start address of the failing request, as in GATHER.
+
+Deduplication
+-------------
+
+The slot buffer holds 8,192 32-bit words. With P the row dimension rounded up
+to a power of two, a slot holds P words and the buffer holds
+``C = min(256, 8192 / P)`` slots in ``C / 4`` sets of four ways. Slot
+``n = set * 4 + way`` holds element e of its row in word ``n * P + e``.
+
+========= === === ==== ========
+dim       P   C   Sets Set bits
+========= === === ==== ========
+8         8   256 64   6
+9 to 16   16  256 64   6
+17 to 32  32  256 64   6
+33 to 64  64  128 32   5
+65 to 128 128 64  16   4
+========= === === ==== ========
+
+The set of row r (16 bits) is the XOR of its set-bit-wide groups, starting
+from bit 0, with the last group zero-extended:
+
+========= ================================================================
+Set bits  Set
+========= ================================================================
+6         ``r[5:0] ^ r[11:6] ^ {2'b00, r[15:12]}``
+5         ``r[4:0] ^ r[9:5] ^ r[14:10] ^ {4'b0000, r[15]}``
+4         ``r[3:0] ^ r[7:4] ^ r[11:8] ^ r[15:12]``
+========= ================================================================
+
+Every way has a valid bit and a row tag, and every set a 2-bit replacement
+pointer. A lookup of row r in set s does exactly one of these:
+
+- Hit: a valid way holds r. The lookup uses its slot.
+- Miss with a free way: the lowest free way becomes valid with tag r, and the
+  first contribution is written instead of added.
+- Miss in a full set: the way at the pointer is the victim. When its
+  write-back is acknowledged without error, the way is freed, the pointer
+  advances by one modulo 4 and the way becomes valid with tag r.
+
+A way is freed when the write-back of its row is acknowledged without error,
+by an eviction or by UPDATE. Reset clears every valid bit and pointer, and
+every UPDATE that passes its checks clears every pointer when it starts. The
+slot buffer belongs to the table of the BACKWARD that made its first way
+valid and to no table once every way is free. STATUS.SLOTS is high while any
+way is valid. Software must not change the table descriptor of that table
+while the slot buffer holds its gradients.
+
+For rows of more than 32 elements the window is smaller than 256 rows: 128
+rows for dim 33 to 64 and 64 rows for dim 65 to 128. This is a deviation from
+the 256-row window of the requirements. We keep the 32 KB slot buffer, and
+256 rows of 64 elements at 32 bits would need 64 KB.
+
+UPDATE
+------
+
+UPDATE writes every gradient in the slot buffer to its row with the table's
+optimizer and leaves the slot buffer empty.
+
+==== ============== ==========================================================
+Word Name           Meaning
+==== ============== ==========================================================
+8    SEED           LFSR seed
+==== ============== ==========================================================
+
+The table descriptor is checked as in BACKWARD, and an UPDATE of another
+table than the one in the slot buffer fails with TABLE_MISMATCH and changes
+nothing. With an empty slot buffer UPDATE completes with COUNT zero.
+
+The job visits the valid slots in ascending slot number. For each one it
+reads row r at ``BASE + r * STRIDE`` and, with Adagrad, the state word at
+``STATE + r * 4``, computes the new row and state with the LFSR loaded from
+SEED, and writes both back as one unit. The arithmetic is in Loudi-EMB
+arithmetic, sections LQ optimizer and LB optimizer. SGD reads and writes no
+state word. A slot is freed when its write-back is acknowledged without
+error, and COUNT is the number of slots freed.
+
+An abort or a bus error starts no further row. Rows whose write-back had been
+issued are completed and freed when acknowledged without error, so the rows
+freed need not be the lowest slots. The failing row is reported, its contents
+and state word are undefined, and its slot keeps the gradient. Every slot not
+freed keeps its row and gradient, and a further UPDATE writes them back.
+
+=========================================== ============== ===== ===============
+Failure                                     Code           ITEM  ERR_TAG[31:24]
+=========================================== ============== ===== ===============
+bus error reading row r                     READ_ERROR     r     0x84
+bus error reading the state word of r       READ_ERROR     r     0x85
+bus error writing row r                     WRITE_ERROR    r     0xC2
+bus error writing the state word of r       WRITE_ERROR    r     0xC3
+abort                                       ABORTED        0     0x00
+=========================================== ============== ===== ===============
+
+SELECT_PACK
+-----------
+
+SELECT_PACK forms the accumulated delta of a region of a table, selects the k
+elements of largest magnitude, writes them as packets into the upload ring and
+keeps everything else in the residual.
+
+==== ============== ==========================================================
+Word Name           Meaning
+==== ============== ==========================================================
+2    FIRST          [22:0] flat index of the region's first element
+3    COUNT          [20:0] element count N, 1 to 2^20
+4    K              [14:0] k, 0 to 16,384
+5    RES_IN         residual-in array, 4-byte aligned
+6    RES_OUT        residual-out array, 4-byte aligned
+7    ROUND          round number, copied into every packet
+8    PAYLOAD        [10:0] payload limit in bytes, 64 to 1,024
+==== ============== ==========================================================
+
+The control word's FMT chooses INT8 (0) or raw 16-bit values (1).
+
+Region
+~~~~~~
+
+The flat index of element e of row r is ``r * dim + e``. Element i of the
+region (i from 0 to N - 1) is flat index ``FIRST + i``, and its row and element
+follow from that. Its current value is the 2-byte row element at
+``BASE + row * STRIDE + 2 * element``, its snapshot the one at
+``SNAP + row * STRIDE + 2 * element``, its residual-in the 32-bit word at
+``RES_IN + 4 i`` and its residual-out the word at ``RES_OUT + 4 i``.
+Residuals are int32 with the table's F fraction bits in LQ and binary32 in LB.
+RES_IN and RES_OUT must not overlap each other, the table, the snapshot or the
+upload ring. The engine does not check this.
+
+Reserved bits of words 2, 3, 4 and 8, N of zero or above 2^20, k above
+16,384, a misaligned RES_IN or RES_OUT, PAYLOAD outside 64 to 1,024 and an
+UPQ_SLOT below ``24 + PAYLOAD`` give BAD_FIELD. The table descriptor is
+checked for BASE, ROWS, dim and STRIDE as in GATHER and for SNAP 2-byte
+aligned (BAD_TABLE). A region that ends past the table,
+``FIRST + N > ROWS * dim``, then fails with INDEX_RANGE and ITEM zero.
+
+Passes
+~~~~~~
+
+The delta pass reads the current values, snapshots and residual-in of the
+region, writes acc to the residual-out array and takes the first histogram of
+the keys. acc and the key are defined in Loudi-EMB arithmetic, section Delta
+and key. Up to three more histogram passes read the residual-out array. The
+emit pass reads it once more, builds the packets and rewrites the residual-out
+word of every element it sends.
+
+Selection
+~~~~~~~~~
+
+Let nz be the number of non-zero keys of the region and ``m = min(k, nz)``.
+The job sends exactly m elements: those that come first when the region is
+ordered by key, descending, and then by region index, ascending. It sends
+them in ascending region index. With m zero it sends nothing.
+
+The number of histogram passes shows in the job's cost and status. Pass p
+(p = 1 to 4) counts key bits ``[39 - 8p : 32 - 8p]`` of the non-zero keys
+whose higher bits equal the prefix chosen by the earlier passes (every
+non-zero key in pass 1). Let A be the number of non-zero keys already known to
+lie above that prefix, zero in pass 1. After pass p the boundary bin is the
+highest bin b for which A plus the counts of bins b and above is at least m.
+When that sum is exactly m, or p is 4, no further histogram pass runs.
+Otherwise b joins the prefix, A grows by the counts of the bins above b, and
+pass p + 1 runs. With m zero only the delta pass runs, and the emit pass is
+skipped.
+
+Status word 14 of a SELECT_PACK holds the number of elements whose acc was a
+NaN in bits [20:0] (always zero in LQ) and the number of histogram passes
+completed in bits [26:24].
+
+Packets
+~~~~~~~
+
+A packet is a 20-byte header, the payload and a CRC. Its fields are
+little-endian.
+
+=========== ====== ==============================================================
+Offset      Bytes  Field
+=========== ====== ==============================================================
+0           1      MAGIC, 0x4C
+1           1      VERSION, 0x01
+2           1      TABLE, 0 to 7
+3           1      FORMAT: bit 0 raw 16-bit values (FMT), bit 1 LB (bfloat16 or
+                   binary32 data), other bits zero
+4           4      ROUND, descriptor word 7
+8           4      REGION, the flat index FIRST of the region's element 0
+12          2      SEQ, packet number within the job, from 0
+14          2      ENTRIES, entries in the packet, 1 to 512
+16          2      LENGTH, payload bytes
+18          2      SCALE, FP16 bits of the INT8 scale, zero for raw values
+20          LENGTH payload
+20 + LENGTH 4      CRC-32 of the header and payload
+=========== ====== ==============================================================
+
+A receiver identifies a packet by (TABLE, ROUND, REGION, SEQ) and drops a
+packet whose identity it has seen, so a rerun job sends nothing twice.
+
+The payload holds one entry per sent element in ascending region index. An
+entry is the unsigned LEB128 encoding of its index delta (seven bits per
+byte, least significant group first, bit 7 set on every byte but the last),
+followed by its value: one int8 byte, or two bytes of int16 (LQ) or bfloat16
+(LB). The delta of the first entry of every packet is its region index i, and
+that of every later entry is i minus the region index of the entry before it,
+so every packet decodes alone. A delta takes one to three bytes.
+
+Entries are added in order. A packet closes when the next entry would take
+its payload past PAYLOAD bytes, counting that entry with its delta from the
+previous entry, and the entry then starts the next packet with its delta from
+zero. The last packet closes after the last entry. The INT8 scale and values
+of a packet are computed at its close from its own entries, as in Loudi-EMB
+arithmetic, section Quantization.
+
+The CRC-32 is the one of zlib (reflected polynomial 0xEDB88320, initial value
+and final XOR 0xFFFFFFFF), over the header and payload. It is stored
+little-endian right after the payload.
+
+Upload ring
+~~~~~~~~~~~
+
+The ring has ``2^UPQ_COUNT`` slots of UPQ_SLOT bytes. Packet number p of the
+ring (UPQ_PROD counts them modulo 2^16) is written at the start of slot
+``UPQ_BASE + (p mod 2^UPQ_COUNT) * UPQ_SLOT``, followed by zero bytes up to
+the next multiple of 8. The rest of the slot is not written.
+
+The ring is full while ``(UPQ_PROD - UPQ_CONS) mod 2^16`` is
+``2^UPQ_COUNT`` or more. Packet p is written only while
+``(p - UPQ_CONS) mod 2^16`` is below ``2^UPQ_COUNT``, so while the ring is
+full the packetizer waits, and the emit pass waits behind it. A write to
+UPQ_CONS lets it continue. UPQ_PROD advances by one when the packet's own
+writes have been acknowledged, in packet order. It is published at the end of every SELECT_PACK that passed its checks, as the
+32-bit word ``UPQ_PROD`` (bits [31:16] zero) at UPQ_PADDR.
+
+SELECT_PACK results and failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On success COUNT is the number of packets, UPQ_PROD has advanced by COUNT,
+the residual-out array holds acc for every element not sent and the corrected
+residual for every element sent, and the residual-in array, the table and the
+snapshot are untouched.
+
+A SELECT_PACK never writes its residual-in array. On failure COUNT is the
+number of packets published, the residual-out array and the ring slots past
+UPQ_PROD are undefined, and the producer index is still published unless its
+own write failed. An abort takes effect at once, also while the ring is full,
+and no read, packet or correction starts after it. Running the same descriptor again after the resume is safe: it sends the same
+packets with the same sequence numbers, and the receiver drops the ones it
+already has.
+
+=========================================== ============== ===== ===============
+Failure                                     Code           ITEM  ERR_TAG[31:24]
+=========================================== ============== ===== ===============
+region past the end of the table            INDEX_RANGE    0     0x00
+bus error reading current values            READ_ERROR     i     0x86
+bus error reading snapshots                 READ_ERROR     i     0x87
+bus error reading residual-in or -out       READ_ERROR     i     0x88
+bus error writing residual-out, delta pass  WRITE_ERROR    i     0xC4
+bus error writing a packet                  WRITE_ERROR    i     0xC5
+bus error writing a residual correction     WRITE_ERROR    i     0xC5
+bus error writing the producer index        WRITE_ERROR    0     0xC6
+abort                                       ABORTED        0     0x00
+=========================================== ============== ===== ===============
+
+Here i is the region index of the first element that the failing request
+carries, and for a packet the region index of its first entry.
+
 Ordering
 --------
 
@@ -464,6 +1001,25 @@ Ordering
 - An abort during a FENCE wait ends the FENCE as above. An abort that meets
   the job's own failure reports the failure that came first.
 - Software must not change the memory a running job reads or writes.
+- BACKWARD: a row evicted again in the same job is read for its next update
+  only after the write-back of the previous update has been acknowledged,
+  because the optimizer holds a row from its read until that
+  acknowledgement and never holds one row twice.
+- SELECT_PACK: every histogram pass after the delta pass and the emit pass
+  read residual-out words that an earlier pass wrote, and the emit pass
+  rewrites words that it has read. The rule for engine reads after engine
+  writes covers both, so each pass sees the previous one complete.
+- Upload ring: a UPQ_CONS write is seen by the next room check, and a
+  UPQ_PROD read returns the packets published so far.
+- SELECT_PACK publication: the producer index word and the status block are
+  issued together behind one write barrier, which waits for every other write
+  of the job, and CMD_CONS and the interrupt follow the acknowledgement of
+  both. This is the one exception to the publication rule above, to save a
+  round trip on small regions. Software that polls the status block in memory
+  must read the producer index from UPQ_PROD, or wait for CMD_CONS or the
+  interrupt before it reads UPQ_PADDR.
+- LB streams: pooled vectors leave in bag order and gradient packets are
+  taken in bag order.
 
 Quiescence
 ----------

@@ -29,6 +29,7 @@ localparam [11:0] LDM_REG_ERR_COUNT  = 12'h06C;
 localparam integer LDM_CTRL_ENABLE = 0;
 localparam integer LDM_CTRL_ABORT  = 1;  // write one, reads zero
 localparam integer LDM_CTRL_RESUME = 2;  // write one, reads zero
+localparam integer LDM_CTRL_FLUSH_END = 3;  // LB, write one, reads zero
 
 // STATUS
 localparam integer LDM_STAT_BUSY    = 0;
@@ -36,6 +37,7 @@ localparam integer LDM_STAT_HALTED  = 1;
 localparam integer LDM_STAT_QSTOP   = 2;
 localparam integer LDM_STAT_FENCE   = 3;
 localparam integer LDM_STAT_SLOTS   = 4;
+localparam integer LDM_STAT_FLUSH   = 5;   // LB, gradient stream being dropped
 localparam integer LDM_STAT_OP_LSB  = 8;   // [11:8] running opcode
 
 // IRQ_STATUS and IRQ_ENABLE

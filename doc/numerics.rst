@@ -1,0 +1,328 @@
+Loudi-EMB arithmetic
+====================
+
+Every result that Loudi-EMB writes to memory or sends on a stream is fixed to
+the bit by the rules below. The reference model implements them as written,
+and the RTL reaches the same bits with pipelined 16 x 16 multiplies, three-stage
+binary32 adders and constant tables. Where a rule names an order of
+operations, the order is part of the result.
+
+Descriptors, failures and the packet layout are in the Loudi-EMB interface
+specification.
+
+Notation
+--------
+
+Integers are two's complement unless called unsigned. The operators below are
+exact on mathematical integers, and the width of a result is given where it
+matters for the hardware.
+
+============== ==============================================================
+Notation       Meaning
+============== ==============================================================
+``a >> s``     arithmetic shift right, that is ``floor(a / 2^s)``
+``a mod 2^s``  the non-negative remainder, ``a - (a >> s) * 2^s``
+``sat16(a)``   ``a`` clamped to -32,768 .. 32,767
+``sat32(a)``   ``a`` clamped to -2^31 .. 2^31 - 1
+``usat32(a)``  ``a`` clamped to 0 .. 2^32 - 1
+``add(a, b)``  binary32 sum, rounded to nearest even
+``sub(a, b)``  binary32 difference, rounded to nearest even
+``mul(a, b)``  binary32 product, rounded to nearest even
+``f32(h)``     the bfloat16 bit pattern ``h`` widened to binary32 (``h << 16``)
+``bf16(x)``    binary32 ``x`` rounded to bfloat16, see below
+============== ==============================================================
+
+The reciprocal table R of the Loudi-EMB interface specification (section
+GATHER, LQ pooling) is extended to the row dimension by the same formula:
+``RD[m] = floor((2^17 + m) / (2 m))`` for m = 1 to 128, so ``RD[m] = R[m]``
+for m up to 32. RD fits 17 bits, and only ``RD[1] = 65536`` needs the
+seventeenth.
+
+Binary32 rules (LB)
+-------------------
+
+``add``, ``sub`` and ``mul`` follow IEEE 754 binary32 with round to nearest
+even. Subnormal inputs and results are kept, never flushed to zero. Overflow
+gives an infinity of the right sign, and infinities follow IEEE 754 (for
+example ``add(+inf, -inf)`` is NaN). Exact zeros follow IEEE 754 as well:
+``add(+0, -0)`` and ``sub(x, x)`` for a finite x give +0.
+
+Every NaN produced by an operation is the canonical quiet NaN ``0x7FC00000``,
+whatever the payload or sign of a NaN input. No exception flags exist. A value
+that is only moved (a gradient written into a free slot, a bfloat16 widened by
+``f32``) keeps its bits.
+
+The binary32 reciprocal table is ``RB[m] = 1/m`` rounded to nearest even, for
+m = 1 to 128 (NumPy's ``float32(1.0 / m)`` gives the same bits). Examples:
+``RB[3] = 0x3EAAAAAB``, ``RB[7] = 0x3E124925``, ``RB[100] = 0x3C23D70A``.
+
+Rounding to bfloat16
+~~~~~~~~~~~~~~~~~~~~
+
+``bf16(x)`` rounds to nearest even on the bit pattern. For a NaN ``x`` (exponent
+all ones, fraction non-zero) the result is ``0x7FC0``. Otherwise, with ``x``
+as an unsigned 32-bit pattern::
+
+   bf16(x) = (x + 0x7FFF + ((x >> 16) & 1)) >> 16
+
+This keeps subnormals, sends a finite value at or above the rounding midpoint
+of the largest bfloat16 to infinity, and keeps infinities and signed zeros.
+
+Weights
+~~~~~~~
+
+A weight ``w`` is int16 with 14 fraction bits in both builds. LB uses the
+binary32 value ``wf = w * 2^-14``, which is exact.
+
+LB pooling
+----------
+
+The LQ rules are in the Loudi-EMB interface specification (section GATHER,
+LQ pooling). In LB, with ``x[i][e]`` the bfloat16 elements of the bag's rows in lookup order
+and n the bag's lookup count, every element is computed on its own:
+
+- Sum: ``acc = +0``, then ``acc = add(acc, f32(x[i][e]))`` for i = 0 to n - 1.
+  The result is ``acc``.
+- Mean: as sum, then ``out = mul(acc, RB[n])``.
+- Weighted sum: ``acc = +0``, then
+  ``acc = add(acc, mul(f32(x[i][e]), wf[i]))`` for i = 0 to n - 1.
+
+An empty bag gives +0 in every element. Note that the mean multiplies by a
+rounded reciprocal, so it can differ from a division in the last place.
+
+Gradient expansion (BACKWARD)
+-----------------------------
+
+Lookup i of a bag with n lookups adds the contribution ``c[e]`` of the bag's
+pooled gradient ``g[e]`` to element e of its slot.
+
+===== ========================================== ============================
+Pool  LQ contribution (g int32)                  LB contribution (g binary32)
+===== ========================================== ============================
+sum   ``c = g``                                  ``c = g``
+mean  ``c = (g * RD[n] + 2^15) >> 16``           ``c = mul(g, RB[n])``
+wsum  ``c = sat32((g * w[i] + 2^13) >> 14)``     ``c = mul(g, wf[i])``
+===== ========================================== ============================
+
+The LQ mean cannot overflow, because ``RD[n] <= 2^16``, and n = 1 returns g
+unchanged. The weighted product is 47 bits before the shift. The contribution
+keeps the fraction bits of the pooled gradient, which the engine never needs
+to know.
+
+Slot accumulation
+~~~~~~~~~~~~~~~~~
+
+The first contribution to a slot after the slot is allocated is written
+unchanged. Every later one is added: ``slot = sat32(slot + c)`` in LQ and
+``slot = add(slot, c)`` in LB. Contributions reach a slot in lookup order
+(bags in order, positions in order within a bag), and the order matters
+because of saturation and rounding.
+
+LQ optimizer
+------------
+
+The optimizer reads the row ``w[e]`` (int16, F fraction bits), the slot
+``g[e]`` (int32) and, for Adagrad, the state word ``s`` of the row. Its
+parameters come from the table descriptor.
+
+================ ======= ====================================================
+Word             Bits    LQ field
+================ ======= ====================================================
+LR (6)           [15:0]  L, unsigned learning rate
+LR (6)           [31:16] zero
+EPS (7)          [31:0]  epsilon, unsigned, in the format of the state word
+OPTCFG (8)       [5:0]   S, right shift of the update product, 0 to 63
+OPTCFG (8)       [12:8]  Q, right shift of the gradient before squaring, 0 to 31
+OPTCFG (8)       others  zero
+================ ======= ====================================================
+
+Row-wise Adagrad state
+~~~~~~~~~~~~~~~~~~~~~~
+
+The state word of row r is an unsigned 32-bit integer at ``STATE + 4 r``. For
+each row the optimizer computes, before any element of the row is updated::
+
+   h[e]   = sat16(g[e] >> Q)
+   sumsq  = h[0]^2 + h[1]^2 + ... + h[dim-1]^2        (38 bits, exact)
+   mean   = (sumsq * RD[dim] + 2^15) >> 16
+   s'     = usat32(s + mean)
+   v      = max(usat32(s' + EPS), 1)
+
+and writes ``s'`` back as the row's new state word.
+
+Inverse square root
+~~~~~~~~~~~~~~~~~~~
+
+The inverse square root of v is a table seed and one Newton step, all on
+16-bit operands:
+
+1. Normalize. With z the count of leading zeros of the 32-bit v, let
+   ``k = z - (z mod 2)``, ``vn = v << k`` (32 bits, so ``vn[31:30]`` is not
+   zero) and ``p = 15 - k / 2``, between 0 and 15. Then
+   ``v = (vn / 2^30) * 4^p``.
+2. Seed. ``mq = vn[31:16]`` and ``i = mq[15:10]``, between 16 and 63. The seed
+   is ``y0 = Y[i]`` from a 48-entry table of 16-bit unsigned values,
+   ``Y[i] = isqrt(floor(2^37 / (2 i + 1)))``, the reciprocal square root at
+   the middle of the entry's interval, truncated. For checking:
+   ``Y[16] = 64535``, ``Y[32] = 45983``, ``Y[63] = 32896``.
+3. Newton step, with the widths shown::
+
+      a16 = (y0 * y0) >> 16            16 bits
+      b   = mq * a16                   32 bits
+      c   = 3 * 2^30 - b               32 bits, always positive
+      c16 = c >> 16                    16 bits
+      y1  = (y0 * c16) >> 15           16 bits, at most 65,511
+
+Then ``1 / sqrt(v)`` is approximately ``y1 * 2^-16 * 2^-p``. Over all mq the
+relative error is below 2^-11. Each of the four products is one 16 x 16
+multiply.
+
+Update and stochastic rounding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both optimizers use one per-element step. The multiplier M and the total shift
+T are fixed per row:
+
+========= ============================== =========
+Optimizer M (16 bits, unsigned)          T
+========= ============================== =========
+SGD       ``L``                          ``S``
+Adagrad   ``(L * y1) >> 16``             ``S + p``
+========= ============================== =========
+
+For element e, with ``r16`` the 16 random bits of its LFSR step::
+
+   d    = g[e] * M                                  48 bits, signed
+   q    = d >> T
+   f16  = floor((d mod 2^T) * 2^16 / 2^T)          top 16 bits of the discarded fraction
+   w'   = sat16(w[e] - (q + (f16 > r16 ? 1 : 0)))
+
+For T below 16 the discarded fraction is padded with zeros on the right, and
+for T = 0 ``f16`` is zero and nothing is rounded. The comparison rounds up with
+probability ``f16 / 2^16``, so the rounding is unbiased to 16 bits.
+
+The shifts carry the fraction bits. With the slot gradient in Fg fraction bits
+and L in FL fraction bits, SGD needs ``S = FL + Fg - F``. For Adagrad the state
+and EPS have ``2 (Fg - Q)`` fraction bits and ``S = FL + Q - F``. Software
+should keep L at 2^15 or above, because Adagrad keeps only the top 16 bits of
+``L * y1``.
+
+LFSR
+~~~~
+
+The random bits come from a 32-bit Fibonacci LFSR with the polynomial
+x^32 + x^22 + x^2 + x + 1. One shift is::
+
+   s = {s[30:0], s[31] ^ s[21] ^ s[1] ^ s[0]}
+
+One step is 16 shifts, and ``r16`` is ``s[15:0]`` after the step, that is, the
+16 new bits. The register is loaded from SEED (descriptor word 8) when a
+BACKWARD or UPDATE starts, and a zero SEED loads 1, because the all-zero state
+never leaves zero. It steps once for every element of every row that the job's
+optimizer computes, in element order within a row and in write-back order
+between rows. From a seed of 1 the first two steps give ``r16 = 0xB6DB`` and
+``0x68A3``. With two lanes the hardware takes two steps per cycle.
+
+LB optimizer
+------------
+
+In LB the row elements are bfloat16, and the slot, LR, EPS and the state word
+are binary32. OPTCFG and the fraction bits F are not used.
+
+- SGD: ``w' = bf16(sub(f32(w[e]), mul(LR, g[e])))``.
+- Adagrad: the squares ``sq[e] = mul(g[e], g[e])`` are summed in twelve partial
+  sums. Partial j (j = 0 to 11) starts at +0 and adds the squares of elements
+  ``e = j, j + 12, j + 24, ...`` in ascending order. The partials are then
+  reduced as ``sumsq = ((P0 + P1) + (P2 + P3)) + ((P4 + P5) + (P6 + P7)) +
+  ((P8 + P9) + (P10 + P11))``, where every ``+`` is ``add``, the first two
+  groups are added first and the third group last. Then::
+
+     mean = mul(sumsq, RB[dim])
+     s'   = add(s, mean)
+     v    = add(s', EPS)
+     a    = mul(LR, rsqrt(v))
+     w'   = bf16(sub(f32(w[e]), mul(g[e], a)))
+
+  The twelve partials match four lanes that each keep three interleaved sums
+  for a three-stage adder.
+
+``rsqrt(v)`` reuses the LQ table and Newton step. A NaN or negative v gives
+the canonical NaN, a zero gives +inf and +inf gives +0. Otherwise v (normal
+or subnormal) is written as ``m * 2^E`` with m in [1, 2). When E is odd, m is
+doubled and E lowered by one, so that m lies in [1, 4) and E is even. With
+``mq = floor(m * 2^14)`` (16 bits) and ``i = mq[15:10]``, the seed and
+Newton step above give y1, and
+``rsqrt(v) = y1 * 2^-16 * 2^(-E/2)``, which binary32 holds exactly.
+
+Delta and key (SELECT_PACK)
+---------------------------
+
+For region element i, with ``cur`` and ``snap`` the row elements of the table
+and of the snapshot and ``res`` the residual-in word:
+
+===== ================================================ ==========================================
+Build acc                                              key
+===== ================================================ ==========================================
+LQ    ``sat32((cur - snap) + res)``                    ``min(|acc|, 2^31 - 1)``
+LB    ``add(sub(f32(cur), f32(snap)), res)``           acc bits with bit 31 cleared, zero for NaN
+===== ================================================ ==========================================
+
+In LQ ``cur - snap`` is exact in 17 bits and acc keeps the table's F fraction
+bits. Keys are compared as unsigned 32-bit integers. For binary32 the order
+of these keys is the order of magnitudes, with +inf above every finite value.
+A zero key is never selected. A NaN acc is counted and, by its zero key, never
+selected.
+
+Quantization (SELECT_PACK)
+--------------------------
+
+Each packet sends its entries either as INT8 values with one power-of-two
+scale ``2^x`` or as raw 16-bit values. Here ``kmax`` is the largest key among
+the packet's entries.
+
+INT8 scale
+~~~~~~~~~~
+
+``x0`` is the smallest integer with ``kmax <= 127 * 2^x0``. The exponent sent
+is ``x = min(max(x0, lo), 15)`` with ``lo = 0`` in LQ and ``lo = -24`` in LB.
+The upper limit is the largest FP16 power of two, and the lower limit in LB
+is the smallest FP16 subnormal. In LQ the scale counts units of the
+accumulator's least significant bit, so the value it stands for is
+``2^(x - F)``.
+
+- LQ: with t the bit length of kmax (1 to 31), ``x0`` is ``t - 7``, plus one
+  when ``kmax > 127 * 2^(t - 7)``.
+- LB: with kmax the binary32 ``1.f * 2^E``, ``x0`` is ``E - 6`` when the
+  fraction field is at most ``0x7E0000`` and ``E - 5`` otherwise. A
+  subnormal kmax gives ``x = -24`` and +inf gives ``x = 15``.
+
+The scale field holds the FP16 bits of ``2^x``: ``(x + 15) << 10`` for x from
+-14 to 15 and ``1 << (x + 24)`` for x from -24 to -15.
+
+INT8 values and residuals
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each entry's value is ``val = acc / 2^x`` rounded to the nearest integer with
+halves to even, then clamped to -127 .. 127. The hardware forms it by shifting
+acc, and the clamp only acts when x was limited to 15. The residual written
+back for the entry is:
+
+- LQ: ``acc - val * 2^x``, exact in int32.
+- LB: ``sub(acc, val * 2^x)``, where ``val * 2^x`` is exact in binary32.
+
+Raw values and residuals
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- LQ: ``val = sat16(acc)``, sent as int16, and the residual is ``acc - val``.
+- LB: ``val = bf16(acc)``, sent as bfloat16, and the residual is
+  ``sub(acc, f32(val))``.
+
+Error feedback invariant
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In LQ, for every element of the region, the residual-in word plus
+``cur - snap`` equals the dequantized sent value (``val * 2^x`` or ``val``, zero
+for an element not sent) plus the residual-out word, exactly. The one
+exception is an element whose acc saturated, which needs a residual-in within
+2^16 of the int32 limits. In LB the same relation holds up to the rounding of
+``add`` and ``sub``.
