@@ -1,0 +1,60 @@
+# Synthesis script; every input comes from the environment set by tools/synth.sh.
+
+proc list_words {path} {
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  set words {}
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    set line [string trim $line]
+    if {$line ne ""} {
+      lappend words $line
+    }
+  }
+  return $words
+}
+
+# LIBRARIES
+read_liberty $::env(SYNTH_STD_LIB)
+foreach lib $::env(SYNTH_MACRO_LIBS) {
+  read_liberty $lib
+}
+read_lef -tech $::env(SYNTH_TECH_LEF)
+foreach lef $::env(SYNTH_CELL_LEFS) {
+  read_lef -library $lef
+}
+set_dont_use {sg13g2_sighold sg13g2_lgcp_1 sg13g2_slgcp_1}
+set_thread_count $::env(SYNTH_THREADS)
+set_design_rules -same_polarity
+
+# DESIGN
+set sources {}
+set includes {}
+foreach word [list_words $::env(SYNTH_LIST)] {
+  if {[regexp {^\+incdir\+(.*?)\+?$} $word -> dir]} {
+    lappend includes $dir
+  } else {
+    lappend sources $word
+  }
+}
+set options [list -top $::env(SYNTH_TOP) -ignore_assertions]
+foreach dir $includes {
+  lappend options -include $dir
+}
+read_rtl {*}$options {*}$sources
+link_design $::env(SYNTH_TOP)
+read_sdc $::env(SYNTH_SDC)
+
+# BUILD
+synthesize -effort medium
+
+# REPORTS
+set out $::env(SYNTH_OUT)
+report_results > $out/results.rpt
+report_results
+report_checks -path_count 20 > $out/timing.rpt
+report_checks -path_count 20 -format end > $out/timing_summary.rpt
+report_cell_usage > $out/area.rpt
+report_memories > $out/memories.rpt
+write_netlist $out/$::env(SYNTH_TOP).v
