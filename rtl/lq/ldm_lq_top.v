@@ -40,7 +40,6 @@ module ldm_lq_top (
 );
 
   localparam integer BUS_BYTES = 4;
-  localparam integer BUS_W = 32;
 
   wire        core_rst_n;
 

@@ -1,0 +1,103 @@
+# Loudi-EMB build entry points. Tool commands live in tools/tools.mk.
+
+BUILD ?= build
+JOBS  ?= $(shell nproc 2>/dev/null || echo 2)
+
+# SHIPPED BUILDS
+LQ_TOP     := ldm_lq_top
+LQ_RTL_F   := rtl/ldm_lq.f
+LQ_SYN_F   := rtl/ldm_lq_syn.f
+CHECKERS_F := dv/checkers/checkers.f
+INCLUDE    := rtl/include
+
+# LINT WAIVERS
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS     := rtl/lint/slang.args
+
+# TEST FRAGMENTS
+TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk
+
+# PROTOCOL MODELS
+MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
+
+SDC := syn/ldm_lq.sdc
+
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments model synth clean
+
+all: lint elab test
+
+help:
+	@echo "make lint     Verilator -Wall and slang on the LQ build with checkers"
+	@echo "make elab     design-rule elaboration (latches, loops, drivers)"
+	@echo "make test     unit and top-level tests"
+	@echo "make model    Murphi protocol models (not in CI)"
+	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
+
+include tools/tools.mk
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator: $(VERILATOR_WAIVERS)
+	$(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $(LQ_TOP) \
+	  $(VERILATOR_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
+
+lint-slang: $(SLANG_WAIVERS)
+	$(SLANG) --top $(LQ_TOP) -I $(INCLUDE) -Wextra -Werror \
+	  -f $(SLANG_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
+
+# TESTS
+-include $(TEST_FRAGMENTS)
+
+test: test-fragments
+	$(MAKE) --no-print-directory test-top test-gather
+
+test-fragments:
+	@missing=0; for f in $(TEST_FRAGMENTS); do \
+	  if [ ! -f $$f ]; then echo "missing test fragment $$f"; missing=1; fi; \
+	done; exit $$missing
+
+# PROTOCOL MODELS
+# The old-rule run must end in the deadlock that the shared-slot rule removes.
+# The wide run checks the same rule with more slots and requests.
+MODEL_DIR := $(BUILD)/model
+model_expect = $(if $(filter ldm_rob_oldrule,$(1)),deadlock,pass)
+
+model: $(foreach m,$(MODELS),$(MODEL_DIR)/$(m).result)
+	@cat $^
+
+$(MODEL_DIR)/ldm_rob.m: model/ldm_rob.m
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(MODEL_DIR)/ldm_slot.m: model/ldm_slot.m
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(MODEL_DIR)/ldm_rob_oldrule.m: model/ldm_rob.m
+	@mkdir -p $(@D)
+	sed -E 's/^(  OLD_RULE:) false;/\1 true;/' $< >$@
+	grep -q '^  OLD_RULE: true;' $@
+
+$(MODEL_DIR)/ldm_rob_wide.m: model/ldm_rob.m
+	@mkdir -p $(@D)
+	sed -E -e 's/^(  NSLOT:) 2;/\1 4;/' -e 's/^(  NREQ:) 2;/\1 3;/' \
+	  -e 's/^(  MAXVER:) 2;/\1 3;/' $< >$@
+	grep -q '^  NSLOT: 4;' $@
+	grep -q '^  NREQ: 3;' $@
+
+$(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
+	$(RUMUR) --output $@ $<
+
+$(MODEL_DIR)/%.bin: $(MODEL_DIR)/%.c
+	$(CC) -std=c11 -O2 -mcx16 -o $@ $< -lpthread
+
+$(MODEL_DIR)/%.result: $(MODEL_DIR)/%.bin model/run_model.sh
+	@rm -f $@.fail
+	model/run_model.sh $< $@ $(call model_expect,$*)
+
+# Keep the generated models and verifiers between runs
+.SECONDARY:
+
+clean:
+	rm -rf $(BUILD)

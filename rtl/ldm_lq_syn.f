@@ -1,0 +1,42 @@
+// LQ build for synthesis, SG13G2 macros and clock gate cell
++incdir+rtl/include
+
+// WRAPPERS
+rtl/wrap/ldm_fifo.v
+rtl/wrap/ldm_ram_1p.v
+rtl/wrap/ldm_ram_2p.v
+rtl/wrap/ldm_reset_sync.v
+rtl/wrap/ldm_sync.v
+rtl/wrap/sg13g2/ldm_clk_gate.v
+rtl/wrap/sg13g2/ldm_macro_1p_1024x32.v
+rtl/wrap/sg13g2/ldm_macro_1p_256x32.v
+rtl/wrap/sg13g2/ldm_macro_1p_512x32.v
+rtl/wrap/sg13g2/ldm_macro_2p_1024x32.v
+rtl/wrap/sg13g2/ldm_macro_2p_256x32.v
+rtl/wrap/sg13g2/ldm_macro_2p_512x32.v
+
+// CORE
+rtl/core/ldm_cmd.v
+rtl/core/ldm_cmd_check.v
+rtl/core/ldm_cmd_fence.v
+rtl/core/ldm_cmd_fetch.v
+rtl/core/ldm_core.v
+rtl/core/ldm_gather.v
+rtl/core/ldm_gather_align.v
+rtl/core/ldm_gather_req.v
+rtl/core/ldm_idx.v
+rtl/core/ldm_idx_fetch.v
+rtl/core/ldm_idx_fifo.v
+rtl/core/ldm_idx_rows.v
+rtl/core/ldm_mul16.v
+rtl/core/ldm_pool.v
+rtl/core/ldm_pool_lane_i16.v
+rtl/core/ldm_pool_wr.v
+rtl/core/ldm_pwr.v
+rtl/core/ldm_regs.v
+rtl/core/ldm_wr.v
+
+// LQ TOP LEVEL
+rtl/lq/ldm_ahb_mst.v
+rtl/lq/ldm_apb_slv.v
+rtl/lq/ldm_lq_top.v

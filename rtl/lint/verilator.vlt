@@ -1,0 +1,25 @@
+`verilator_config
+
+// The include files hold shared constants (LDM_*), and each module uses only a few
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*"
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'LDM_*"
+
+// The synchronizer chain is clocked data inside and the core's asynchronous reset at its end
+lint_off -rule SYNCASYNCNET -file "*rtl/wrap/ldm_reset_sync.v"
+
+// Bound checkers take whole channels and read only what their properties need
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*"
+
+// Checker scoreboards are procedural models that update their own variables in clocked blocks
+lint_off -rule BLKSEQ -file "*dv/checkers/*"
+
+// The testbench observes the gate enables and SRAM selects by hierarchical name
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'core_gate_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'core_sram_sel_any'*"
+
+// Read responses of the training and upload clients have no consumer until those units are built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'rd_rsp_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_ack_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_req_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_dat_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'rd_req_ready'*"
