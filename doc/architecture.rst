@@ -135,8 +135,11 @@ one read-modify-write per cycle: read, register the macro output, add (one
 saturating stage in LQ, the three-stage binary32 adder in LB) and write. A
 small table of the slots in flight blocks any access to slot s, contribution
 or read-out, while an earlier read-modify-write of s is still in the
-pipeline. The first contribution after allocation, marked by the first-touch
-bit, writes instead of adding. Read-outs for an eviction or an UPDATE flush
+pipeline. The interlock covers every stage between a slot's read and its
+write. The first contribution after allocation writes instead of adding. Its
+write flag is decided at the tag compare and travels with the contribution,
+because a first-touch flop read at issue could be cleared by a queued
+contribution of the slot's previous row. Read-outs for an eviction or an UPDATE flush
 travel in order with the contributions, so a read-out sees every earlier
 contribution.
 
@@ -337,6 +340,12 @@ that holds no slot, so every client of the running job can always make
 progress (the generalization of the held-back last slot). ``LDM_RC_CMD`` is
 never in ``job_rd_active``, because descriptor prefetch may wait for the end
 of the job.
+
+A client's bursts go out on the memory port in its request order, and a burst
+that waits on a hazard entry holds back the client's later bursts. The
+message model showed why: a later read of a row that passed an earlier one
+took the row's held-row entry, and the earlier read then waited on an entry
+that only its own write-back could clear.
 
 A read request waits in the read engine while any byte of any of its bursts
 overlaps a valid hazard entry. The hazard vector is sampled in the cycle the
