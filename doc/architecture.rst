@@ -448,3 +448,29 @@ Clock gates and observation
 collected in ``ldm_core`` as ``core_gate_en`` and every SRAM wrapper's select
 is ORed into ``core_sram_sel_any``. The testbench observes these two signals
 by hierarchical name.
+
+Selected-element stream
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``ldm_topk`` hands the elements that the emit pass selects to ``ldm_pkt`` in
+ascending region index.
+
+============= ===== ==============================================================
+Signal        Width Meaning
+============= ===== ==============================================================
+``se_valid``  1     entry
+``se_ready``  1     entry taken
+``se_index``  21    region index *i* of the element
+``se_acc``    32    its acc (int32 in LQ, binary32 in LB)
+``se_end``    1     last entry of the job; carries no element
+============= ===== ==============================================================
+
+Exactly one ``se_end`` entry is sent per SELECT_PACK that passed its checks,
+also when nothing is selected. ``ldm_pkt`` closes its last packet at
+``se_end``. While the upload ring is full, ``se_ready`` stays low and the
+emit pass waits.
+
+SELECT_PACK units report as the other units do: ``dfb_*``, ``topk_*``,
+``pkt_*`` and ``upq_*`` bundles of ``done``, ``fail``, ``code``, ``item`` and
+``addr``. ``upq_count`` gives the packets published, which becomes the status
+block's COUNT, and ``topk_passes`` and ``dfb_nan`` give word 14.
