@@ -377,7 +377,8 @@ Signal              Width   Meaning
 =================== ======= ===========================================================
 
 A request of *n* bytes carries ``ceil(n / BUS_BYTES)`` data words, sent after
-or together with the request. ``ldm_wr`` realigns them to the bus, splits
+or together with the request. A client must deliver the data of an accepted
+request without waiting on other memory traffic. ``ldm_wr`` realigns them to the bus, splits
 them into bursts and drives the byte strobes. A unit is a run of requests of
 one client linked by ``wr_req_more`` (a row and its state word). Once the
 first burst of a unit has been issued, the rest of the unit is issued even
@@ -405,7 +406,9 @@ channels. ``ar``/``aw`` carry an ID of 3 bits, a bus-aligned address and a
 length of 1 to 16 beats (``len`` is beats minus one). A burst never crosses
 ``BURST_BOUND``. Read data may return in any order between IDs and may
 interleave by beat. ``r_err`` and ``b_err`` flag a bus error. Write data
-follows the order of ``aw``. The read engine uses the reorder slot number as
+follows the order of ``aw``. The write engine presents a burst's ``w``
+beats from the cycle its ``aw`` is presented, once the whole burst is
+buffered, so ``w`` may be accepted before ``aw``. The read engine uses the reorder slot number as
 ID and never reuses an ID before its last beat has returned.
 
 Lookup stream
