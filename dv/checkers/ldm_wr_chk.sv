@@ -1,0 +1,331 @@
+// Bound checker for the write engine: client and memory handshakes, hazard entries, bursts and acks.
+module ldm_wr_chk #(
+    parameter integer NWC         = 7,
+    parameter integer BUS_BYTES   = 4,
+    parameter integer BURST_BOUND = 1024,
+    parameter integer NHAZ        = 8,
+    parameter integer BUS_W       = BUS_BYTES * 8
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    wr_stop,
+    input wire [         NWC-1:0] wr_req_valid,
+    input wire [         NWC-1:0] wr_req_ready,
+    input wire [      NWC*32-1:0] wr_req_addr,
+    input wire [       NWC*9-1:0] wr_req_bytes,
+    input wire [      NWC*24-1:0] wr_req_item,
+    input wire [         NWC-1:0] wr_req_more,
+    input wire [         NWC-1:0] wr_req_barrier,
+    input wire [         NWC-1:0] wr_dat_valid,
+    input wire [         NWC-1:0] wr_dat_ready,
+    input wire [   NWC*BUS_W-1:0] wr_dat_data,
+    input wire [         NWC-1:0] wr_dat_last,
+    input wire [         NWC-1:0] wr_ack_valid,
+    input wire [         NWC-1:0] wr_ack_err,
+    input wire [        NHAZ-1:0] haz_valid,
+    input wire [     NHAZ*32-1:0] haz_lo,
+    input wire [     NHAZ*32-1:0] haz_hi,
+    input wire                    mem_aw_valid,
+    input wire                    mem_aw_ready,
+    input wire [             2:0] mem_aw_id,
+    input wire [            31:0] mem_aw_addr,
+    input wire [             3:0] mem_aw_len,
+    input wire                    mem_w_valid,
+    input wire                    mem_w_ready,
+    input wire [       BUS_W-1:0] mem_w_data,
+    input wire [   BUS_BYTES-1:0] mem_w_strb,
+    input wire                    mem_w_last,
+    input wire                    mem_b_valid,
+    input wire                    mem_b_ready,
+    input wire [             2:0] mem_b_id,
+    input wire                    mem_b_err,
+    input wire [$clog2(NHAZ)-1:0] acc_entry,
+    input wire                    aw_push,
+    input wire                    aw_room,
+    input wire                    beat_push,
+    input wire                    beat_room
+);
+
+  localparam integer LB = $clog2(BUS_BYTES);
+
+  // RESET
+  // The reset is sampled on the clock here only to check the outputs while it is held.
+  /* verilator lint_off SYNCASYNCNET */
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> (wr_req_ready == '0 && wr_dat_ready == '0 &&
+                                               wr_ack_valid == '0 && !mem_aw_valid && !mem_w_valid));
+  /* verilator lint_on SYNCASYNCNET */
+
+  // CLIENT HANDSHAKES
+  genvar g;
+  generate
+    for (g = 0; g < NWC; g++) begin : g_client
+      a_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req_valid[g] && !wr_req_ready[g] |=> wr_req_valid[g] &&
+          $stable(
+          {wr_req_addr[g*32+:32], wr_req_bytes[g*9+:9], wr_req_item[g*24+:24],
+                   wr_req_more[g], wr_req_barrier[g]}
+      ));
+
+      a_dat_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_dat_valid[g] && !wr_dat_ready[g] |=> wr_dat_valid[g] &&
+          $stable(
+          {wr_dat_data[g*BUS_W+:BUS_W], wr_dat_last[g]}
+      ));
+
+      a_req_shape :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req_valid[g] |-> !wr_req_addr[g*32] && !wr_req_bytes[g*9] &&
+          wr_req_bytes[g*9+:9] >= 9'd2 && wr_req_bytes[g*9+:9] <= 9'd256);
+
+      a_hazard_visible :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req_valid[g] && wr_req_ready[g] |=> haz_valid[$past(
+          acc_entry
+      )] && haz_lo[$past(
+          acc_entry
+      )*32+:32] == $past(
+          wr_req_addr[g*32+:32]
+      ) && haz_hi[$past(
+          acc_entry
+      )*32+:32] == $past(
+          wr_req_addr[g*32+:32] + {23'd0, wr_req_bytes[g*9+:9]}
+      ));
+    end
+  endgenerate
+
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_req_valid & wr_req_ready));
+
+  // INTERNAL QUEUES
+  a_aw_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_push |-> aw_room);
+
+  a_w_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room);
+
+  // MEMORY PORT HANDSHAKES
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_aw_valid && !mem_aw_ready |=> mem_aw_valid &&
+      $stable(
+      {mem_aw_id, mem_aw_addr, mem_aw_len}
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
+      {mem_w_data, mem_w_strb, mem_w_last}
+  ));
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_b_valid && !mem_b_ready |=> mem_b_valid && $stable(
+      {mem_b_id, mem_b_err}
+  ));
+
+  // BURST SHAPE
+  a_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_aw_valid |-> (mem_aw_addr % BUS_BYTES) == 0);
+
+  a_aw_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_aw_valid |-> int'(mem_aw_addr % BURST_BOUND) + (int'(mem_aw_len) + 1) * BUS_BYTES <= BURST_BOUND);
+
+  a_aw_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> haz_valid[mem_aw_id]);
+
+  a_w_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid |-> mem_w_strb != '0);
+
+  a_b_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> haz_valid[mem_b_id]);
+
+  // TRANSACTION MODEL
+  // Entries are followed from acceptance to ack through the memory port's IDs.
+  int               acc_q       [ NWC] [$];
+  int               aw_len_q    [   $];
+  int               w_owner_q   [   $];
+  bit [BUS_BYTES:0] w_q         [   $];
+  int               w_beat;
+  int               unit_count;
+  bit               unit_open   [ NWC];
+  int               unit_of     [ NWC];
+  bit               unit_started[int];
+  bit               ent_cont    [NHAZ];
+  int               ent_unit    [NHAZ];
+  bit               ent_seen_aw [NHAZ];
+  bit               ent_err     [NHAZ];
+  bit               ent_barrier [NHAZ];
+  bit [   NHAZ-1:0] ent_wait    [NHAZ];
+  int               ent_out     [NHAZ];
+  int               ent_beats   [NHAZ];
+  int               ent_expect  [NHAZ];
+  bit [   NHAZ-1:0] open_set;
+  bit [   NHAZ-1:0] haz_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NWC; c++) begin
+        acc_q[c].delete();
+        unit_open[c] = 0;
+        unit_of[c]   = 0;
+      end
+      aw_len_q.delete();
+      w_owner_q.delete();
+      w_q.delete();
+      unit_started.delete();
+      w_beat = 0;
+      unit_count = 0;
+      open_set = '0;
+      haz_before = '0;
+      for (int e = 0; e < NHAZ; e++) begin
+        ent_out[e]  = 0;
+        ent_wait[e] = '0;
+      end
+    end else begin
+      // hazard entries stay visible while a response is owed
+      for (int e = 0; e < NHAZ; e++) begin
+        if (haz_before[e] && !haz_valid[e]) begin
+          a_hazard_held : assert (ent_out[e] == 0);
+        end
+      end
+      haz_before = haz_valid;
+
+      // acks in request order, after every response of the request
+      for (int c = 0; c < NWC; c++) begin
+        if (wr_ack_valid[c]) begin
+          int e;
+          a_ack_accepted : assert (acc_q[c].size() > 0);
+          if (acc_q[c].size() > 0) begin
+            e = acc_q[c].pop_front();
+            a_ack_complete : assert (ent_out[e] == 0 && !haz_valid[e]);
+            a_ack_error : assert (wr_ack_err[c] == (ent_err[e] || !ent_seen_aw[e]));
+            a_ack_beats : assert (!ent_seen_aw[e] || ent_err[e] || ent_beats[e] == ent_expect[e]);
+            if (ent_cont[e]) begin
+              a_unit_whole : assert (ent_seen_aw[e] == unit_started.exists(ent_unit[e]));
+            end
+            open_set[e] = 1'b0;
+            for (int k = 0; k < NHAZ; k++) ent_wait[k][e] = 1'b0;
+          end
+        end
+      end
+
+      // write responses
+      if (mem_b_valid && mem_b_ready) begin
+        a_b_expected : assert (ent_out[mem_b_id] > 0);
+        ent_out[mem_b_id]--;
+        if (mem_b_err) ent_err[mem_b_id] = 1'b1;
+      end
+
+      // bursts and barriers
+      if (mem_aw_valid && mem_aw_ready) begin
+        int e;
+        e = int'(mem_aw_id);
+        if (ent_barrier[e] && !ent_seen_aw[e]) begin
+          a_barrier_order : assert (ent_wait[e] == '0);
+        end
+        if (!ent_cont[e]) unit_started[ent_unit[e]] = 1'b1;
+        ent_seen_aw[e] = 1'b1;
+        ent_out[e]++;
+        aw_len_q.push_back(mem_aw_len + 1);
+        w_owner_q.push_back(e);
+      end
+
+      // write data against the oldest open burst; W may run ahead of AW
+      if (mem_w_valid && mem_w_ready) w_q.push_back({mem_w_last, mem_w_strb});
+      while (w_q.size() > 0 && aw_len_q.size() > 0) begin
+        bit [BUS_BYTES:0] beat;
+        beat = w_q.pop_front();
+        w_beat++;
+        ent_beats[w_owner_q[0]]++;
+        a_w_last : assert (beat[BUS_BYTES] == (w_beat == aw_len_q[0]));
+        if (w_beat == aw_len_q[0]) begin
+          void'(aw_len_q.pop_front());
+          void'(w_owner_q.pop_front());
+          w_beat = 0;
+        end
+      end
+
+      // acceptance
+      for (int c = 0; c < NWC; c++) begin
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          int e;
+          int off;
+          int bytes;
+          e = int'(acc_entry);
+          off = int'(wr_req_addr[c*32+:LB]);
+          bytes = int'(wr_req_bytes[c*9+:9]);
+          a_entry_free : assert (!open_set[e]);
+          acc_q[c].push_back(e);
+          if (!unit_open[c]) begin
+            unit_count++;
+            unit_of[c] = unit_count;
+          end
+          ent_cont[e] = unit_open[c];
+          ent_unit[e] = unit_of[c];
+          unit_open[c] = wr_req_more[c];
+          ent_seen_aw[e] = 1'b0;
+          ent_err[e] = 1'b0;
+          ent_out[e] = 0;
+          ent_beats[e] = 0;
+          ent_expect[e] = (off + bytes + BUS_BYTES - 1) / BUS_BYTES;
+          ent_barrier[e] = wr_req_barrier[c];
+          ent_wait[e] = wr_req_barrier[c] ? (open_set & ~(NHAZ'(1) << e)) : '0;
+          open_set[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind ldm_wr ldm_wr_chk #(
+    .NWC        (NWC),
+    .BUS_BYTES  (BUS_BYTES),
+    .BURST_BOUND(BURST_BOUND),
+    .NHAZ       (NHAZ),
+    .BUS_W      (BUS_W)
+) u_ldm_wr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_stop       (wr_stop),
+    .wr_req_valid  (wr_req_valid),
+    .wr_req_ready  (wr_req_ready),
+    .wr_req_addr   (wr_req_addr),
+    .wr_req_bytes  (wr_req_bytes),
+    .wr_req_item   (wr_req_item),
+    .wr_req_more   (wr_req_more),
+    .wr_req_barrier(wr_req_barrier),
+    .wr_dat_valid  (wr_dat_valid),
+    .wr_dat_ready  (wr_dat_ready),
+    .wr_dat_data   (wr_dat_data),
+    .wr_dat_last   (wr_dat_last),
+    .wr_ack_valid  (wr_ack_valid),
+    .wr_ack_err    (wr_ack_err),
+    .haz_valid     (haz_valid),
+    .haz_lo        (haz_lo),
+    .haz_hi        (haz_hi),
+    .mem_aw_valid  (mem_aw_valid),
+    .mem_aw_ready  (mem_aw_ready),
+    .mem_aw_id     (mem_aw_id),
+    .mem_aw_addr   (mem_aw_addr),
+    .mem_aw_len    (mem_aw_len),
+    .mem_w_valid   (mem_w_valid),
+    .mem_w_ready   (mem_w_ready),
+    .mem_w_data    (mem_w_data),
+    .mem_w_strb    (mem_w_strb),
+    .mem_w_last    (mem_w_last),
+    .mem_b_valid   (mem_b_valid),
+    .mem_b_ready   (mem_b_ready),
+    .mem_b_id      (mem_b_id),
+    .mem_b_err     (mem_b_err),
+    .acc_entry     (acc_entry_q),
+    .aw_push       (burst_end),
+    .aw_room       (aw_in_ready),
+    .beat_push     (push),
+    .beat_room     (wb_count_q != W_FULL)
+);
