@@ -1,0 +1,33 @@
+// Bound checker for every flop FIFO of the index fetcher and pooling.
+module ldm_idx_fifo_chk #(
+    parameter integer DEPTH = 8,
+    parameter integer CNTW  = 4,
+    parameter integer PUSHW = 1
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             clear,
+    input wire [PUSHW-1:0] push_count,
+    input wire             pop,
+    input wire [ CNTW-1:0] count,
+    input wire             empty,
+    input wire             full
+);
+
+  // LEVEL
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+                   (32'(count) + 32'(push_count) - 32'(pop)) <= DEPTH);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) pop |-> !empty);
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (empty == (count == 0)) && (full == (32'(count) == DEPTH)));
+
+endmodule
+
+bind ldm_idx_fifo ldm_idx_fifo_chk #(
+    .DEPTH(DEPTH),
+    .CNTW (CNTW),
+    .PUSHW(PUSHW)
+) u_ldm_idx_fifo_chk (.*);
