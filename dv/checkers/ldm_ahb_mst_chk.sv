@@ -44,6 +44,18 @@ module ldm_ahb_mst_chk (
     input wire        b_room
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam [1:0] IDLE = 2'b00;
   localparam [1:0] BUSY = 2'b01;
   localparam [1:0] NONSEQ = 2'b10;
@@ -62,38 +74,38 @@ module ldm_ahb_mst_chk (
   // RESPONSE QUEUES
   // Reads and write bursts are started only with room reserved for their responses.
   a_r_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) r_push |-> r_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) r_push |-> r_room);
 
   a_b_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) b_push |-> b_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) b_push |-> b_room);
 
   // FIXED SIGNALS
   a_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) hprot == 4'b0011 && !hmastlock);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) hprot == 4'b0011 && !hmastlock);
 
   // WAIT STATES
   a_hold_address :
-  assert property (@(posedge clk) disable iff (!rst_n) !hready && !hresp |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !hready && !hresp |=> $stable(
       {htrans, haddr, hwrite, hsize, hburst}
   ));
 
   a_error_cancel_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       !hready && hresp |=> htrans == IDLE || $stable(
       {htrans, haddr, hwrite, hsize, hburst}
   ));
 
   // SIZE AND ALIGNMENT
   a_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       htrans[1] |-> hsize == 3'b010 || (hsize == 3'b001 && hburst == SINGLE && hwrite));
 
   a_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       htrans[1] |-> (hsize == 3'b010 ? haddr[1:0] == 2'b00 : !haddr[0]));
 
   a_seq_not_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) htrans == SEQ |-> haddr[9:0] != 10'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) htrans == SEQ |-> haddr[9:0] != 10'd0);
 
   // BURST STATE
   // Tracked from address phases taken by the slave.
@@ -158,63 +170,63 @@ module ldm_ahb_mst_chk (
   end
 
   a_seq_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       htrans == SEQ |-> in_burst && (!fixed_len || beats_left > 0) && haddr == next_addr &&
                         hsize == burst_size && hburst == burst_type && hwrite == burst_write);
 
   a_busy_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       htrans == BUSY |-> in_burst && (!fixed_len || beats_left > 0) && haddr == next_addr &&
                          hsize == burst_size && hburst == burst_type);
 
   a_hold_wdata :
-  assert property (@(posedge clk) disable iff (!rst_n) data_phase_write && !hready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) data_phase_write && !hready |=> $stable(
       hwdata
   ));
 
   // MEMORY PORT HANDSHAKES
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_ar_valid && !mem_ar_ready |=> mem_ar_valid && $stable(
       {mem_ar_id, mem_ar_addr, mem_ar_len}
   ));
 
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_aw_valid && !mem_aw_ready |=> mem_aw_valid && $stable(
       {mem_aw_id, mem_aw_addr, mem_aw_len}
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
       {mem_w_data, mem_w_strb, mem_w_last}
   ));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_r_valid && !mem_r_ready |=> mem_r_valid &&
       $stable(
       {mem_r_id, mem_r_data, mem_r_last, mem_r_err}
   ));
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_b_valid && !mem_b_ready |=> mem_b_valid && $stable(
       {mem_b_id, mem_b_err}
   ));
 
   a_ar_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_ar_valid |-> mem_ar_addr[1:0] == 2'b00 && int'(mem_ar_addr[9:0]) + (int'(mem_ar_len) + 1) * 4 <= 1024);
 
   a_aw_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_aw_valid |-> mem_aw_addr[1:0] == 2'b00 && int'(mem_aw_addr[9:0]) + (int'(mem_aw_len) + 1) * 4 <= 1024);
 
   // Addresses and lengths are even, so a beat covers a word or one halfword.
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_w_valid |-> mem_w_strb == 4'b1111 || mem_w_strb == 4'b0011 || mem_w_strb == 4'b1100);
 
   // RESPONSE ORDER

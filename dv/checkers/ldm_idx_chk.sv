@@ -52,6 +52,18 @@ module ldm_idx_chk #(
     input wire idx_fail
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam integer IPW = BUS_W / 32;
 
   wire           lk_take = lk_valid && lk_ready;
@@ -115,7 +127,7 @@ module ldm_idx_chk #(
 
   // CLIENT HANDSHAKES
   a_bag_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    bag_req_valid && !bag_req_ready |=> bag_req_valid &&
                    $stable(
       bag_req_addr
@@ -123,11 +135,11 @@ module ldm_idx_chk #(
       bag_req_bytes
   ));
   a_bag_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    bag_req_valid |-> !bag_req_addr[0] && !bag_req_bytes[0] &&
                    (bag_req_bytes != 9'd0) && (bag_req_bytes <= 9'd256));
   a_bag_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    bag_rsp_valid && !bag_rsp_ready |=> bag_rsp_valid &&
                    $stable(
       bag_rsp_data
@@ -137,9 +149,9 @@ module ldm_idx_chk #(
       bag_rsp_err
   ));
   a_bag_rsp_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) bag_rsp_valid |-> !route_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) bag_rsp_valid |-> !route_empty);
   a_row_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    row_req_valid && !row_req_ready |=> row_req_valid &&
                    $stable(
       row_req_addr
@@ -147,56 +159,56 @@ module ldm_idx_chk #(
       row_req_bytes
   ));
   a_row_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    row_req_valid |-> !row_req_addr[0] && (row_req_bytes == {cfg_dim, 1'b0}));
   a_row_req_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) row_req_valid |-> active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_req_valid |-> active);
 
   // LOOKUP STREAM
   a_lk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_valid && !lk_ready |=> lk_valid && $stable(
       {lk_weight, lk_count, lk_first, lk_last, lk_empty, lk_end, lk_bag, lk_pos, lk_addr}
   ));
   a_lk_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> job_open && !end_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lk_valid |-> job_open && !end_seen);
   a_lk_bag_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_take && !lk_end |-> (lk_first == !in_bag));
   a_lk_bag_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_take && !lk_end && lk_first |-> lk_bag == next_bag);
   a_lk_bag_same :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_take && !lk_end && !lk_first |-> (lk_bag == bag_now) &&
                    (lk_pos == pos_now + 24'd1));
   a_lk_empty_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_take && lk_empty |-> lk_first && lk_last && (lk_count == 6'd0) && !lk_end);
   a_lk_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_take && !lk_empty && !lk_end |-> (lk_count != 6'd0) && (lk_count <= 6'd32));
   a_lk_end_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_take && lk_end |-> !in_bag || stop_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lk_take && lk_end |-> !in_bag || stop_q);
 
   // RELEASE
   a_release_checked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    release_bag |-> !vd_empty && !vd_head[57] && !vd_head[24] && (bag_head[31:30] == 2'b00));
   a_release_after_indices :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    release_bag |-> (released + {26'd0, bag_head[29:24]}) <= passed);
 
   // REPORT
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) idx_done |-> job_open && end_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) idx_done |-> job_open && end_seen);
   a_go_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> !job_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !job_open);
   a_done_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    idx_done |-> route_empty && !bag_req_valid && !row_req_valid);
   a_fail_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) idx_fail |-> job_open || !active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) idx_fail |-> job_open || !active);
 
 endmodule
 

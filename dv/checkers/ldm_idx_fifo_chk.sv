@@ -14,6 +14,18 @@ module ldm_idx_fifo_chk #(
     input wire             full
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   // LEVEL
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -21,7 +33,7 @@ module ldm_idx_fifo_chk #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || clear) pop |-> !empty);
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    (empty == (count == 0)) && (full == (32'(count) == DEPTH)));
 
 endmodule

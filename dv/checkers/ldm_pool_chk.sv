@@ -38,6 +38,18 @@ module ldm_pool_chk #(
     input wire [15:0] pool_count
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam integer BUS_BYTES = BUS_W / 8;
 
   wire        req_take = out_req_valid && out_req_ready;
@@ -103,12 +115,12 @@ module ldm_pool_chk #(
 
   // CLIENT HANDSHAKES
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    out_req_valid && !out_req_ready |=> out_req_valid && $stable(
       {out_req_addr, out_req_bytes, out_req_item, out_req_more, out_req_barrier}
   ));
   a_dat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    out_dat_valid && !out_dat_ready |=> out_dat_valid &&
                    $stable(
       out_dat_data
@@ -116,57 +128,57 @@ module ldm_pool_chk #(
       out_dat_last
   ));
   a_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    out_req_valid |-> (out_req_addr[1:0] == 2'b00) && (out_req_bytes[1:0] == 2'b00) &&
                    (out_req_bytes != 9'd0) && (out_req_bytes <= 9'd256) && !out_req_more &&
                    !out_req_barrier);
   a_dat_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_take |-> words_owed != 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) dat_take |-> words_owed != 32'd0);
   a_dat_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    dat_take |-> out_dat_last == (expected_left == 32'd1));
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) out_ack_valid |-> acks_owed != 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) out_ack_valid |-> acks_owed != 32'd0);
   a_req_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) acks_owed < 32'd16);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) acks_owed < 32'd16);
 
   // ONE WRITE PER BAG
   // A bag's requests follow each other from its first element, and a later
   // request never goes back to an earlier bag.
   a_bag_continue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    req_take && any_write && (out_req_item == last_item) |->
                    (out_req_addr == next_addr) &&
                    (bag_bytes + {23'd0, out_req_bytes} <= {22'd0, cfg_dim, 2'b00}));
   a_bag_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    req_take && (!any_write || (out_req_item != last_item)) |->
                    (out_req_addr == bag_base) && ({1'b0, out_req_bytes} <= {cfg_dim, 2'b00}));
   a_bag_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    req_take && any_write |-> out_req_item >= last_item);
   a_bag_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    req_take |-> out_req_item < {8'd0, desc_bags});
 
   // BAG BUFFERS
   a_free_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (buf_free & ~buf_busy) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (buf_free & ~buf_busy) == 2'b00);
 
   // INTAKE
   a_no_rows_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) row_rsp_ready |-> active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_rsp_ready |-> active);
   a_no_lookups_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && lk_ready |-> !end_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lk_valid && lk_ready |-> !end_seen);
 
   // REPORT
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_done |-> job_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pool_done |-> job_open);
   a_done_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    pool_done |-> end_seen && (acks_owed == 32'd0) && (words_owed == 32'd0));
   a_go_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> !job_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !job_open);
   a_count_steps :
   assert property (@(posedge clk) disable iff (!rst_n || go) active && $past(
       active
@@ -174,7 +186,7 @@ module ldm_pool_chk #(
       pool_count
   ));
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> pool_count <= desc_bags);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) active |-> pool_count <= desc_bags);
 
 endmodule
 

@@ -46,6 +46,18 @@ module ldm_wr_chk #(
     input wire                    beat_room
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam integer LB = $clog2(BUS_BYTES);
 
   // RESET
@@ -61,7 +73,7 @@ module ldm_wr_chk #(
   generate
     for (g = 0; g < NWC; g++) begin : g_client
       a_req_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
           wr_req_valid[g] && !wr_req_ready[g] |=> wr_req_valid[g] &&
           $stable(
           {wr_req_addr[g*32+:32], wr_req_bytes[g*9+:9], wr_req_item[g*24+:24],
@@ -69,19 +81,19 @@ module ldm_wr_chk #(
       ));
 
       a_dat_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
           wr_dat_valid[g] && !wr_dat_ready[g] |=> wr_dat_valid[g] &&
           $stable(
           {wr_dat_data[g*BUS_W+:BUS_W], wr_dat_last[g]}
       ));
 
       a_req_shape :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
           wr_req_valid[g] |-> !wr_req_addr[g*32] && !wr_req_bytes[g*9] &&
           wr_req_bytes[g*9+:9] >= 9'd2 && wr_req_bytes[g*9+:9] <= 9'd256);
 
       a_hazard_visible :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
           wr_req_valid[g] && wr_req_ready[g] |=> haz_valid[$past(
           acc_entry
       )] && haz_lo[$past(
@@ -97,52 +109,52 @@ module ldm_wr_chk #(
   endgenerate
 
   a_one_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_req_valid & wr_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(wr_req_valid & wr_req_ready));
 
   // INTERNAL QUEUES
   a_aw_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_push |-> aw_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) aw_push |-> aw_room);
 
   a_w_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) beat_push |-> beat_room);
 
   // MEMORY PORT HANDSHAKES
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_aw_valid && !mem_aw_ready |=> mem_aw_valid &&
       $stable(
       {mem_aw_id, mem_aw_addr, mem_aw_len}
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
       {mem_w_data, mem_w_strb, mem_w_last}
   ));
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_b_valid && !mem_b_ready |=> mem_b_valid && $stable(
       {mem_b_id, mem_b_err}
   ));
 
   // BURST SHAPE
   a_aw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_aw_valid |-> (mem_aw_addr % BUS_BYTES) == 0);
 
   a_aw_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_aw_valid |-> int'(mem_aw_addr % BURST_BOUND) + (int'(mem_aw_len) + 1) * BUS_BYTES <= BURST_BOUND);
 
   a_aw_hazard :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> haz_valid[mem_aw_id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_aw_valid |-> haz_valid[mem_aw_id]);
 
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid |-> mem_w_strb != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_w_valid |-> mem_w_strb != '0);
 
   a_b_hazard :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> haz_valid[mem_b_id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_b_valid |-> haz_valid[mem_b_id]);
 
   // TRANSACTION MODEL
   // Entries are followed from acceptance to ack through the memory port's IDs.

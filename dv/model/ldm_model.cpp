@@ -1,0 +1,610 @@
+#include "ldm_model.h"
+
+#include <cstdio>
+#include <cstdarg>
+
+namespace ldm {
+
+const uint32_t kMeanReciprocal[33] = {
+    0,    65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282, 6554,
+    5958, 5461,  5041,  4681,  4369,  4096,  3855,  3641, 3449, 3277, 3121,
+    2979, 2849,  2731,  2621,  2521,  2427,  2341,  2260, 2185, 2114, 2048};
+
+namespace {
+
+std::string format(const char* pattern, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+bool overlaps(uint32_t a, uint32_t a_bytes, uint32_t b, uint32_t b_bytes) {
+  uint64_t a_end = static_cast<uint64_t>(a) + a_bytes;
+  uint64_t b_end = static_cast<uint64_t>(b) + b_bytes;
+  return a < b_end && b < a_end;
+}
+
+uint32_t strobe_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strb & (1 << i)) mask |= 0xFFu << (8 * i);
+  return mask;
+}
+
+}  // namespace
+
+int32_t sat32(int64_t value) {
+  if (value > INT32_MAX) return INT32_MAX;
+  if (value < INT32_MIN) return INT32_MIN;
+  return static_cast<int32_t>(value);
+}
+
+int32_t mean_of(int32_t sum, uint32_t lookups) {
+  int64_t scaled = static_cast<int64_t>(sum) * kMeanReciprocal[lookups] + (1 << 15);
+  return static_cast<int32_t>(scaled >> 16);
+}
+
+uint32_t control_word(uint32_t op, uint32_t table, bool irq, uint32_t pool, bool fmt, bool wait) {
+  return (op & 0xF) | ((table & 7) << 4) | (irq ? 1u << 7 : 0) | ((pool & 3) << 8) |
+         (fmt ? 1u << 10 : 0) | (wait ? 1u << 11 : 0);
+}
+
+// EXPECTATION OF ONE JOB
+struct Model::Expect {
+  JobResult result;
+  bool op_open = false;      // opcode field not fixed (descriptor unreadable)
+  bool count_open = false;   // COUNT not fixed by the specification
+  bool count_seen = false;   // COUNT taken from the design within [count_low, count_high]
+  uint32_t count_low = 0;
+  uint32_t count_high = 0;
+  bool item_open = false;
+  uint32_t tag_high = 0;     // ERR_TAG[31:24]
+  uint32_t err_addr_low = 0;
+  uint32_t err_addr_high = 0;
+  uint32_t err_count = 0;
+};
+
+// REGISTERS
+bool Model::reg_write(uint32_t addr, uint32_t data, uint8_t strb, bool engine_busy) {
+  uint32_t offset = addr & 0xFFC;
+  uint32_t mask = strobe_mask(strb);
+  auto merge = [&](uint32_t old_value, uint32_t field) {
+    return ((old_value & ~mask) | (data & mask)) & field;
+  };
+  bool config_open = !engine_busy && (!regs.enable || regs.halted);
+
+  switch (offset) {
+    case kRegId:
+    case kRegBuild:
+    case kRegStatus:
+    case kRegCmdCons:
+    case kRegUpqProd:
+    case kRegErrCode:
+    case kRegErrTag:
+    case kRegErrAddr:
+    case kRegErrCount:
+      return true;
+
+    case kRegCtrl:
+      if (strb & 1) {
+        regs.enable = data & kCtrlEnable;
+        if ((data & kCtrlResume) && regs.halted) regs.halted = false;
+      }
+      return false;
+
+    case kRegIrqStatus:
+      regs.irq_status &= ~(data & mask & 3u);
+      return false;
+
+    case kRegIrqEnable:
+      regs.irq_enable = merge(regs.irq_enable, 3u);
+      return false;
+
+    case kRegCmdProd:
+      regs.cmd_prod = merge(regs.cmd_prod, 0xFFFFu);
+      return false;
+
+    case kRegUpqCons:
+      regs.upq_cons = merge(regs.upq_cons, 0xFFFFu);
+      return false;
+
+    case kRegCmdBase:
+    case kRegCmdSize:
+    case kRegTdescBase:
+    case kRegUpqBase:
+    case kRegUpqSlot:
+    case kRegUpqCount:
+    case kRegUpqPaddr:
+      if (!config_open) return true;
+      if (offset == kRegCmdBase) regs.cmd_base = merge(regs.cmd_base, 0xFFFFFFC0u);
+      if (offset == kRegCmdSize) regs.cmd_size = merge(regs.cmd_size, 0xFu);
+      if (offset == kRegTdescBase) regs.tdesc_base = merge(regs.tdesc_base, 0xFFFFFFC0u);
+      if (offset == kRegUpqBase) regs.upq_base = merge(regs.upq_base, 0xFFFFFFF8u);
+      if (offset == kRegUpqSlot) regs.upq_slot = merge(regs.upq_slot, 0x1FF8u);
+      if (offset == kRegUpqCount) regs.upq_count = merge(regs.upq_count, 0xFu);
+      if (offset == kRegUpqPaddr) regs.upq_paddr = merge(regs.upq_paddr, 0xFFFFFFFCu);
+      return false;
+
+    default:
+      return true;
+  }
+}
+
+bool Model::reg_read(uint32_t addr, uint32_t* value) const {
+  uint32_t v = 0;
+  switch (addr & 0xFFC) {
+    case kRegId: v = kIdValue; break;
+    case kRegBuild: v = 0x00010000u | (4u << 8) | (2u << 4); break;
+    case kRegCtrl: v = regs.enable ? kCtrlEnable : 0; break;
+    case kRegStatus: v = status_idle(false); break;
+    case kRegIrqStatus: v = regs.irq_status; break;
+    case kRegIrqEnable: v = regs.irq_enable; break;
+    case kRegCmdBase: v = regs.cmd_base; break;
+    case kRegCmdSize: v = regs.cmd_size; break;
+    case kRegCmdProd: v = regs.cmd_prod; break;
+    case kRegCmdCons: v = regs.cmd_cons; break;
+    case kRegTdescBase: v = regs.tdesc_base; break;
+    case kRegUpqBase: v = regs.upq_base; break;
+    case kRegUpqSlot: v = regs.upq_slot; break;
+    case kRegUpqCount: v = regs.upq_count; break;
+    case kRegUpqProd: v = regs.upq_prod; break;
+    case kRegUpqCons: v = regs.upq_cons; break;
+    case kRegUpqPaddr: v = regs.upq_paddr; break;
+    case kRegErrCode: v = regs.err_code; break;
+    case kRegErrTag: v = regs.err_tag; break;
+    case kRegErrAddr: v = regs.err_addr; break;
+    case kRegErrCount: v = regs.err_count; break;
+    default: return true;
+  }
+  if (value) *value = v;
+  return false;
+}
+
+uint32_t Model::status_idle(bool qstop) const {
+  return (regs.halted ? kStatusHalted : 0) | (qstop ? kStatusQstop : 0);
+}
+
+void Model::check_error_registers(uint32_t code, uint32_t tag, uint32_t addr, uint32_t count,
+                                  std::vector<std::string>& errors) const {
+  uint32_t code_mask = err_op_open_ ? 0xFFFF00FFu : 0xFFFFFFFFu;
+  if ((code & code_mask) != (regs.err_code & code_mask))
+    errors.push_back(format("ERR_CODE 0x%08x, expected 0x%08x", code, regs.err_code));
+  uint32_t tag_mask = err_item_open_ ? 0xFF000000u : 0xFFFFFFFFu;
+  if ((tag & tag_mask) != (regs.err_tag & tag_mask))
+    errors.push_back(format("ERR_TAG 0x%08x, expected 0x%08x", tag, regs.err_tag));
+  if (addr < err_addr_low_ || addr > err_addr_high_)
+    errors.push_back(format("ERR_ADDR 0x%08x, expected 0x%08x to 0x%08x", addr, err_addr_low_, err_addr_high_));
+  if (count != regs.err_count)
+    errors.push_back(format("ERR_COUNT %u, expected %u", count, regs.err_count));
+}
+
+// MEMORY
+bool Model::read_fault(uint32_t addr, uint32_t bytes, uint32_t* first) const {
+  bool hit = false;
+  uint32_t lowest = 0;
+  for (const BusFault& fault : faults) {
+    if (fault.write || !overlaps(addr, bytes, fault.addr, fault.bytes)) continue;
+    uint32_t at = fault.addr > addr ? fault.addr : addr;
+    if (!hit || at < lowest) lowest = at;
+    hit = true;
+  }
+  if (hit && first) *first = lowest;
+  return hit;
+}
+
+bool Model::write_fault(uint32_t addr, uint32_t bytes, uint32_t* first) const {
+  bool hit = false;
+  uint32_t lowest = 0;
+  for (const BusFault& fault : faults) {
+    if (!fault.write || !overlaps(addr, bytes, fault.addr, fault.bytes)) continue;
+    uint32_t at = fault.addr > addr ? fault.addr : addr;
+    if (!hit || at < lowest) lowest = at;
+    hit = true;
+  }
+  if (hit && first) *first = lowest;
+  return hit;
+}
+
+void Model::set_undefined(uint32_t addr, uint32_t bytes) {
+  for (uint32_t i = 0; i < bytes; i++) undefined_.insert(addr + i);
+}
+
+void Model::define(uint32_t addr, uint32_t bytes) {
+  if (undefined_.empty()) return;
+  for (uint32_t i = 0; i < bytes; i++) undefined_.erase(addr + i);
+}
+
+void Model::store32(uint32_t addr, uint32_t value) {
+  mem.write32(addr, value);
+  define(addr, 4);
+}
+
+size_t Model::compare(const SparseMem& design, std::vector<std::string>& errors, size_t max_reports) const {
+  std::set<uint32_t> pages;
+  for (uint32_t number : mem.page_numbers()) pages.insert(number);
+  for (uint32_t number : design.page_numbers()) pages.insert(number);
+  size_t mismatches = 0;
+  for (uint32_t number : pages) {
+    uint32_t base = number << SparseMem::kPageBits;
+    for (uint32_t i = 0; i < SparseMem::kPageSize; i++) {
+      uint32_t addr = base + i;
+      if (undefined(addr)) continue;
+      uint8_t expected = mem.read8(addr);
+      uint8_t seen = design.read8(addr);
+      if (expected == seen) continue;
+      if (mismatches < max_reports)
+        errors.push_back(format("memory 0x%08x: 0x%02x, expected 0x%02x", addr, seen, expected));
+      mismatches++;
+    }
+  }
+  return mismatches;
+}
+
+// RING
+bool Model::can_run() const {
+  return regs.enable && !regs.halted && regs.cmd_cons != regs.cmd_prod;
+}
+
+uint32_t Model::entry_address(uint32_t index) const {
+  uint32_t mask = (1u << regs.cmd_size) - 1;
+  return regs.cmd_base + (index & mask) * kDescBytes;
+}
+
+void Model::reset(bool job_running) {
+  if (job_running) {
+    // Every GATHER output of the lost job is undefined. Its status block is
+    // never written, so the descriptor stays as it was.
+    uint32_t entry = entry_address(regs.cmd_cons);
+    uint32_t desc[16];
+    for (int i = 0; i < 16; i++) desc[i] = mem.read32(entry + 4 * i);
+    if ((desc[0] & 0xF) == kOpGather) {
+      uint32_t table = (desc[0] >> 4) & 7;
+      uint32_t dim = mem.read32(regs.tdesc_base + table * kDescBytes + 8) & 0xFF;
+      uint32_t bags = desc[2] & 0xFFFF;
+      set_undefined(desc[7], bags * dim * 4);
+    }
+  }
+  Registers fresh;
+  regs = fresh;
+}
+
+JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& errors) {
+  Expect expect;
+  JobResult& result = expect.result;
+  // CTRL.ENABLE may have been cleared while this job ran, so only the ring
+  // indices and the halt are checked here.
+  if (regs.halted || regs.cmd_cons == regs.cmd_prod)
+    errors.push_back("a status block was written while the ring had no runnable job");
+
+  result.ring_index = regs.cmd_cons;
+  result.entry = entry_address(regs.cmd_cons);
+  uint32_t status_addr = result.entry + kStatusOffset;
+  uint32_t desc[16];
+  for (int i = 0; i < 16; i++) desc[i] = mem.read32(result.entry + 4 * i);
+  result.op = desc[0] & 0xF;
+
+  uint32_t fault_at = 0;
+  if (read_fault(result.entry, kDescBytes, &fault_at)) {
+    // Descriptor unreadable
+    result.code = kReadError;
+    expect.op_open = true;
+    expect.count_open = true;
+    expect.tag_high = 0x80;
+    expect.err_addr_low = result.entry;
+    expect.err_addr_high = fault_at & ~3u;
+  } else if (result.op < kOpGather || result.op > kOpFence) {
+    result.code = kBadOpcode;
+    expect.count_open = true;
+  } else if (desc[0] & ~0xFFFu) {
+    result.code = kBadField;
+    expect.count_open = true;
+  } else if (result.op == kOpGather) {
+    run_gather(desc, seen, expect);
+  } else if (result.op == kOpFence) {
+    run_fence(desc, seen, expect);
+  } else if (implemented_ops.count(result.op) == 0) {
+    result.code = kUnsupported;
+    expect.count_open = true;
+  } else {
+    errors.push_back(format("job %u: opcode %u is not modelled", result.ring_index, result.op));
+  }
+
+  // STATUS BLOCK
+  if (seen.status_addr != status_addr)
+    errors.push_back(format("job %u: status block written at 0x%08x, expected 0x%08x", result.ring_index,
+                            seen.status_addr, status_addr));
+  // A failed status write ends its burst, so the block is not compared.
+  const bool compare_block = !seen.status_write_error;
+  if (expect.count_seen && compare_block) {
+    if (seen.status[1] < expect.count_low || seen.status[1] > expect.count_high)
+      errors.push_back(format("job %u: COUNT %u outside %u to %u", result.ring_index, seen.status[1],
+                              expect.count_low, expect.count_high));
+    result.count = seen.status[1];
+  } else if (expect.count_open) {
+    result.count = seen.status[1];
+  }
+  if (expect.item_open) result.item = seen.status[0];
+
+
+  uint32_t status_word = (1u << 31) | (result.op << 8) | result.code;
+  uint32_t status_mask = expect.op_open ? 0xFFFFF0FFu : 0xFFFFFFFFu;
+  if (compare_block && (seen.status[3] & status_mask) != (status_word & status_mask))
+    errors.push_back(format("job %u: STATUS 0x%08x, expected 0x%08x", result.ring_index, seen.status[3], status_word));
+  if (compare_block && seen.status[0] != result.item)
+    errors.push_back(format("job %u: ITEM %u, expected %u", result.ring_index, seen.status[0], result.item));
+  if (compare_block && seen.status[1] != result.count)
+    errors.push_back(format("job %u: COUNT %u, expected %u", result.ring_index, seen.status[1], result.count));
+  if (compare_block && seen.status[2] != result.lookup)
+    errors.push_back(format("job %u: LOOKUP %u, expected %u", result.ring_index, seen.status[2], result.lookup));
+
+  uint32_t written_op = expect.op_open ? (seen.status[3] >> 8) & 0xF : result.op;
+  if (seen.status_write_error) {
+    // A failed status write fails the job whatever its own outcome was.
+    set_undefined(status_addr, 16);
+    result.code = kWriteError;
+    expect.tag_high = 0xC0;
+    expect.item_open = true;
+    expect.err_addr_low = status_addr;
+    expect.err_addr_high = status_addr;
+    expect.err_count = 1;
+  } else {
+    // Differences are reported above, so the image takes what was written.
+    for (int i = 0; i < 4; i++) store32(status_addr + 4 * i, seen.status[i]);
+  }
+
+  // REGISTERS
+  if (result.code == kOk) {
+    if (desc[0] & (1u << 7)) regs.irq_status |= kIrqDone;
+  } else {
+    regs.irq_status |= kIrqError;
+    regs.halted = true;
+    regs.err_code = (result.ring_index << 16) | (written_op << 8) | result.code;
+    regs.err_tag = (expect.tag_high << 24) | (result.item & 0xFFFFFF);
+    regs.err_addr = expect.err_addr_low;
+    regs.err_count = expect.err_count;
+    err_addr_low_ = expect.err_addr_low;
+    err_addr_high_ = expect.err_addr_high;
+    err_item_open_ = expect.item_open && seen.status_write_error;
+    err_op_open_ = expect.op_open;
+  }
+  regs.cmd_cons = (regs.cmd_cons + 1) & 0xFFFF;
+  history_.push_back(result);
+  return result;
+}
+
+// GATHER
+void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect) {
+  JobResult& result = expect.result;
+  uint32_t control = desc[0];
+  uint32_t table = (control >> 4) & 7;
+  uint32_t pool = (control >> 8) & 3;
+  uint32_t bags = desc[2] & 0xFFFF;
+  uint32_t start = desc[3] & 0xFFFF;
+  uint32_t offsets = desc[4];
+  uint32_t indices = desc[5];
+  uint32_t weights = desc[6];
+  uint32_t pooled = desc[7];
+
+  // FIELD CHECKS
+  expect.count_open = true;
+  if (pool == 3) {
+    result.code = kBadField;
+    return;
+  }
+  if ((desc[2] >> 16) != 0 || ((desc[3] >> 16) & 0x1F) != 0 || start > bags || (offsets & 3) || (indices & 3) ||
+      (pool == kPoolWeighted && (weights & 1)) || (pooled & 3)) {
+    result.code = kBadField;
+    return;
+  }
+
+  // TABLE DESCRIPTOR
+  uint32_t tdesc = regs.tdesc_base + table * kDescBytes;
+  uint32_t fault_at = 0;
+  if (read_fault(tdesc, kDescBytes, &fault_at)) {
+    result.code = kReadError;
+    expect.tag_high = 0x80;
+    expect.err_addr_low = tdesc;
+    expect.err_addr_high = fault_at & ~3u;
+    return;
+  }
+  uint32_t base = mem.read32(tdesc);
+  uint32_t rows = mem.read32(tdesc + 4) & 0x1FFFF;
+  uint32_t dim = mem.read32(tdesc + 8) & 0xFF;
+  uint32_t stride = mem.read32(tdesc + 12) & 0xFFFF;
+  if ((base & 1) || rows == 0 || rows > 65536 || dim < 8 || dim > 128 || (stride & 1) || stride < 2 * dim) {
+    result.code = kBadTable;
+    return;
+  }
+  expect.count_open = false;
+
+  // BAGS IN ORDER UNTIL THE FIRST FAILURE
+  enum class Stop { kNone, kCheck, kBus };
+  Stop stop = Stop::kNone;
+  uint32_t stop_bag = bags;
+  std::vector<std::vector<int32_t>> vectors;
+  for (uint32_t b = start; b < bags && stop == Stop::kNone; b++) {
+    uint32_t offset_addr = offsets + 4 * b;
+    if (read_fault(offset_addr, 8, &fault_at)) {
+      // Word b + 1 also opens bag b + 1, so a fault there may be charged to either bag.
+      uint32_t word = (fault_at - offsets) / 4;
+      result.code = kReadError;
+      result.item = b;
+      if (word == b + 1 && b + 1 < bags && seen.status[0] == b + 1) result.item = b + 1;
+      expect.tag_high = 0x81;
+      expect.err_addr_low = (fault_at & ~3u) >= 252 ? (fault_at & ~3u) - 252 : 0;
+      expect.err_addr_high = fault_at & ~3u;
+      stop = Stop::kBus;
+      stop_bag = result.item;
+      break;
+    }
+    uint32_t first = mem.read32(offset_addr);
+    uint32_t lookups = mem.read32(offset_addr + 4) - first;
+    if (lookups > kMaxBag) {
+      result.code = kBagTooLong;
+      result.item = b;
+      stop = Stop::kCheck;
+      stop_bag = b;
+      break;
+    }
+    if (read_fault(indices + 4 * first, 4 * lookups, &fault_at) ||
+        (pool == kPoolWeighted && read_fault(weights + 2 * first, 2 * lookups, &fault_at))) {
+      result.code = kReadError;
+      result.item = b;
+      expect.tag_high = 0x81;
+      uint32_t word = fault_at & ~3u;
+      expect.err_addr_low = word >= 252 ? word - 252 : 0;
+      expect.err_addr_high = word;
+      stop = Stop::kBus;
+      stop_bag = b;
+      break;
+    }
+    bool range_failed = false;
+    for (uint32_t i = 0; i < lookups; i++) {
+      uint32_t position = first + i;
+      if (mem.read32(indices + 4 * position) >= rows) {
+        result.code = kIndexRange;
+        result.item = position;
+        stop = Stop::kCheck;
+        stop_bag = b;
+        range_failed = true;
+        break;
+      }
+    }
+    if (range_failed) break;
+
+    std::vector<int64_t> acc(dim, 0);
+    bool row_failed = false;
+    for (uint32_t i = 0; i < lookups; i++) {
+      uint32_t position = first + i;
+      uint32_t row = mem.read32(indices + 4 * position);
+      uint32_t row_addr = base + row * stride;
+      if (read_fault(row_addr, 2 * dim)) {
+        result.code = kReadError;
+        result.item = position;
+        expect.tag_high = 0x82;
+        expect.err_addr_low = row_addr;
+        expect.err_addr_high = row_addr;
+        stop = Stop::kBus;
+        stop_bag = b;
+        row_failed = true;
+        break;
+      }
+      int32_t weight = pool == kPoolWeighted ? static_cast<int16_t>(mem.read16(weights + 2 * position)) : 1;
+      for (uint32_t e = 0; e < dim; e++) {
+        int32_t x = static_cast<int16_t>(mem.read16(row_addr + 2 * e));
+        int64_t term = pool == kPoolWeighted ? static_cast<int64_t>(x) * weight : x;
+        acc[e] = sat32(acc[e] + term);
+      }
+    }
+    if (row_failed) break;
+
+    std::vector<int32_t> vector(dim);
+    for (uint32_t e = 0; e < dim; e++) {
+      int32_t sum = static_cast<int32_t>(acc[e]);
+      vector[e] = (pool == kPoolMean && lookups != 0) ? mean_of(sum, lookups) : sum;
+    }
+
+    uint32_t vector_addr = pooled + b * dim * 4;
+    if (write_fault(vector_addr, dim * 4, &fault_at)) {
+      result.code = kWriteError;
+      result.item = b;
+      expect.tag_high = 0xC1;
+      uint32_t chunk = vector_addr + ((fault_at - vector_addr) / 256) * 256;
+      expect.err_addr_low = chunk;
+      expect.err_addr_high = chunk;
+      expect.err_count = 1;
+      stop = Stop::kBus;
+      stop_bag = b;
+      break;
+    }
+    vectors.push_back(vector);
+  }
+
+  // ABORT
+  uint32_t done_bags = stop == Stop::kNone ? bags : stop_bag;
+  bool aborted = seen.abort_requested && (seen.status[3] & 0xFF) == kAborted;
+  if (aborted) {
+    uint32_t high = stop == Stop::kNone ? (bags > start ? bags - 1 : start) : stop_bag;
+    expect.count_seen = true;
+    expect.count_low = start;
+    expect.count_high = high;
+    uint32_t at = seen.status[1];
+    if (at < start || at > high) at = start;
+    done_bags = at;
+    result = JobResult{result.ring_index, result.entry, result.op, kAborted, 0, at, 0};
+    expect.tag_high = 0;
+    expect.err_addr_low = 0;
+    expect.err_addr_high = 0;
+    expect.err_count = 0;
+    stop = Stop::kCheck;
+  } else if (stop == Stop::kBus) {
+    expect.count_seen = true;
+    expect.count_low = start;
+    expect.count_high = stop_bag;
+    uint32_t at = seen.status[1];
+    if (at < start || at > stop_bag) at = start;
+    done_bags = at;
+  }
+  result.count = done_bags;
+
+  // POOLED VECTORS
+  for (uint32_t b = start; b < done_bags; b++)
+    for (uint32_t e = 0; e < dim; e++) store32(pooled + (b * dim + e) * 4, static_cast<uint32_t>(vectors[b - start][e]));
+  if (stop == Stop::kBus && done_bags < bags) set_undefined(pooled + done_bags * dim * 4, (bags - done_bags) * dim * 4);
+}
+
+// FENCE
+void Model::run_fence(const uint32_t* desc, const JobObservation& seen, Expect& expect) {
+  JobResult& result = expect.result;
+  bool wait = desc[0] & (1u << 11);
+  uint32_t addr = desc[2];
+  uint32_t mask = desc[3];
+  uint32_t value = desc[4];
+  uint32_t limit = desc[6] & 0xFFFFFF;
+
+  if (!wait) {
+    result.count = 0;
+    return;
+  }
+  if (addr & 3) {
+    result.code = kBadField;
+    expect.count_open = true;
+    return;
+  }
+
+  result.count = seen.fence_reads;
+  bool aborted = seen.abort_requested && (seen.status[3] & 0xFF) == kAborted;
+  if (read_fault(addr, 4)) {
+    // Whether the failing read is counted is open.
+    result.code = kReadError;
+    expect.count_seen = true;
+    expect.count_low = seen.fence_reads > 0 ? seen.fence_reads - 1 : 0;
+    expect.count_high = seen.fence_reads;
+    expect.tag_high = 0x80;
+    expect.err_addr_low = addr;
+    expect.err_addr_high = addr;
+    return;
+  }
+  if (aborted) {
+    result.code = kAborted;
+    return;
+  }
+  bool match = (mem.read32(addr) & mask) == value;
+  if (match) {
+    if (!seen.fence_word_changed) result.count = 1;
+    if (limit != 0 && seen.fence_reads > limit) result.count = limit;
+    return;
+  }
+  if (limit != 0) {
+    result.code = kFenceTimeout;
+    result.count = limit;
+    return;
+  }
+  result.code = kFenceTimeout;
+  result.count = 0xFFFFFFFFu;  // a FENCE without LIMIT and without a match can only end by an abort
+}
+
+}  // namespace ldm

@@ -1,0 +1,207 @@
+#pragma once
+
+#include <cstdint>
+#include <set>
+#include <string>
+#include <unordered_set>
+#include <vector>
+
+#include "sparse_mem.h"
+
+namespace ldm {
+
+// OPCODES
+constexpr uint32_t kOpGather = 1;
+constexpr uint32_t kOpBackward = 2;
+constexpr uint32_t kOpUpdate = 3;
+constexpr uint32_t kOpSelectPack = 4;
+constexpr uint32_t kOpFence = 5;
+
+// POOLING MODES
+constexpr uint32_t kPoolSum = 0;
+constexpr uint32_t kPoolMean = 1;
+constexpr uint32_t kPoolWeighted = 2;
+
+// STATUS CODES
+constexpr uint32_t kOk = 0x00;
+constexpr uint32_t kBadOpcode = 0x01;
+constexpr uint32_t kBadField = 0x02;
+constexpr uint32_t kBadTable = 0x03;
+constexpr uint32_t kIndexRange = 0x04;
+constexpr uint32_t kBagTooLong = 0x05;
+constexpr uint32_t kTableMismatch = 0x06;
+constexpr uint32_t kReadError = 0x07;
+constexpr uint32_t kWriteError = 0x08;
+constexpr uint32_t kAborted = 0x09;
+constexpr uint32_t kFenceTimeout = 0x0A;
+constexpr uint32_t kStreamError = 0x0B;
+constexpr uint32_t kUnsupported = 0x0C;
+
+// REGISTER OFFSETS
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegBuild = 0x004;
+constexpr uint32_t kRegCtrl = 0x008;
+constexpr uint32_t kRegStatus = 0x00C;
+constexpr uint32_t kRegIrqStatus = 0x010;
+constexpr uint32_t kRegIrqEnable = 0x014;
+constexpr uint32_t kRegCmdBase = 0x020;
+constexpr uint32_t kRegCmdSize = 0x024;
+constexpr uint32_t kRegCmdProd = 0x028;
+constexpr uint32_t kRegCmdCons = 0x02C;
+constexpr uint32_t kRegTdescBase = 0x030;
+constexpr uint32_t kRegUpqBase = 0x040;
+constexpr uint32_t kRegUpqSlot = 0x044;
+constexpr uint32_t kRegUpqCount = 0x048;
+constexpr uint32_t kRegUpqProd = 0x04C;
+constexpr uint32_t kRegUpqCons = 0x050;
+constexpr uint32_t kRegUpqPaddr = 0x054;
+constexpr uint32_t kRegErrCode = 0x060;
+constexpr uint32_t kRegErrTag = 0x064;
+constexpr uint32_t kRegErrAddr = 0x068;
+constexpr uint32_t kRegErrCount = 0x06C;
+
+constexpr uint32_t kIdValue = 0x4C444D31;
+constexpr uint32_t kCtrlEnable = 1u << 0;
+constexpr uint32_t kCtrlAbort = 1u << 1;
+constexpr uint32_t kCtrlResume = 1u << 2;
+constexpr uint32_t kIrqDone = 1u << 0;
+constexpr uint32_t kIrqError = 1u << 1;
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusHalted = 1u << 1;
+constexpr uint32_t kStatusQstop = 1u << 2;
+constexpr uint32_t kStatusFence = 1u << 3;
+
+constexpr uint32_t kDescBytes = 64;
+constexpr uint32_t kStatusOffset = 48;
+constexpr uint32_t kMaxBag = 32;
+
+// Reciprocal table of the mean, index n = 1 to 32.
+extern const uint32_t kMeanReciprocal[33];
+
+int32_t sat32(int64_t value);
+int32_t mean_of(int32_t sum, uint32_t lookups);
+
+// Control word of a job descriptor.
+uint32_t control_word(uint32_t op, uint32_t table, bool irq, uint32_t pool = 0, bool fmt = false,
+                      bool wait = false);
+
+struct Registers {
+  bool enable = false;
+  bool halted = false;
+  uint32_t irq_status = 0;
+  uint32_t irq_enable = 0;
+  uint32_t cmd_base = 0;
+  uint32_t cmd_size = 0;
+  uint32_t cmd_prod = 0;
+  uint32_t cmd_cons = 0;
+  uint32_t tdesc_base = 0;
+  uint32_t upq_base = 0;
+  uint32_t upq_slot = 0;
+  uint32_t upq_count = 0;
+  uint32_t upq_prod = 0;
+  uint32_t upq_cons = 0;
+  uint32_t upq_paddr = 0;
+  uint32_t err_code = 0;
+  uint32_t err_tag = 0;
+  uint32_t err_addr = 0;
+  uint32_t err_count = 0;
+};
+
+// A byte range whose bus transfers answer ERROR.
+struct BusFault {
+  uint32_t addr;
+  uint32_t bytes;
+  bool write;
+};
+
+// What the testbench saw of one job on the bus and at the registers. The model
+// uses it only to choose among outcomes the specification leaves open (the bag
+// at which an abort or a bus error took effect, the number of FENCE reads) and
+// checks that the choice is one the specification allows.
+struct JobObservation {
+  uint32_t status_addr = 0;
+  uint32_t status[4] = {0, 0, 0, 0};
+  bool status_write_error = false;
+  bool abort_requested = false;
+  bool fence_word_changed = false;
+  uint32_t fence_reads = 0;
+  uint32_t fence_read_errors = 0;
+};
+
+// The expected end of one job.
+struct JobResult {
+  uint32_t ring_index = 0;
+  uint32_t entry = 0;
+  uint32_t op = 0;
+  uint32_t code = kOk;
+  uint32_t item = 0;
+  uint32_t count = 0;
+  uint32_t lookup = 0;
+};
+
+class Model {
+ public:
+  explicit Model(const SparseMem& initial) : mem(initial) {}
+
+  SparseMem mem;
+  Registers regs;
+  std::vector<BusFault> faults;
+  std::set<uint32_t> implemented_ops{kOpGather, kOpFence};
+
+  // REGISTERS
+  // Returns the PSLVERR the write must see. engine_busy is STATUS.BUSY at the
+  // time of the write, which decides whether configuration writes are refused.
+  bool reg_write(uint32_t addr, uint32_t data, uint8_t strb, bool engine_busy);
+  // Returns the PSLVERR the read must see and, for a register whose value does
+  // not change while the engine is idle, its value.
+  bool reg_read(uint32_t addr, uint32_t* value) const;
+  uint32_t status_idle(bool qstop) const;
+
+  // RING
+  bool can_run() const;
+  uint32_t entry_address(uint32_t index) const;
+  // Runs the job at CMD_CONS against the observation and appends every
+  // disagreement to errors.
+  JobResult run_next(const JobObservation& seen, std::vector<std::string>& errors);
+  // Engine reset: the job running at the reset is lost, and every byte it
+  // could have written becomes undefined.
+  void reset(bool job_running);
+
+  // Backdoor write that keeps the model's image in step with the design's.
+  void write32(uint32_t addr, uint32_t value) { mem.write32(addr, value); }
+
+  // MEMORY
+  void set_undefined(uint32_t addr, uint32_t bytes);
+  bool undefined(uint32_t addr) const { return undefined_.count(addr) != 0; }
+  // Compares every defined byte of the two images.
+  size_t compare(const SparseMem& design, std::vector<std::string>& errors, size_t max_reports) const;
+
+  // Compares ERR_CODE, ERR_TAG, ERR_ADDR and ERR_COUNT with the last failure,
+  // allowing the freedom the specification gives for that failure.
+  void check_error_registers(uint32_t code, uint32_t tag, uint32_t addr, uint32_t count,
+                             std::vector<std::string>& errors) const;
+
+  const std::vector<JobResult>& history() const { return history_; }
+
+ private:
+  struct Expect;
+
+  bool read_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
+  bool write_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
+  void define(uint32_t addr, uint32_t bytes);
+  void store32(uint32_t addr, uint32_t value);
+
+  void run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect);
+  void run_fence(const uint32_t* desc, const JobObservation& seen, Expect& expect);
+
+  // Freedom left in the ERR registers by the last failure
+  uint32_t err_addr_low_ = 0;
+  uint32_t err_addr_high_ = 0;
+  bool err_item_open_ = false;
+  bool err_op_open_ = false;
+
+  std::unordered_set<uint32_t> undefined_;
+  std::vector<JobResult> history_;
+};
+
+}  // namespace ldm

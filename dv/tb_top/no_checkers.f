@@ -1,0 +1,1 @@
+// Empty checker list for runs without the bound checkers

@@ -1,0 +1,49 @@
+
+TOP_DIR     := $(BUILD)/top
+TOP_SIM     ?= $(SIM_VERILATE)
+TOP_OBJ     ?= $(TOP_DIR)/obj
+TOP_BIN     := $(TOP_OBJ)/Vtb_lq
+TOP_TESTS   ?= all
+TOP_PARALLEL ?= $(JOBS)
+TOP_KNOWN   := dv/tb_top/known_issues.txt
+TOP_CHECKERS_F ?= $(CHECKERS_F)
+TOP_CPP     := $(wildcard dv/tb_top/*.cpp) dv/model/ldm_model.cpp dv/common/ahb_slave.cpp
+TOP_HDR     := $(wildcard dv/tb_top/*.h dv/model/*.h dv/common/*.h)
+TOP_RTL     := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(TOP_CHECKERS_F) 2>/dev/null)) \
+               $(wildcard $(INCLUDE)/*.vh)
+TOP_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_top
+
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq top-build top-trace
+
+top-build: $(TOP_BIN)
+
+$(TOP_BIN): dv/tb_top/tb_lq.sv $(TOP_CPP) $(TOP_HDR) $(LQ_RTL_F) $(TOP_CHECKERS_F) $(TOP_RTL)
+	@mkdir -p $(TOP_OBJ)
+	$(TOP_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lq \
+	  -Mdir $(TOP_OBJ) -o Vtb_lq -CFLAGS "$(TOP_CFLAGS)" \
+	  -f $(LQ_RTL_F) -f $(TOP_CHECKERS_F) dv/tb_top/tb_lq.sv $(abspath $(TOP_CPP)) \
+	  > $(TOP_OBJ)/build.log 2>&1 || (tail -40 $(TOP_OBJ)/build.log; exit 1)
+
+# Every test, or the ones named in TOP_TESTS (make test-top TOP_TESTS="gather_sum fence_timeout")
+test-top: $(TOP_BIN)
+	@dv/tb_top/run_tests.sh $(TOP_BIN) $(TOP_KNOWN) $(TOP_DIR)/logs $(TOP_PARALLEL) $(TOP_TESTS)
+
+# The same tests on the open simulator, which also serves the coverage build
+test-top-verilator:
+	@$(MAKE) --no-print-directory test-top TOP_SIM='$(VERILATOR)' TOP_OBJ=$(TOP_DIR)/verilator
+
+# The same tests without the bound checkers, to tell a checker's report from a
+# difference against the model
+test-top-nochk:
+	@$(MAKE) --no-print-directory test-top TOP_CHECKERS_F=dv/tb_top/no_checkers.f TOP_OBJ=$(TOP_DIR)/nochk
+
+bw-lq: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@$(TOP_BIN) +test=bw_lq > $(TOP_DIR)/logs/bw_lq.log 2>&1; status=$$?; \
+	  grep -h '^LQ gather AHB data-phase occupancy' $(TOP_DIR)/logs/bw_lq.log || \
+	    echo "LQ gather AHB data-phase occupancy: not measured (see $(TOP_DIR)/logs/bw_lq.log)"; \
+	  exit $$status
+
+# Waveform build for debugging one test (LDM_VCD=file.vcd)
+top-trace:
+	@$(MAKE) --no-print-directory top-build TOP_OBJ=$(TOP_DIR)/trace SIM_OPTS='$(SIM_OPTS) --trace'
