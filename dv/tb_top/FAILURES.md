@@ -24,9 +24,9 @@ before reset) and `ldm_regs_chk.a_ring_config_open`. A waveform of
 edge through the reset from time 26 to 71, and the failure at its next edge
 (time 261, one cycle being 10).
 
-Proposed fix in the checkers: clock them with the free-running core clock, or
-qualify the properties with a flop that is set by the first gated edge after
-reset.
+Fixed in the checkers: each bound checker of a gated unit now qualifies its
+properties with a flop that is cleared by reset and set by the first gated
+edge after it. With that change every test passes with the checkers bound.
 
 ## FENCE poll spacing (question, no failure)
 
