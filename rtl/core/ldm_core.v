@@ -246,7 +246,11 @@ module ldm_core #(
   );
 
   // REGISTER BLOCK
-  ldm_regs u_regs (
+  ldm_regs #(
+      .ELEM_FMT (ELEM_FMT),
+      .LANES    (LANES),
+      .BUS_BYTES(BUS_BYTES)
+  ) u_regs (
       .clk            (clk_regs),
       .rst_n          (rst_n),
       .rg_valid       (rg_valid),
@@ -286,7 +290,8 @@ module ldm_core #(
 
   // COMMAND PROCESSOR
   ldm_cmd #(
-      .BUS_W(BUS_W)
+      .BUS_W(BUS_W),
+      .NRC  (NRC)
   ) u_cmd (
       .clk            (clk_cmd),
       .rst_n          (rst_n),

@@ -1,0 +1,178 @@
+// Assertions on the command processor's channels, job sequence and publication order.
+module ldm_cmd_chk #(
+    parameter integer BUS_W = 32,
+    parameter integer NRC   = 9
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire q_stopped,
+    input wire st_busy,
+    input wire st_halted,
+    input wire [15:0] st_cmd_cons,
+    input wire irq_set_done,
+    input wire irq_set_error,
+
+    input wire rc_req_valid,
+    input wire rc_req_ready,
+    input wire [31:0] rc_req_addr,
+    input wire [8:0] rc_req_bytes,
+    input wire rc_rsp_valid,
+    input wire rc_rsp_ready,
+
+    input wire wc_req_valid,
+    input wire wc_req_ready,
+    input wire [31:0] wc_req_addr,
+    input wire [8:0] wc_req_bytes,
+    input wire [23:0] wc_req_item,
+    input wire wc_req_more,
+    input wire wc_req_barrier,
+    input wire wc_dat_valid,
+    input wire wc_dat_ready,
+    input wire [BUS_W-1:0] wc_dat_data,
+    input wire wc_dat_last,
+    input wire wc_ack_valid,
+
+    input wire job_go,
+    input wire [3:0] job_op,
+    input wire [511:0] job_desc,
+    input wire job_abort,
+    input wire job_stop,
+    input wire [NRC-1:0] job_rd_active,
+    input wire wr_err_clear,
+    input wire wr_busy
+);
+
+  // Properties run from the second clock edge after a reset has been seen.
+  // The simulation starts from random state, and a gated clock may have had
+  // no edge during the reset itself, so earlier samples mean nothing.
+  reg reset_seen;
+  reg past_valid;
+
+  initial begin
+    reset_seen = 1'b0;
+    past_valid = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= reset_seen;
+    end
+  end
+
+  // CHECKER STATE
+  reg job_open;  // from job_go until its status write is accepted
+  reg status_open;  // status write accepted, acknowledgement not yet seen
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open    <= 1'b0;
+      status_open <= 1'b0;
+    end else begin
+      if (job_go) job_open <= 1'b1;
+      else if (wc_req_valid && wc_req_ready) job_open <= 1'b0;
+      if (wc_req_valid && wc_req_ready) status_open <= 1'b1;
+      else if (wc_ack_valid) status_open <= 1'b0;
+    end
+  end
+
+  // READ CLIENT
+  a_rc_req_hold :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      rc_req_valid && !rc_req_ready |=> rc_req_valid && $stable(
+      rc_req_addr
+  ) && $stable(
+      rc_req_bytes
+  ));
+  a_rsp_ready :
+  assert property (@(posedge clk) disable iff (!past_valid) rc_rsp_valid |-> rc_rsp_ready);
+  a_rc_req_shape :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      rc_req_valid |-> (rc_req_addr[1:0] == 2'd0) &&
+      ((rc_req_bytes == 9'd64) || (rc_req_bytes == 9'd4)));
+
+  // WRITE CLIENT
+  a_wc_req_hold :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wc_req_valid && !wc_req_ready |=> wc_req_valid && $stable(
+      wc_req_addr
+  ) && $stable(
+      wc_req_bytes
+  ) && $stable(
+      wc_req_item
+  ) && $stable(
+      wc_req_more
+  ) && $stable(
+      wc_req_barrier
+  ));
+  a_wc_dat_hold :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wc_dat_valid && !wc_dat_ready |=> wc_dat_valid && $stable(
+      wc_dat_data
+  ) && $stable(
+      wc_dat_last
+  ));
+  a_status_shape :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wc_req_valid |-> wc_req_barrier && !wc_req_more && (wc_req_bytes == 9'd16) &&
+      (wc_req_addr[5:0] == 6'd48));
+
+  // PUBLICATION ORDER
+  a_status_after_writes :
+  assert property (@(posedge clk) disable iff (!past_valid) $rose(wc_req_valid) |-> !wr_busy);
+  a_ack_expected :
+  assert property (@(posedge clk) disable iff (!past_valid) wc_ack_valid |-> status_open);
+  a_irq_after_ack :
+  assert property (@(posedge clk) disable iff (!past_valid) irq_set_done || irq_set_error |-> $past(
+      wc_ack_valid
+  ) && st_busy);
+  a_irq_exclusive :
+  assert property (@(posedge clk) disable iff (!past_valid) !(irq_set_done && irq_set_error));
+  a_cons_step :
+  assert property (@(posedge clk) disable iff (!past_valid) st_cmd_cons != $past(
+      st_cmd_cons
+  ) |-> (st_cmd_cons == $past(
+      st_cmd_cons
+  ) + 16'd1) && $past(
+      wc_ack_valid, 2
+  ));
+
+  // JOB SEQUENCE
+  a_go_pulse :
+  assert property (@(posedge clk) disable iff (!past_valid) job_go |=> !job_go);
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!past_valid) job_go |-> !job_open && !status_open);
+  a_go_clears_capture :
+  assert property (@(posedge clk) disable iff (!past_valid) job_go |-> wr_err_clear);
+  a_context_stable :
+  assert property (@(posedge clk) disable iff (!past_valid) job_open && !job_go |-> $stable(
+      job_op
+  ) && $stable(
+      job_desc
+  ));
+  a_stop_in_job :
+  assert property (@(posedge clk) disable iff (!past_valid) job_stop |-> job_open);
+  a_abort_in_job :
+  assert property (@(posedge clk) disable iff (!past_valid) job_abort |-> job_open || job_go);
+  a_no_client0 :
+  assert property (@(posedge clk) disable iff (!past_valid) !job_rd_active[0]);
+  a_active_in_job :
+  assert property (@(posedge clk) disable iff (!past_valid) (job_rd_active != 0) |-> job_open || job_go);
+
+  // QUIESCENCE AND HALT
+  a_no_start_stopped :
+  assert property (@(posedge clk) disable iff (!past_valid) $rose(st_busy) |-> !$past(q_stopped));
+  a_no_go_stopped :
+  assert property (@(posedge clk) disable iff (!past_valid) job_go |-> !q_stopped);
+  a_halted_idle :
+  assert property (@(posedge clk) disable iff (!past_valid) st_halted |-> !st_busy);
+
+endmodule
+
+bind ldm_cmd ldm_cmd_chk #(
+    .BUS_W(BUS_W),
+    .NRC  (NRC)
+) u_ldm_cmd_chk (.*);
