@@ -181,7 +181,8 @@ is 0 or the ring is halted. Any other write to them is refused. CMD_PROD,
 UPQ_CONS, CTRL, IRQ_STATUS and IRQ_ENABLE can be written at any time.
 
 The ERR registers describe the most recent failed job and keep their value
-until the next failure or reset.
+until the next failure or reset. They change on the same clock edge as
+CMD_CONS, STATUS.HALTED and IRQ_STATUS.ERROR.
 
 Command ring
 ------------
@@ -306,11 +307,23 @@ Code Name             Meaning
 Fields are checked in this order, and the first failing check gives the
 code: OP, the reserved control bits and POOL (BAD_OPCODE, then BAD_FIELD),
 the job's own words (BAD_FIELD), then the table descriptor (BAD_TABLE). A job
-that fails a check reads and writes nothing but its status block. A bus error
-on the descriptor or table descriptor read fails the job with READ_ERROR
-(client 0, ITEM zero) and the status block is still written. A bus error on
-the status block write fails the job with WRITE_ERROR (write client 0): the
-entry is consumed, the ring halts and the ERR registers hold the failure.
+that fails a check reads and writes nothing but its status block, with ITEM,
+COUNT and LOOKUP zero. A failing control word skips the table descriptor read.
+POOL 3 is BAD_FIELD for every opcode. A job that this build does not
+implement passes the control word's checks, has its table descriptor read and
+then gets UNSUPPORTED. Bits the check lists of the jobs below do not name are
+ignored.
+
+A bus error on the descriptor or table descriptor read fails the job with
+READ_ERROR (client 0, ITEM, COUNT and LOOKUP zero) ahead of any check code, and
+the status block is still written. Its opcode field is zero when the control
+word itself was hit. A bus error on the status block write fails the job with
+WRITE_ERROR and replaces any earlier failure of the job: ERR_TAG is
+0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor address plus
+48. The entry is consumed and the ring halts.
+
+An abort written while an entry is being fetched applies to that job. An
+abort that arrives once the job's status write has started is ignored.
 
 Clients
 -------
@@ -440,6 +453,10 @@ boundary: bags already released to the row fetch are completed, and COUNT
 names the first bag that was not. An abort that arrives after the last bag
 was released has no effect, and the job completes with OK.
 
+A bus error on the bag list is charged to the first bag that uses a word of
+the failing burst. Offset word *k* is first used by bag *k* - 1, or by bag
+START when *k* is START.
+
 ERR_ADDR holds the start address of the client request that met the
 failure: the row address for a row, the vector's write request for a pooled
 vector, and for the bag list the start of a read request of at most 256 bytes
@@ -450,12 +467,16 @@ FENCE
 
 With WAIT 0 the FENCE completes at once with COUNT 0. With WAIT 1 it reads
 the word at ADDR and completes with OK when ``(word & MASK) == VALUE``. Until
-then it reads again INTERVAL cycles after each read returned. When LIMIT is
-non-zero and LIMIT reads have not matched, it fails with FENCE_TIMEOUT. COUNT
-is the number of reads made. A bus error on a read fails it with READ_ERROR
-(ERR_TAG 0x80000000, ERR_ADDR = ADDR). An abort ends the wait with ABORTED once the read in flight, if
-any, has returned. A misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE
-is high while the FENCE waits.
+then it reads again: the next read is requested INTERVAL + 2 cycles after the
+previous read's data has returned to the command processor, and the read
+engine and the bus add their own latency to that. When LIMIT is non-zero and
+LIMIT reads have not matched, it fails with FENCE_TIMEOUT. COUNT is the number
+of reads made, the failing one included. A bus error on a read fails it with
+READ_ERROR (ERR_TAG 0x80000000, ERR_ADDR = ADDR). An abort during the interval
+ends the wait at once with ABORTED. An abort while a read is in flight takes
+effect when it returns, unless that read matched (OK) or was the LIMIT-th read
+(FENCE_TIMEOUT). A misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE is
+high while the FENCE waits.
 
 LB top level
 ------------
