@@ -324,14 +324,15 @@ Signal             Width   Meaning
 ``rd_rsp_data``    BUS_W   realigned data: byte *i* of word *k* is the byte at
                            ``addr + k * BUS_BYTES + i``; bytes past the end are zero
 ``rd_rsp_last``    1       last word of the request
-``rd_rsp_err``     1       a bus error hit the burst that carried any byte of this word
+``rd_rsp_err``     1       the word carries a byte of a beat returned with ``r_err``, or
+                           of a later beat of the same burst
 ================== ======= ===========================================================
 
 A request of *n* bytes returns exactly ``ceil(n / BUS_BYTES)`` words, in the
 client's own request order. Responses of different clients are independent.
 A burst is issued on the memory port only once a reorder slot is reserved for
-it, and the slot stays with the client until its last word has been handed
-over, so the read engine never stalls the memory port on a slow client. A
+it, and the slot stays with the client until its last beat has entered the
+client's response queue, where space was reserved for it, so the read engine never stalls the memory port on a slow client. A
 client may lower ``rd_rsp_ready`` at any time.
 
 Reorder slots are shared. A client may take a free slot only while the free
@@ -349,7 +350,7 @@ that only its own write-back could clear.
 
 A read request waits in the read engine while any byte of any of its bursts
 overlaps a valid hazard entry. The hazard vector is sampled in the cycle the
-burst is issued on the memory port, and the write engine makes an entry
+burst is chosen for issue, and the write engine makes an entry
 visible in the cycle after it accepts the write request, so a read requested
 in any cycle after a write was accepted always sees that write.
 
@@ -396,7 +397,9 @@ Hazard table
 ``ldm_wr`` exports ``haz_valid``, ``haz_lo`` and ``haz_hi`` for its
 ``LDM_NHAZ`` entries. An entry covers the byte range ``[lo, hi)`` of one
 accepted write request from the cycle after acceptance until its last
-response has returned. The optimizer adds its held rows to the same check.
+response has returned. The optimizer adds its held rows to the same check. The
+optimizer's own read of a row is not checked against that row's held-row
+entry, or the read would wait on itself.
 
 Memory port
 ~~~~~~~~~~~
