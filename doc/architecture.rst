@@ -62,8 +62,11 @@ checks them in the order of the Loudi-EMB interface specification and
 broadcasts the job context. While a job runs it may read the next entry ahead
 of time. That copy is dropped when the ring halts, because software may
 rewrite pending entries while halted, and it is read again after the resume.
-The status block is the last write of a job, behind a write barrier, except
-in SELECT_PACK where the producer index word shares its barrier.
+The status block is the last write of a job, behind a write barrier. In
+SELECT_PACK it follows the acknowledgement of the producer index word, which
+carries the barrier. Sharing one barrier between the two would save one write
+round trip, a few cycles on AHB, at the price of a status block that cannot
+report a failed producer index write, so we do not.
 
 Read engine
 -----------

@@ -138,10 +138,13 @@ First review
        515 to 610 cycles against about 538 allowed.
      - high
      - Next-pass reads issued during the boundary search, descriptor
-       prefetch, producer index and status behind one barrier, and keys on
-       chip for small regions if still needed.
-     - Selection-cost sweep of N from 1 to 2^20 on both builds: not yet
-       written.
+       prefetch, and keys on chip for small regions if still needed. The
+       producer index and the status block do not share one barrier: the
+       status follows the producer index's acknowledgement so that it can
+       report a failure of that write. This costs one write round trip,
+       which the LB cost sweep must show it can afford.
+     - LQ selection-cost sweep (``make cost-lq``), being written. LB sweep:
+       not yet written.
    * - R13
      - With two row buffers each row held a buffer for about 66 cycles
        behind 40 cycles of latency, so the read channel was 30% busy on

@@ -1034,13 +1034,11 @@ Ordering
   writes covers both, so each pass sees the previous one complete.
 - Upload ring: a UPQ_CONS write is seen by the next room check, and a
   UPQ_PROD read returns the packets published so far.
-- SELECT_PACK publication: the producer index word and the status block are
-  issued together behind one write barrier, which waits for every other write
-  of the job, and CMD_CONS and the interrupt follow the acknowledgement of
-  both. This is the one exception to the publication rule above, to save a
-  round trip on small regions. Software that polls the status block in memory
-  must read the producer index from UPQ_PROD, or wait for CMD_CONS or the
-  interrupt before it reads UPQ_PADDR.
+- SELECT_PACK publication: the producer index word is written behind a
+  write barrier that waits for every other write of the job, and the status
+  block follows its acknowledgement, so a failure of the producer index write
+  shows in the status block. CMD_CONS and the interrupt follow the status
+  block's acknowledgement as for every job.
 - LB streams: pooled vectors leave in bag order and gradient packets are
   taken in bag order.
 
