@@ -22,7 +22,7 @@ MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
 
 SDC := syn/ldm_lq.sdc
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments model synth clean
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments model synth mutants clean
 
 all: lint elab test
 
@@ -32,8 +32,10 @@ help:
 	@echo "make test     unit and top-level tests"
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
+	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
 
 # LINT
 lint: lint-verilator lint-slang
