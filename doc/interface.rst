@@ -888,7 +888,10 @@ region, writes acc to the residual-out array and takes the first histogram of
 the keys. acc and the key are defined in Loudi-EMB arithmetic, section Delta
 and key. Up to three more histogram passes read the residual-out array. The
 emit pass reads it once more, builds the packets and rewrites the residual-out
-word of every element it sends.
+word of every element it sends. To hide the boundary search, the engine may start
+reading residual-out for the next pass before the search has decided whether
+that pass runs, and drops what it read when it does not. With k zero no such
+read is made.
 
 Selection
 ~~~~~~~~~

@@ -1,0 +1,29 @@
+PKT_TB_DIR   := $(BUILD)/select_tb/pkt
+PKT_TB_BIN   := $(PKT_TB_DIR)/obj/Vtb_pkt
+PKT_TB_KNOWN := dv/tb_pkt/known_issues.txt
+PKT_TB_SEEDS ?= 1
+PKT_TB_TESTS ?=
+PKT_TB_CPP   := dv/tb_pkt/tb_pkt.cpp dv/model/ldm_select.cpp dv/model/ldm_unpack.cpp
+PKT_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/tb_pkt/client_port.h dv/common/sparse_mem.h
+PKT_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+PKT_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
+
+.PHONY: test-pkt pkt-tb pkt-trace
+
+$(PKT_TB_BIN): dv/tb_pkt/tb_pkt.sv $(PKT_TB_CPP) $(PKT_TB_HDR) $(PKT_TB_DEPS) $(LQ_RTL_F) $(CHECKERS_F)
+	@mkdir -p $(@D)
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_pkt \
+	  -f $(LQ_RTL_F) -f $(CHECKERS_F) dv/tb_pkt/tb_pkt.sv $(abspath $(PKT_TB_CPP)) \
+	  -CFLAGS "$(PKT_TB_FLAGS)" -LDFLAGS -lz \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+pkt-tb: $(PKT_TB_BIN)
+
+test-pkt: pkt-tb
+	$(PYTHON) dv/tb_topk/run_tests.py --known $(PKT_TB_KNOWN) --logs $(PKT_TB_DIR)/logs \
+	  --seeds $(PKT_TB_SEEDS) $(if $(PKT_TB_TESTS),--tests $(PKT_TB_TESTS)) $(PKT_TB_BIN)
+
+# Waveform build for debugging one test (TB_VCD=file.vcd)
+pkt-trace:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(PKT_TB_DIR)/trace/Vtb_pkt PKT_TB_BIN=$(PKT_TB_DIR)/trace/Vtb_pkt \
+	  SIM_OPTS='$(SIM_OPTS) --trace'
