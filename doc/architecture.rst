@@ -486,3 +486,78 @@ SELECT_PACK units report as the other units do: ``dfb_*``, ``topk_*``,
 ``pkt_*`` and ``upq_*`` bundles of ``done``, ``fail``, ``code``, ``item`` and
 ``addr``. ``upq_count`` gives the packets published, which becomes the status
 block's COUNT, and ``topk_passes`` and ``dfb_nan`` give word 14.
+
+Slot pipeline channels
+~~~~~~~~~~~~~~~~~~~~~~
+
+BACKWARD and UPDATE pass three channels between the deduplicator inside
+``ldm_idx`` (``ldm_idx_dedup``), the accumulator ``ldm_gacc`` and the
+optimizer ``ldm_opt``.
+
+Gradient requests (``gq_*``, deduplicator to accumulator) name each bag whose
+lookups will be applied, in bag order, as soon as the bag has passed its
+checks, so the accumulator can fetch its pooled gradient (LQ, read client 3)
+ahead of the bag's contributions.
+
+============= ===== ==============================================================
+Signal        Width Meaning
+============= ===== ==============================================================
+``gq_valid``  1     request
+``gq_ready``  1     taken
+``gq_bag``    16    bag number
+============= ===== ==============================================================
+
+Slot operations (``so_*``, deduplicator to accumulator) carry contributions
+and read-outs in one stream, in lookup order. A read-out of a victim comes
+before the first contribution of the row that takes its way.
+
+============= ===== ==============================================================
+Signal        Width Meaning
+============= ===== ==============================================================
+``so_valid``  1     operation
+``so_ready``  1     taken
+``so_kind``   1     0 contribution, 1 read-out
+``so_slot``   8     slot number
+``so_row``    16    row of the slot
+``so_first``  1     contribution: first after allocation, write instead of add
+``so_flush``  1     read-out: part of an UPDATE flush (else an eviction)
+``so_weight`` 16    contribution: the lookup's weight (weighted sum)
+``so_count``  6     contribution: lookups in the bag (mean)
+``so_bag``    16    contribution: bag number, whose gradient it uses
+``so_pos``    5     contribution: lookup position within the bag
+``so_last``   1     contribution: last one of the bag
+============= ===== ==============================================================
+
+Read-outs (``ro_*``, accumulator to optimizer) stream a slot's words, lane
+parallel, first word to last, in the order of the read-out operations.
+
+============= =========== ========================================================
+Signal        Width       Meaning
+============= =========== ========================================================
+``ro_valid``  1           word group
+``ro_ready``  1           taken
+``ro_row``    16          row of the slot
+``ro_slot``   8           slot number
+``ro_data``   LANES x 32  gradient words of consecutive elements
+``ro_first``  1           first group of the row
+``ro_last``   1           last group of the row
+``ro_flush``  1           part of an UPDATE flush
+============= =========== ========================================================
+
+Slot frees (``sf_*``, optimizer to deduplicator) are one-cycle pulses, one per
+read-out row, in read-out order, once the row's write-back (and state word)
+has been acknowledged. ``sf_ok`` is low when any of those writes failed, and
+the slot then stays allocated with its gradient.
+
+============= ===== ==============================================================
+Signal        Width Meaning
+============= ===== ==============================================================
+``sf_valid``  1     the row's write-back has ended
+``sf_slot``   8     its slot
+``sf_ok``     1     acknowledged without error
+============= ===== ==============================================================
+
+The optimizer never holds one row twice. It refuses a read-out for a row that
+it already holds until that row's write-back is acknowledged, so no held-row
+entry needs to reach the read engine: no other client reads table rows while
+BACKWARD or UPDATE runs.
