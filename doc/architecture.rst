@@ -104,9 +104,11 @@ unit of requests (a row and its state word) is issued whole once its first
 burst is out, even after a stop, and a unit not yet started when the stop
 arrives is acknowledged with an error and never reaches the bus.
 
-The optimizer adds one entry per held row, covering the row from its read
-until its write-back is acknowledged. A new row that the optimizer already
-holds waits, so one row is never held twice. Together these make every read
+The optimizer holds a row from its read until its write-back is
+acknowledged, and a read-out of a row that it already holds waits, so one row
+is never held twice. No other client reads table rows during BACKWARD or
+UPDATE, so the held rows are checked inside the optimizer and do not enter
+the read engine's hazard check. Together these make every read
 see every earlier write of the engine, including a row updated by an eviction
 and met again a few lookups later.
 
@@ -403,9 +405,7 @@ Hazard table
 ``ldm_wr`` exports ``haz_valid``, ``haz_lo`` and ``haz_hi`` for its
 ``LDM_NHAZ`` entries. An entry covers the byte range ``[lo, hi)`` of one
 accepted write request from the cycle after acceptance until its last
-response has returned. The optimizer adds its held rows to the same check. The
-optimizer's own read of a row is not checked against that row's held-row
-entry, or the read would wait on itself.
+response has returned.
 
 Memory port
 ~~~~~~~~~~~
