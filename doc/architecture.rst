@@ -526,6 +526,7 @@ Signal        Width Meaning
 ``so_bag``    16    contribution: bag number, whose gradient it uses
 ``so_pos``    5     contribution: lookup position within the bag
 ``so_last``   1     contribution: last one of the bag
+``so_end``    1     last entry of the job; carries no operation
 ============= ===== ==============================================================
 
 Read-outs (``ro_*``, accumulator to optimizer) stream a slot's words, lane
@@ -542,6 +543,7 @@ Signal        Width       Meaning
 ``ro_first``  1           first group of the row
 ``ro_last``   1           last group of the row
 ``ro_flush``  1           part of an UPDATE flush
+``ro_end``    1           last entry of the job; carries no words
 ============= =========== ========================================================
 
 Slot frees (``sf_*``, optimizer to deduplicator) are one-cycle pulses, one per
