@@ -55,6 +55,18 @@ module ldm_dfb_chk #(
     input wire dfb_done
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam integer BUS_BYTES = BUS_W / 8;
 
   wire        cur_fire = cur_req_valid && cur_req_ready;
@@ -136,114 +148,114 @@ module ldm_dfb_chk #(
 
   // READ CLIENTS
   a_cur_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    cur_req_valid && !cur_req_ready |=> cur_req_valid && $stable(
       {cur_req_addr, cur_req_bytes}
   ));
   a_snap_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    snap_req_valid && !snap_req_ready |=> snap_req_valid && $stable(
       {snap_req_addr, snap_req_bytes}
   ));
   a_res_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    res_req_valid && !res_req_ready |=> res_req_valid && $stable(
       {res_req_addr, res_req_bytes}
   ));
   a_row_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    cur_req_valid |-> !cur_req_addr[0] && !cur_req_bytes[0] &&
                    (cur_req_bytes != 9'd0) && (cur_req_bytes <= 9'd256));
   a_snap_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    snap_req_valid |-> !snap_req_addr[0] && !snap_req_bytes[0] &&
                    (snap_req_bytes != 9'd0) && (snap_req_bytes <= 9'd256));
   a_res_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    res_req_valid |-> (res_req_addr[1:0] == 2'b00) && (res_req_bytes[1:0] == 2'b00) &&
                    (res_req_bytes != 9'd0) && (res_req_bytes <= 9'd256));
 
   // No read starts after a stop. A request already offered stays until taken.
   a_cur_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    halt && (!cur_req_valid || cur_fire) |=> !cur_req_valid);
   a_snap_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    halt && (!snap_req_valid || snap_fire) |=> !snap_req_valid);
   a_res_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    halt && (!res_req_valid || res_req_ready) |=> !res_req_valid);
   a_join_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) join_take |-> !halt);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) join_take |-> !halt);
 
   // A read of residual-out waits until every residual-out write request of the
   // delta pass was accepted, so the read engine's hazard check covers it.
   a_res_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    res_req_valid && (res_req_addr >= cfg_res_out) && (res_req_addr < res_out_end) |->
                    (wr_accepted == wr_total));
 
   // RESIDUAL-OUT WRITES
   a_wreq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    rout_req_valid && !rout_req_ready |=> rout_req_valid && $stable(
       {rout_req_addr, rout_req_bytes, rout_req_item}
   ));
   a_wdat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    rout_dat_valid && !rout_dat_ready |=> rout_dat_valid && $stable(
       {rout_dat_data, rout_dat_last}
   ));
   a_wreq_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    rout_req_valid |-> (rout_req_addr == cfg_res_out + {6'd0, rout_req_item, 2'b00}) &&
                    (rout_req_bytes[1:0] == 2'b00) && (rout_req_bytes != 9'd0) &&
                    (rout_req_bytes <= 9'd256));
   a_wreq_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    wreq_fire |-> ({8'd0, rout_req_item} == next_item));
   a_wdat_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) wdat_fire |-> words_owed != 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wdat_fire |-> words_owed != 32'd0);
   a_wdat_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    wdat_fire |-> rout_dat_last == (expected_left == 32'd1));
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) rout_ack_valid |-> acks_owed != 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rout_ack_valid |-> acks_owed != 32'd0);
 
   // QUEUES
   a_kv_room :
-  assert property (@(posedge clk) disable iff (!rst_n) kv_push |-> kv_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) kv_push |-> kv_in_ready);
   a_wd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wd_push |-> wd_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wd_push |-> wd_in_ready);
 
   // KEY STREAM
   a_kv_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    kv_valid && !kv_ready |=> kv_valid && $stable(
       {kv_end, kv_pass, kv_last, kv_mask, kv_index, kv_key, kv_acc}
   ));
   a_kv_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) kv_valid |-> !end_taken);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) kv_valid |-> !end_taken);
   a_kv_next_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    kv_fire && !kv_end && beat_seen && !last_was_last |->
                    (kv_pass == last_pass) && (kv_index == last_index + KEY_LANES[20:0]));
   a_kv_next_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    kv_fire && !kv_end && (!beat_seen || last_was_last) |->
                    (kv_index == 21'd0) && (!beat_seen || (kv_pass > last_pass)));
   a_kv_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    kv_valid && !kv_end |-> kv_mask[0] && (kv_index < cfg_count));
 
   // REPORT
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) dfb_done |-> job_open && !active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) dfb_done |-> job_open && !active);
   a_done_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    dfb_done |-> end_taken && (acks_owed == 32'd0) && (words_owed == 32'd0));
   a_go_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> !active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !active);
 
 endmodule
 

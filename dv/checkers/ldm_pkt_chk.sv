@@ -46,6 +46,18 @@ module ldm_pkt_chk #(
     input wire pkt_done
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam integer BUS_BYTES = BUS_W / 8;
 
   wire        req_take = pkt_req_valid && pkt_req_ready;
@@ -98,39 +110,39 @@ module ldm_pkt_chk #(
 
   // SELECTED-ELEMENT STREAM
   a_ready_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) se_ready |-> active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) se_ready |-> active);
   a_nothing_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) in_push |-> !end_in);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) in_push |-> !end_in);
 
   // WRITE CLIENT
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || go)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go)
                    pkt_req_valid && !pkt_req_ready |=> pkt_req_valid && $stable(
       {pkt_req_addr, pkt_req_bytes, pkt_req_item, pkt_req_more, pkt_req_barrier}
   ));
   a_dat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || go)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go)
                    pkt_dat_valid && !pkt_dat_ready |=> pkt_dat_valid && $stable(
       {pkt_dat_data, pkt_dat_last}
   ));
   a_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    pkt_req_valid |-> (pkt_req_addr[1:0] == 2'b00) && (pkt_req_bytes[1:0] == 2'b00) &&
                    (pkt_req_bytes != 9'd0) && (pkt_req_bytes <= 9'd64) && !pkt_req_more &&
                    !pkt_req_barrier);
   a_dat_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_take |-> words_owed != 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) dat_take |-> words_owed != 32'd0);
   a_dat_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    dat_take |-> pkt_dat_last == (expected_left == 32'd1));
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_ack_valid |-> acks_owed != 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pkt_ack_valid |-> acks_owed != 32'd0);
   a_req_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) acks_owed < 32'd16);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) acks_owed < 32'd16);
 
   // No write starts after an abort or a stop.
   a_no_req_after_halt :
-  assert property (@(posedge clk) disable iff (!rst_n || go) pkt_req_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go) pkt_req_valid && !$past(
       pkt_req_valid
   ) |-> !$past(
       halt
@@ -138,44 +150,44 @@ module ldm_pkt_chk #(
 
   // PACKET BUFFERS
   a_entries_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_count <= 10'd512);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fill_count <= 10'd512);
   a_payload_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_bytes <= cfg_payload);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fill_bytes <= cfg_payload);
   a_write_open_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> !buf_closed[buf_wr_addr[9]]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) buf_wr_en |-> !buf_closed[buf_wr_addr[9]]);
   a_read_closed_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> buf_closed[rd_addr[9]]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rd_en |-> buf_closed[rd_addr[9]]);
 
   // UPLOAD QUEUE CHANNEL
   a_commit_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || go)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go)
                    pkt_commit_valid && !upq_commit_ready |=> pkt_commit_valid && $stable(
       pkt_commit_end
   ));
   a_one_end :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_take && pkt_commit_end |-> !end_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) commit_take && pkt_commit_end |-> !end_done);
   // The ready is registered, so it falls in the cycle after the halt.
   a_grant_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n || go) pkt_grant_ready |-> active && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go) pkt_grant_ready |-> active && !$past(
       halt
   ));
 
   // REPORT
   a_done_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_done |-> job_open && end_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pkt_done |-> job_open && end_done);
   a_done_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    pkt_done |-> (acks_owed == 32'd0) && (words_owed == 32'd0));
   a_go_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> !job_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !job_open);
 
   // COVER
   c_halt_with_grant_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) halt && upq_grant_valid == 1'b0 && active);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) halt && upq_grant_valid == 1'b0 && active);
   c_end_only :
-  cover property (@(posedge clk) disable iff (!rst_n) in_push && se_end && fill_count == 10'd0);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) in_push && se_end && fill_count == 10'd0);
   c_stream_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) se_valid && !se_ready && active);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) se_valid && !se_ready && active);
 
 endmodule
 

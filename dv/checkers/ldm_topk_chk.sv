@@ -49,6 +49,18 @@ module ldm_topk_chk #(
     input wire [2:0] topk_passes
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   localparam [3:0] T_IDLE = 4'd0;
 
   wire           se_fire = se_valid && se_ready;
@@ -135,61 +147,61 @@ module ldm_topk_chk #(
 
   // STREAMS
   a_kv_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) kv_valid && kv_ready |-> job_open || go);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) kv_valid && kv_ready |-> job_open || go);
   a_se_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    se_valid && !se_ready |=> se_valid && $stable(
       {se_index, se_acc, se_end}
   ));
   a_se_room :
-  assert property (@(posedge clk) disable iff (!rst_n) se_push |-> se_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) se_push |-> se_in_ready);
   a_se_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) se_valid |-> !end_sent);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) se_valid |-> !end_sent);
   a_se_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    se_fire && !se_end && elem_seen |-> se_index > last_index);
 
   // PASS PLAN
   a_pass_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    hist_take && !hd_end |-> hd_pass == {1'b0, cur_pass});
   a_granted_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open && !go |=> (tk_granted == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) job_open && !go |=> (tk_granted == $past(
       tk_granted
   )) || (tk_granted == $past(
       tk_granted
   ) + 3'd1));
   a_final_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    tk_final_known && !go |=> tk_final_known && $stable(
       tk_final
   ));
   a_final_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) tk_final_known |-> tk_final <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) tk_final_known |-> tk_final <= 3'd4);
   a_passes_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) topk_passes <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) topk_passes <= 3'd4);
 
   // BOUNDARY SEARCH
   a_scan_reaches_need :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_hit |-> scan_above + bin_total >= need);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) scan_hit |-> scan_above + bin_total >= need);
 
   // SELECTION
   // Every selected key is at least as large as every withheld one, and a
   // complete job sends exactly min(k, nonzero keys).
   a_emit_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    (picked != 32'd0) |-> max_withheld <= min_picked);
   a_sent_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) sent <= k_wide);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) sent <= k_wide);
   a_sent_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    topk_done && !stopped && !topk_fail |-> sent == m_expected);
 
   // REPORT
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) topk_done |-> job_open && end_sent);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) topk_done |-> job_open && end_sent);
   a_go_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> state == T_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> state == T_IDLE);
 
 endmodule
 

@@ -36,6 +36,18 @@ module ldm_upq_chk #(
     input wire [15:0] upq_count
 );
 
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   wire        grant_take = upq_grant_valid && pkt_grant_ready;
   wire        commit_take = pkt_commit_valid && upq_commit_ready;
   wire        req_take = upq_req_valid && upq_req_ready;
@@ -79,65 +91,65 @@ module ldm_upq_chk #(
   // ROOM
   // Packet p is granted a slot only while (p - UPQ_CONS) mod 2^16 is below the slot count.
   a_grant_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    grant_take |-> ((grant_ahead >> cfg_upq_log) == 16'd0));
   // A grant is offered ahead of need, so it is withdrawn only at the job's end message.
   a_grant_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || go || halt_n || commit_end)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go || halt_n || commit_end)
                    upq_grant_valid && !pkt_grant_ready |=> upq_grant_valid && $stable(
       upq_grant_addr
   ));
   // The flag is registered from the new producer index and the consumer index of the cycle before.
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || go)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go)
                    upq_full |-> ((full_ahead >> log_past) != 16'd0));
 
   // PRODUCER INDEX
   a_prod_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    st_upq_prod != prod_past |-> st_upq_prod == prod_next);
   a_prod_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) st_upq_prod != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) st_upq_prod != $past(
       st_upq_prod
   ) |-> $past(
       commit_take && !pkt_commit_end
   ));
   a_prod_behind_grants :
-  assert property (@(posedge clk) disable iff (!rst_n || go)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go)
                    state == 3'd2 |-> {1'b0, grant_lead} <= slot_count);
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n || go) job_open |-> upq_count == prod_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || go) job_open |-> upq_count == prod_count);
 
   // PUBLICATION
   a_pub_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    upq_req_valid |-> upq_req_barrier && (upq_req_bytes == 9'd4) &&
                    (upq_req_addr[1:0] == 2'b00));
   a_pub_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    upq_dat_valid |-> upq_dat_data[15:0] == st_upq_prod);
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    upq_req_valid && !upq_req_ready |=> upq_req_valid);
   a_dat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    upq_dat_valid && !upq_dat_ready |=> upq_dat_valid);
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) upq_ack_valid |-> acks_owed != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) upq_ack_valid |-> acks_owed != 2'd0);
 
   // REPORT
   a_done_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) upq_done |-> job_open && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) upq_done |-> job_open && $past(
       upq_ack_valid
   ));
   a_go_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> !job_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !job_open);
 
   // COVER
   c_ring_full :
-  cover property (@(posedge clk) disable iff (!rst_n) upq_full && job_open);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) upq_full && job_open);
   c_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) grant_take && (grant_next[3:0] == 4'd0));
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) grant_take && (grant_next[3:0] == 4'd0));
 
 endmodule
 
