@@ -989,8 +989,11 @@ snapshot are untouched.
 A SELECT_PACK never writes its residual-in array. On failure COUNT is the
 number of packets published, the residual-out array and the ring slots past
 UPQ_PROD are undefined, and the producer index is still published unless its
-own write failed. An abort takes effect at once, also while the ring is full,
-and no read, packet or correction starts after it. Running the same descriptor again after the resume is safe: it sends the same
+own write failed. An abort takes effect at once, also while the ring is full:
+no new read request, packet or correction starts after it. Reads that the
+units had already requested still go out on the bus, up to two requests of
+256 bytes per read client, and their data is dropped. Running the same
+descriptor again after the resume is safe: it sends the same
 packets with the same sequence numbers, and the receiver drops the ones it
 already has.
 
