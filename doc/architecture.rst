@@ -360,7 +360,11 @@ A read request waits in the read engine while any byte of any of its bursts
 overlaps a valid hazard entry. The hazard vector is sampled in the cycle the
 burst is chosen for issue, and the write engine makes an entry
 visible in the cycle after it accepts the write request, so a read requested
-in any cycle after a write was accepted always sees that write.
+in any cycle after a write was accepted always sees that write. The
+comparison is registered, so a request that has just reached the head of its
+queue, or an entry that has just become valid, holds issue for one cycle.
+This relies on the write engine changing an entry's bounds only while the
+entry is invalid.
 
 Write client port
 ~~~~~~~~~~~~~~~~~

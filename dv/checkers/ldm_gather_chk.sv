@@ -79,7 +79,7 @@ module ldm_gather_chk #(
 
   ar_inside_bound :
   assert property (@(posedge clk) disable iff (!checking)
-      mem_ar_valid |-> (32'(mem_ar_addr % BURST_BOUND) + (32'(mem_ar_len) + 1) * BUS_BYTES)
+      mem_ar_valid |-> ((mem_ar_addr % BURST_BOUND) + (32'(mem_ar_len) + 1) * BUS_BYTES)
       <= BURST_BOUND);
 
   r_always_ready :

@@ -150,6 +150,14 @@ module ldm_wr_chk #(
   a_aw_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_aw_valid |-> haz_valid[mem_aw_id]);
 
+  // The read engine registers its overlap check, so a valid entry keeps its bounds
+  generate
+    for (genvar e = 0; e < NHAZ; e++) begin : g_haz_stable
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+          haz_valid[e] && $past(haz_valid[e]) |-> $stable(haz_lo[32*e+:32]) && $stable(haz_hi[32*e+:32]));
+    end
+  endgenerate
+
   a_w_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_w_valid |-> mem_w_strb != '0);
 

@@ -70,6 +70,7 @@ module ldm_gather #(
   wire [     NRC*32-1:0] range_lo;
   wire [     NRC*32-1:0] range_hi;
   wire [        NRC-1:0] req_busy;
+  wire [        NRC-1:0] head_new;
   wire [      NRC*2-1:0] space;
   wire [        NRC-1:0] align_busy;
   reg  [      NRC*2-1:0] reserve;
@@ -141,6 +142,7 @@ module ldm_gather #(
           .range_lo   (range_lo[32*c+:32]),
           .range_hi   (range_hi[32*c+:32]),
           .take       (take[c]),
+          .head_new   (head_new[c]),
           .busy       (req_busy[c])
       );
 
@@ -225,9 +227,16 @@ module ldm_gather #(
   end
 
   // HAZARD CHECK
-  // The table is sampled in the cycle a burst is chosen, against the whole
-  // bus-aligned range of the request it belongs to.
-  reg [NRC-1:0] haz_hit;
+  // The table is compared against the whole bus-aligned range of the request
+  // at the head of each queue. The result is registered to keep the
+  // comparators off the issue path, so a head that has just been loaded and
+  // an entry that has just entered the table each hold issue for one cycle.
+  // Every burst is then issued against the table of its own cycle, because an
+  // entry's bounds change only while its valid bit is low.
+  reg  [ NRC-1:0] haz_hit;
+  reg  [ NRC-1:0] haz_hit_q;
+  reg  [NHAZ-1:0] haz_seen;
+  wire            haz_new = |(haz_valid & ~haz_seen);
 
   always @(*) begin : b_hazard
     integer k;
@@ -242,16 +251,51 @@ module ldm_gather #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      haz_hit_q <= {NRC{1'b0}};
+      haz_seen  <= {NHAZ{1'b0}};
+    end else begin
+      haz_hit_q <= haz_hit;
+      haz_seen  <= haz_valid;
+    end
+  end
+
   // BURST ISSUE
-  reg  [NRC-1:0] issue_above;
-  wire [NRC-1:0] issue_request = cand_valid & ~haz_hit & slot_ok;
-  wire           ar_free = !mem_ar_valid || mem_ar_ready;
-  wire [NRC-1:0] issue_grant = rr_pick(issue_request, issue_above);
-  wire           issue_fire = ar_free && (|issue_request);
+  reg  [  NRC-1:0] issue_above;
+  wire [  NRC-1:0] issue_request = cand_valid & ~haz_hit_q & ~head_new & slot_ok & {NRC{!haz_new}};
+  wire             ar_free = !mem_ar_valid || mem_ar_ready;
+  wire [  NRC-1:0] issue_grant = rr_pick(issue_request, issue_above);
+  wire             issue_fire = ar_free && (|issue_request);
+  reg  [WORDW-1:0] issue_word;
+  reg  [BEATW-1:0] issue_len;
+  reg              issue_first;
+  reg              issue_last;
+  reg  [ OFFW-1:0] issue_offset;
+  reg  [      8:0] issue_bytes;
+  reg              issue_flush;
+
   assign take = issue_fire ? issue_grant : {NRC{1'b0}};
-  wire [ CLIW-1:0] issue_client = client_index(issue_grant);
-  wire [WORDW-1:0] issue_word = cand_word[WORDW*issue_client+:WORDW];
-  wire [BEATW-1:0] issue_len = cand_len[4*issue_client+:4];
+
+  always @(*) begin : b_issue_fields
+    integer k;
+    issue_word   = {WORDW{1'b0}};
+    issue_len    = {BEATW{1'b0}};
+    issue_first  = 1'b0;
+    issue_last   = 1'b0;
+    issue_offset = {OFFW{1'b0}};
+    issue_bytes  = 9'd0;
+    issue_flush  = 1'b0;
+    for (k = 0; k < NRC; k = k + 1) begin
+      issue_word   = issue_word | ({WORDW{issue_grant[k]}} & cand_word[WORDW*k+:WORDW]);
+      issue_len    = issue_len | ({BEATW{issue_grant[k]}} & cand_len[4*k+:4]);
+      issue_first  = issue_first | (issue_grant[k] & cand_first[k]);
+      issue_last   = issue_last | (issue_grant[k] & cand_last[k]);
+      issue_offset = issue_offset | ({OFFW{issue_grant[k]}} & cand_offset[OFFW*k+:OFFW]);
+      issue_bytes  = issue_bytes | ({9{issue_grant[k]}} & cand_bytes[9*k+:9]);
+      issue_flush  = issue_flush | (issue_grant[k] & cand_flush[k]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,9 +364,34 @@ module ldm_gather #(
   wire [        NRC-1:0] sched_grant = rr_pick(sched_request, sched_above);
   wire                   sched_fire = |sched_request;
   wire [       CLIW-1:0] sched_client = client_index(sched_grant);
-  wire [      SLOTW-1:0] sched_slot = head_slot[SLOTW*sched_client+:SLOTW];
-  wire                   sched_end = head_end[sched_client];
-  wire [SLOTW+BEATW-1:0] rob_rd_addr = {sched_slot, read_beat[sched_client]};
+  reg  [      SLOTW-1:0] sched_slot;
+  reg  [      BEATW-1:0] sched_beat;
+  reg                    sched_end;
+  reg                    sched_first;
+  reg                    sched_last;
+  reg                    sched_flush;
+  reg                    sched_err;
+  wire [SLOTW+BEATW-1:0] rob_rd_addr = {sched_slot, sched_beat};
+
+  always @(*) begin : b_sched_fields
+    integer k;
+    sched_slot  = {SLOTW{1'b0}};
+    sched_beat  = {BEATW{1'b0}};
+    sched_end   = 1'b0;
+    sched_first = 1'b0;
+    sched_last  = 1'b0;
+    sched_flush = 1'b0;
+    sched_err   = 1'b0;
+    for (k = 0; k < NRC; k = k + 1) begin
+      sched_slot  = sched_slot | ({SLOTW{sched_grant[k]}} & head_slot[SLOTW*k+:SLOTW]);
+      sched_beat  = sched_beat | ({BEATW{sched_grant[k]}} & read_beat[k]);
+      sched_end   = sched_end | (sched_grant[k] & head_end[k]);
+      sched_first = sched_first | (sched_grant[k] & head_first[k]);
+      sched_last  = sched_last | (sched_grant[k] & head_last[k]);
+      sched_flush = sched_flush | (sched_grant[k] & head_flush[k]);
+      sched_err   = sched_err | (sched_grant[k] & head_err[k]);
+    end
+  end
 
   always @(*) begin : b_credit
     integer k;
@@ -364,12 +433,12 @@ module ldm_gather #(
   always @(posedge clk) begin
     if (sched_fire) begin
       op1_client <= sched_client;
-      op1_first  <= head_first[sched_client];
-      op1_last   <= head_last[sched_client];
+      op1_first  <= sched_first;
+      op1_last   <= sched_last;
       op1_offset <= slot_offset[sched_slot];
       op1_bytes  <= slot_bytes[sched_slot];
-      op1_flush  <= head_flush[sched_client];
-      op1_err    <= head_err[sched_client];
+      op1_flush  <= sched_flush;
+      op1_err    <= sched_err;
     end
     op2_client <= op1_client;
     op2_first  <= op1_first;
@@ -410,11 +479,11 @@ module ldm_gather #(
       always @(posedge clk) begin
         if (alloc) begin
           slot_len[slot]    <= issue_len;
-          slot_first[slot]  <= cand_first[issue_client];
-          slot_last[slot]   <= cand_last[issue_client];
-          slot_offset[slot] <= cand_offset[OFFW*issue_client+:OFFW];
-          slot_bytes[slot]  <= cand_bytes[9*issue_client+:9];
-          slot_flush[slot]  <= cand_flush[issue_client];
+          slot_first[slot]  <= issue_first;
+          slot_last[slot]   <= issue_last;
+          slot_offset[slot] <= issue_offset;
+          slot_bytes[slot]  <= issue_bytes;
+          slot_flush[slot]  <= issue_flush;
         end
         if (arrive && mem_r_err && !slot_err[slot]) slot_err_beat[slot] <= beat_index;
       end

@@ -26,6 +26,7 @@ module ldm_gather_req #(
     output wire [     31:0] range_lo,
     output wire [     31:0] range_hi,
     input  wire             take,
+    output reg              head_new,     // entry 0 was loaded at the last edge
 
     output wire busy
 );
@@ -38,18 +39,22 @@ module ldm_gather_req #(
   localparam [1:0] DEPTH = 2'd2;
 
   // QUEUE ENTRIES
-  reg [WORDW-1:0] entry_word  [0:DEPTH-1];
-  reg [ OFFW-1:0] entry_offset[0:DEPTH-1];
-  reg [      8:0] entry_bytes [0:DEPTH-1];
-  reg [BEATW-1:0] entry_beats [0:DEPTH-1];
-  reg [WORDW-1:0] entry_end   [0:DEPTH-1];
-  reg             entry_flush [0:DEPTH-1];
-  reg [      1:0] count;
+  reg [ WORDW-1:0] entry_word  [0:DEPTH-1];
+  reg [  OFFW-1:0] entry_offset[0:DEPTH-1];
+  reg [       8:0] entry_bytes [0:DEPTH-1];
+  reg [ BEATW-1:0] entry_beats [0:DEPTH-1];
+  reg [ WORDW-1:0] entry_end   [0:DEPTH-1];
+  reg              entry_flush [0:DEPTH-1];
+  reg [       1:0] count;
 
   // SPLITTER STATE
-  reg             started;
-  reg [WORDW-1:0] cur_word;
-  reg [BEATW-1:0] cur_rem;
+  // Only the word inside the burst boundary is counted. A request of at most
+  // 256 bytes crosses the boundary at most once, and then the page above it
+  // is the page of the request's end.
+  reg              started;
+  reg [BOUNDW-1:0] cur_low;
+  reg              cur_crossed;
+  reg [ BEATW-1:0] cur_rem;
 
   // REQUEST DECODE
   localparam integer ROUND_UP_BYTES = BUS_BYTES - 1;
@@ -129,18 +134,22 @@ module ldm_gather_req #(
     if (!rst_n) begin
       count     <= 2'd0;
       req_ready <= 1'b0;
+      head_new  <= 1'b0;
     end else begin
       count     <= count_next;
       req_ready <= count_next < DEPTH;
+      head_new  <= pop || (push && (write_index == 2'd0));
     end
   end
 
   // BURST CUT
-  wire [WORDW-1:0] burst_word = started ? cur_word : entry_word[0];
+  wire [WORDW-BOUNDW-1:0] cur_page = cur_crossed ? entry_end[0][WORDW-1:BOUNDW] :
+      entry_word[0][WORDW-1:BOUNDW];
+  wire [WORDW-1:0] burst_word = started ? {cur_page, cur_low} : entry_word[0];
   wire [BEATW-1:0] burst_rem = started ? cur_rem : entry_beats[0];
-  wire             near_bound = &burst_word[BOUNDW-1:4];
-  wire [      4:0] bound_beats = near_bound ? (5'd16 - {1'b0, burst_word[3:0]}) : MAX_BEATS;
-  wire [      4:0] beats = (burst_rem < {2'b00, bound_beats}) ? burst_rem[4:0] : bound_beats;
+  wire near_bound = &burst_word[BOUNDW-1:4];
+  wire [4:0] bound_beats = near_bound ? (5'd16 - {1'b0, burst_word[3:0]}) : MAX_BEATS;
+  wire [4:0] beats = (burst_rem < {2'b00, bound_beats}) ? burst_rem[4:0] : bound_beats;
 
   assign cand_valid = (count != 2'd0);
   assign cand_word = burst_word;
@@ -154,15 +163,19 @@ module ldm_gather_req #(
   assign range_hi = {entry_end[0], {BOFF{1'b0}}};
   assign busy = cand_valid;
 
+  wire [BOUNDW:0] low_next = {1'b0, burst_word[BOUNDW-1:0]} + {{(BOUNDW - 4) {1'b0}}, beats};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started  <= 1'b0;
-      cur_word <= {WORDW{1'b0}};
-      cur_rem  <= {BEATW{1'b0}};
+      started     <= 1'b0;
+      cur_low     <= {BOUNDW{1'b0}};
+      cur_crossed <= 1'b0;
+      cur_rem     <= {BEATW{1'b0}};
     end else if (take) begin
-      started  <= !cand_last;
-      cur_word <= burst_word + {{(WORDW - 5) {1'b0}}, beats};
-      cur_rem  <= burst_rem - {2'b00, beats};
+      started     <= !cand_last;
+      cur_low     <= low_next[BOUNDW-1:0];
+      cur_crossed <= (started && cur_crossed) || low_next[BOUNDW];
+      cur_rem     <= burst_rem - {2'b00, beats};
     end
   end
 

@@ -476,9 +476,10 @@ module ldm_idx_fetch #(
   );
 
   ldm_idx_fifo #(
-      .WIDTH(OFF_W),
-      .DEPTH(OFF_DEPTH),
-      .PUSH (IPW)
+      .WIDTH    (OFF_W),
+      .DEPTH    (OFF_DEPTH),
+      .PUSH     (IPW),
+      .HEAD_FLOP(1)
   ) u_off (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -3,6 +3,7 @@ module ldm_idx_fifo #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 8,  // power of two
     parameter integer PUSH = 1,
+    parameter integer HEAD_FLOP = 0,  // head from a register instead of the read mux
     parameter integer CNTW = $clog2(DEPTH) + 1,
     parameter integer PUSHW = $clog2(PUSH + 1)
 ) (
@@ -26,7 +27,6 @@ module ldm_idx_fifo #(
   reg  [   AW-1:0] wr_ptr;
   reg  [   AW-1:0] rd_ptr;
 
-  assign head  = mem[rd_ptr];
   assign empty = (count == 0);
   assign full  = (count == DEPTH[CNTW-1:0]);
 
@@ -37,6 +37,30 @@ module ldm_idx_fifo #(
       if (k < push_count) mem[wr_ptr+k[AW-1:0]] <= push_data[k*WIDTH+:WIDTH];
     end
   end
+
+  // HEAD
+  generate
+    if (HEAD_FLOP != 0) begin : g_head_flop
+      // The register holds the entry at the read pointer as the queue stands
+      // after each edge. It loads the first entry pushed into an empty queue
+      // and the second entry on a pop.
+      reg  [WIDTH-1:0] head_q;
+      wire [   AW-1:0] rd_next = rd_ptr + 1'b1;
+      wire             drained = pop ? (count == {{(CNTW - 1) {1'b0}}, 1'b1}) : empty;
+
+      always @(posedge clk) begin
+        if (drained) begin
+          if (push_count != {PUSHW{1'b0}}) head_q <= push_data[WIDTH-1:0];
+        end else if (pop) begin
+          head_q <= mem[rd_next];
+        end
+      end
+
+      assign head = head_q;
+    end else begin : g_head_mux
+      assign head = mem[rd_ptr];
+    end
+  endgenerate
 
   // POINTERS
   always @(posedge clk or negedge rst_n) begin

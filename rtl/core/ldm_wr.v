@@ -287,16 +287,16 @@ module ldm_wr #(
     end
   end
 
+  // A beat is the pair of the new word and the carried one, shifted down by
+  // the whole bytes that the start offset leaves over.
+  wire [2*BUS_W-1:0] word_pair = {word_in, fm_carry_q};
+
   always @* begin
     off = {{(32 - LB) {1'b0}}, fm_off_q};
     endoff = {{(32 - LB) {1'b0}}, fm_endoff_q};
     beat_data = {BUS_W{1'b0}};
     for (i = 0; i < BUS_BYTES; i = i + 1) begin
-      if (i >= off) begin
-        beat_data[i*8+:8] = word_in[(i-off)*8+:8];
-      end else begin
-        beat_data[i*8+:8] = fm_carry_q[(i+BUS_BYTES-off)*8+:8];
-      end
+      if (fm_off_q == i[LB-1:0]) beat_data = word_pair[(BUS_BYTES-i)*8+:BUS_W];
       beat_strb[i] = (!fm_first_q || i >= off) &&
           (fm_beats_q != NW_ONE || endoff == 0 || i < endoff);
     end
@@ -330,8 +330,14 @@ module ldm_wr #(
       if (sel_elig[c] && c[CW-1:0] >= sel_rr_q) sel_client = c[CW-1:0];
     end
     sel_valid = sel_valid && fm_free;
-    sel_entry = iss_head[sel_client];
-    sel_drop  = sel_drop_c[sel_client];
+    sel_entry = {EW{1'b0}};
+    sel_drop  = 1'b0;
+    for (c = 0; c < NWC; c = c + 1) begin
+      if (sel_client == c[CW-1:0]) begin
+        sel_entry = iss_head[c];
+        sel_drop  = sel_drop_c[c];
+      end
+    end
   end
 
   // ACCEPTANCE ARBITER
@@ -440,7 +446,9 @@ module ldm_wr #(
 
   // ORDER QUEUES AND UNITS
   always @(posedge clk) begin
-    if (acc_fire) ord_mem[acc_client][ord_wr_q[acc_client][EW-1:0]] <= acc_entry_q;
+    for (c = 0; c < NWC; c = c + 1) begin
+      if (acc_fire && acc_client == c[CW-1:0]) ord_mem[c][ord_wr_q[c][EW-1:0]] <= acc_entry_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -67,11 +67,11 @@ module ldm_ahb_mst (
   localparam integer W_REC = 1 + 4 + 32;
   localparam integer R_REC = 1 + 1 + 3 + 32;
   localparam integer B_REC = 1 + 3;
-  localparam integer RDEPTH = 4;
+  localparam integer RDEPTH = 8;
   localparam integer BDEPTH = 4;
   localparam integer R_SPARE = RDEPTH - 1;
   localparam integer B_SPARE = BDEPTH - 1;
-  localparam [2:0] R_LIMIT = R_SPARE[2:0];
+  localparam [3:0] R_LIMIT = R_SPARE[3:0];
   localparam [2:0] B_LIMIT = B_SPARE[2:0];
 
   // INPUT QUEUES
@@ -134,7 +134,9 @@ module ldm_ahb_mst (
   reg                fl_drain_q;
 
   // RESPONSE QUEUES AND CREDITS
-  reg  [        2:0] r_count_q;
+  reg  [        3:0] r_count_q;
+  reg                rc_valid_q;
+  reg  [  R_REC-1:0] rc_rec_q;
   reg  [        2:0] b_count_q;
   reg  [        2:0] wb_pend_q;  // write bursts taken whose response is not queued yet
   reg                r_push;
@@ -149,7 +151,8 @@ module ldm_ahb_mst (
   wire               b_pop = mem_b_valid & mem_b_ready;
   wire               ap_read = ap_xfer & ~ap_write_q;
   wire               dp_read = dp_valid_q & ~dp_write_q;
-  wire               r_credit = (r_count_q + {2'd0, ap_read} + {2'd0, dp_read}) <= R_LIMIT;
+  wire [        1:0] r_phases = {1'b0, ap_read} + {1'b0, dp_read};
+  wire               r_credit = (r_count_q + {2'd0, r_phases} + {3'd0, rc_valid_q}) <= R_LIMIT;
   wire               b_credit = (b_count_q + wb_pend_q) <= B_LIMIT;
 
   // NEXT ADDRESS PHASE
@@ -375,7 +378,7 @@ module ldm_ahb_mst (
       fl_drain_q  <= dp_write_q && cb_valid_q;
     end else if (fl_active_q && !dp_valid_q) begin
       if (!fl_write_q) begin
-        if (r_in_ready) begin
+        if (r_in_ready && !rc_valid_q) begin
           fl_left_q <= fl_left_q - 5'd1;
           if (fl_left_q == 5'd1) fl_active_q <= 1'b0;
         end
@@ -390,18 +393,34 @@ module ldm_ahb_mst (
   wire fl_run = fl_active_q && !dp_valid_q;
   wire fl_w_drain = fl_run && fl_write_q && fl_drain_q && w_valid;
 
+  // READ CAPTURE
+  // A read beat is registered before it enters the response queue, so HREADY
+  // enables one flop here instead of every entry of the queue. The captured
+  // beat counts against the read credit and goes ahead of the flushed beats of
+  // a cancelled burst.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_valid_q <= 1'b0;
+      rc_rec_q   <= {R_REC{1'b0}};
+    end else begin
+      rc_valid_q <= hready && dp_valid_q && !dp_write_q;
+      if (dp_valid_q && !dp_write_q) rc_rec_q <= {hresp, dp_last_q, dp_id_q, hrdata};
+    end
+  end
+
   // RESPONSES
   always @* begin
-    r_push     = 1'b0;
-    r_push_rec = {hresp, dp_last_q, dp_id_q, hrdata};
+    r_push     = rc_valid_q;
+    r_push_rec = rc_rec_q;
     b_push     = 1'b0;
     b_push_rec = {hresp, dp_id_q};
     if (hready && dp_valid_q) begin
-      r_push = !dp_write_q;
       b_push = dp_write_q && dp_last_q;
     end else if (fl_run && !fl_write_q) begin
-      r_push     = r_in_ready;
-      r_push_rec = {1'b1, fl_left_q == 5'd1, fl_id_q, 32'd0};
+      if (!rc_valid_q) begin
+        r_push     = r_in_ready;
+        r_push_rec = {1'b1, fl_left_q == 5'd1, fl_id_q, 32'd0};
+      end
     end else if (fl_run && !fl_drain_q) begin
       b_push     = b_in_ready;
       b_push_rec = {1'b1, fl_id_q};
@@ -410,11 +429,11 @@ module ldm_ahb_mst (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_count_q <= 3'd0;
+      r_count_q <= 4'd0;
       b_count_q <= 3'd0;
       wb_pend_q <= 3'd0;
     end else begin
-      r_count_q <= r_count_q + {2'd0, r_push} - {2'd0, r_pop};
+      r_count_q <= r_count_q + {3'd0, r_push} - {3'd0, r_pop};
       b_count_q <= b_count_q + {2'd0, b_push} - {2'd0, b_pop};
       wb_pend_q <= wb_pend_q + {2'd0, hready && aw_pop} - {2'd0, b_push};
     end
@@ -510,7 +529,7 @@ module ldm_ahb_mst (
 
   // Requests waiting at the memory port count as queued, so the gated clock opens for them.
   assign bus_busy = ar_valid || aw_valid || w_valid || cb_valid_q || (ap_trans_q != TRANS_IDLE) ||
-      dp_valid_q || fl_active_q || mem_r_valid || mem_b_valid || mem_ar_valid || mem_aw_valid ||
-      mem_w_valid;
+      dp_valid_q || rc_valid_q || fl_active_q || mem_r_valid || mem_b_valid || mem_ar_valid ||
+      mem_aw_valid || mem_w_valid;
 
 endmodule
