@@ -300,7 +300,10 @@ Signal            Width Meaning
 ``job_desc``      512   the job descriptor, word *n* in bits ``[32n+31:32n]``
 ``job_tdesc``     512   the table descriptor of the job's table, same layout
 ``job_abort``     1     level, software asked for an abort; stop at the next boundary
-``job_stop``      1     level, a bus error has failed the job; start no new work
+``job_stop``      1     level, a bus error has failed the job; start no new work.
+                        In SELECT_PACK it falls again once ``ldm_dfb``,
+                        ``ldm_topk`` and ``ldm_pkt`` have reported, so that
+                        ``ldm_upq`` can still publish the producer index
 ``job_rd_active`` NRC   read clients the running job uses (reorder slot reservation)
 ================= ===== ===========================================================
 

@@ -21,6 +21,9 @@ rtl/core/ldm_cmd_check.v
 rtl/core/ldm_cmd_fence.v
 rtl/core/ldm_cmd_fetch.v
 rtl/core/ldm_core.v
+rtl/core/ldm_dfb.v
+rtl/core/ldm_dfb_lane_i16.v
+rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_gather.v
 rtl/core/ldm_gather_align.v
 rtl/core/ldm_gather_req.v
@@ -29,11 +32,19 @@ rtl/core/ldm_idx_fetch.v
 rtl/core/ldm_idx_fifo.v
 rtl/core/ldm_idx_rows.v
 rtl/core/ldm_mul16.v
+rtl/core/ldm_pkt.v
+rtl/core/ldm_pkt_frame.v
+rtl/core/ldm_pkt_out.v
+rtl/core/ldm_pkt_quant_i16.v
+rtl/core/ldm_pkt_ser.v
 rtl/core/ldm_pool.v
 rtl/core/ldm_pool_lane_i16.v
 rtl/core/ldm_pool_wr.v
 rtl/core/ldm_pwr.v
 rtl/core/ldm_regs.v
+rtl/core/ldm_topk.v
+rtl/core/ldm_topk_bank.v
+rtl/core/ldm_upq.v
 rtl/core/ldm_wr.v
 
 // LQ TOP LEVEL

@@ -41,6 +41,7 @@
 #define LDM_CTRL_ENABLE     (1u << 0)
 #define LDM_CTRL_ABORT      (1u << 1)   /* write one, reads zero */
 #define LDM_CTRL_RESUME     (1u << 2)   /* write one, reads zero */
+#define LDM_CTRL_FLUSH_END  (1u << 3)   /* LB, write one, reads zero */
 
 /* STATUS */
 #define LDM_STATUS_BUSY     (1u << 0)
@@ -48,6 +49,7 @@
 #define LDM_STATUS_QSTOP    (1u << 2)
 #define LDM_STATUS_FENCE    (1u << 3)
 #define LDM_STATUS_SLOTS    (1u << 4)
+#define LDM_STATUS_FLUSH    (1u << 5)   /* LB, always zero in LQ */
 #define LDM_STATUS_OP_SHIFT 8
 #define LDM_STATUS_OP_MASK  (0xFu << 8)
 
@@ -171,6 +173,21 @@
 #define LDM_JD_SP_RES_OUT   6
 #define LDM_JD_SP_ROUND     7
 #define LDM_JD_SP_PAYLOAD   8   /* [10:0] payload bytes, 64 to 1024 */
+
+#define LDM_SP_FIRST_MASK   0x007FFFFFu
+#define LDM_SP_COUNT_MASK   0x001FFFFFu
+#define LDM_SP_K_MASK       0x00007FFFu
+#define LDM_SP_PAYLOAD_MASK 0x000007FFu
+#define LDM_SP_COUNT_MAX    (1u << 20)
+#define LDM_SP_K_MAX        16384u
+#define LDM_SP_PAYLOAD_MIN  64u
+#define LDM_SP_PAYLOAD_MAX  1024u
+#define LDM_SP_SLOT_EXTRA   24u     /* UPQ_SLOT must hold header, payload and CRC */
+
+/* SELECT_PACK status word 14 */
+#define LDM_SP_NAN_MASK     0x001FFFFFu
+#define LDM_SP_PASSES_SHIFT 24
+#define LDM_SP_PASSES_MASK  (0x7u << 24)
 
 /* FENCE words */
 #define LDM_JD_FN_ADDR      2

@@ -2,10 +2,14 @@
 dv/checkers/ldm_ahb_mst_chk.sv
 dv/checkers/ldm_apb_slv_chk.sv
 dv/checkers/ldm_cmd_chk.sv
+dv/checkers/ldm_dfb_chk.sv
 dv/checkers/ldm_gather_chk.sv
 dv/checkers/ldm_idx_chk.sv
 dv/checkers/ldm_idx_fifo_chk.sv
+dv/checkers/ldm_pkt_chk.sv
 dv/checkers/ldm_pool_chk.sv
 dv/checkers/ldm_pwr_chk.sv
 dv/checkers/ldm_regs_chk.sv
+dv/checkers/ldm_topk_chk.sv
+dv/checkers/ldm_upq_chk.sv
 dv/checkers/ldm_wr_chk.sv

@@ -40,8 +40,17 @@ module ldm_cmd_chk #(
     input wire job_stop,
     input wire [NRC-1:0] job_rd_active,
     input wire wr_err_clear,
-    input wire wr_busy
+    input wire wr_busy,
+
+    input wire [3:0] cur_op,
+    input wire dfb_seen,
+    input wire topk_seen,
+    input wire pkt_seen,
+    input wire upq_seen
 );
+
+  `include "ldm_defs.vh"
+
 
   // Properties run from the second clock edge after a reset has been seen.
   // The simulation starts from random state, and a gated clock may have had
@@ -66,18 +75,24 @@ module ldm_cmd_chk #(
   // CHECKER STATE
   reg job_open;  // from job_go until its status write is accepted
   reg status_open;  // status write accepted, acknowledgement not yet seen
+  reg status_acked;  // acknowledged, the entry not yet completed
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_open    <= 1'b0;
-      status_open <= 1'b0;
+      job_open     <= 1'b0;
+      status_open  <= 1'b0;
+      status_acked <= 1'b0;
     end else begin
       if (job_go) job_open <= 1'b1;
       else if (wc_req_valid && wc_req_ready) job_open <= 1'b0;
       if (wc_req_valid && wc_req_ready) status_open <= 1'b1;
       else if (wc_ack_valid) status_open <= 1'b0;
+      if (wc_ack_valid) status_acked <= 1'b1;
+      else if (irq_set_done || irq_set_error) status_acked <= 1'b0;
     end
   end
+
+  localparam [NRC-1:0] SELECT_CLIENTS = (1 << LDM_RC_CUR) | (1 << LDM_RC_SNAP) | (1 << LDM_RC_RES);
 
   // READ CLIENT
   a_rc_req_hold :
@@ -117,18 +132,23 @@ module ldm_cmd_chk #(
   ));
   a_status_shape :
   assert property (@(posedge clk) disable iff (!past_valid)
-      wc_req_valid |-> wc_req_barrier && !wc_req_more && (wc_req_bytes == 9'd16) &&
-      (wc_req_addr[5:0] == 6'd48));
+      wc_req_valid |-> wc_req_barrier && !wc_req_more &&
+      (wc_req_bytes == 9'd16) && (wc_req_addr[5:0] == 6'd48));
 
   // PUBLICATION ORDER
   a_status_after_writes :
-  assert property (@(posedge clk) disable iff (!past_valid) $rose(wc_req_valid) |-> !wr_busy);
+  assert property (@(posedge clk) disable iff (!past_valid) $rose(
+      wc_req_valid
+  ) |-> !wr_busy);
+  a_status_after_producer :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wc_req_valid && (cur_op == LDM_OP_SELECT_PACK) && dfb_seen |-> topk_seen && pkt_seen &&
+      upq_seen);
   a_ack_expected :
   assert property (@(posedge clk) disable iff (!past_valid) wc_ack_valid |-> status_open);
   a_irq_after_ack :
-  assert property (@(posedge clk) disable iff (!past_valid) irq_set_done || irq_set_error |-> $past(
-      wc_ack_valid
-  ) && st_busy);
+  assert property (@(posedge clk) disable iff (!past_valid)
+      irq_set_done || irq_set_error |-> status_acked && st_busy);
   a_irq_exclusive :
   assert property (@(posedge clk) disable iff (!past_valid) !(irq_set_done && irq_set_error));
   a_cons_step :
@@ -137,7 +157,7 @@ module ldm_cmd_chk #(
   ) |-> (st_cmd_cons == $past(
       st_cmd_cons
   ) + 16'd1) && $past(
-      wc_ack_valid, 2
+      status_acked
   ));
 
   // JOB SEQUENCE
@@ -159,6 +179,9 @@ module ldm_cmd_chk #(
   assert property (@(posedge clk) disable iff (!past_valid) job_abort |-> job_open || job_go);
   a_no_client0 :
   assert property (@(posedge clk) disable iff (!past_valid) !job_rd_active[0]);
+  a_select_clients :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      job_go && (job_op == LDM_OP_SELECT_PACK) |-> job_rd_active == SELECT_CLIENTS);
   a_active_in_job :
   assert property (@(posedge clk) disable iff (!past_valid) (job_rd_active != 0) |-> job_open || job_go);
 

@@ -1,6 +1,6 @@
 // Assertions on the Q-channel handshake and the clock gate enables.
 module ldm_pwr_chk #(
-    parameter integer NGATE = 7
+    parameter integer NGATE = 11
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +13,10 @@ module ldm_pwr_chk #(
     input wire pool_busy,
     input wire gather_busy,
     input wire wr_busy,
+    input wire dfb_busy,
+    input wire topk_busy,
+    input wire pkt_busy,
+    input wire upq_busy,
     input wire bus_busy,
     input wire qaccept_n,
     input wire qdeny,
@@ -96,6 +100,14 @@ module ldm_pwr_chk #(
   a_bus_gate :
   assert property (@(posedge clk) disable iff (!past_valid)
       bus_busy || gather_busy || wr_busy |-> gate_en[6]);
+  a_dfb_gate :
+  assert property (@(posedge clk) disable iff (!past_valid) dfb_busy || job_active |-> gate_en[7]);
+  a_topk_gate :
+  assert property (@(posedge clk) disable iff (!past_valid) topk_busy || job_active |-> gate_en[8]);
+  a_pkt_gate :
+  assert property (@(posedge clk) disable iff (!past_valid) pkt_busy || job_active |-> gate_en[9]);
+  a_upq_gate :
+  assert property (@(posedge clk) disable iff (!past_valid) upq_busy || job_active |-> gate_en[10]);
 
 endmodule
 

@@ -9,6 +9,10 @@ module ldm_regs_chk (
     input wire [31:0] cfg_cmd_base,
     input wire [3:0] cfg_cmd_log,
     input wire [31:0] cfg_tdesc_base,
+    input wire [31:0] cfg_upq_base,
+    input wire [12:0] cfg_upq_slot,
+    input wire [3:0] cfg_upq_log,
+    input wire [31:0] cfg_upq_paddr,
     input wire cfg_abort,
     input wire cfg_resume,
     input wire cfg_doorbell,
@@ -62,6 +66,18 @@ module ldm_regs_chk (
       cfg_cmd_log
   )) || (cfg_tdesc_base != $past(
       cfg_tdesc_base
+  )) |-> $past(
+      config_open && rg_valid
+  ));
+  a_upload_config_open :
+  assert property (@(posedge clk) disable iff (!past_valid) (cfg_upq_base != $past(
+      cfg_upq_base
+  )) || (cfg_upq_slot != $past(
+      cfg_upq_slot
+  )) || (cfg_upq_log != $past(
+      cfg_upq_log
+  )) || (cfg_upq_paddr != $past(
+      cfg_upq_paddr
   )) |-> $past(
       config_open && rg_valid
   ));

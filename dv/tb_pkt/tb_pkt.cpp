@@ -195,10 +195,13 @@ class Bench {
       }
       bool failed = outcome.pkt.fail || outcome.upq.fail || error_seen_;
       if (failed && !stop_at) stop_at = cycle_ + 2;
-      if (stop_at && cycle_ >= stop_at && !dut_->job_stop) {
+      if (stop_at && cycle_ >= stop_at && !dut_->job_stop && !outcome.pkt.count) {
         dut_->job_stop = 1;
         if (!stop_cycle_) stop_cycle_ = cycle_;
       }
+      // As the command processor does, the stop falls once the packetizer has
+      // reported, so the upload queue can still publish the producer index.
+      if (dut_->job_stop && outcome.pkt.count) dut_->job_stop = 0;
       step();
       bool done = outcome.pkt.count && outcome.upq.count;
       if (done && pkt_w.idle() && upq_w.idle()) break;

@@ -12,6 +12,7 @@ module ldm_cmd #(
     input wire [ 3:0] cfg_cmd_log,
     input wire [15:0] cfg_cmd_prod,
     input wire [31:0] cfg_tdesc_base,
+    input wire [12:0] cfg_upq_slot,
     input wire        cfg_abort,
     input wire        cfg_resume,
     input wire        q_stopped,
@@ -77,6 +78,29 @@ module ldm_cmd #(
     input wire [23:0] pool_item,
     input wire [31:0] pool_addr,
     input wire [15:0] pool_count,
+    input wire        dfb_done,
+    input wire        dfb_fail,
+    input wire [ 7:0] dfb_code,
+    input wire [23:0] dfb_item,
+    input wire [31:0] dfb_addr,
+    input wire [ 3:0] dfb_client,
+    input wire [20:0] dfb_nan,
+    input wire        topk_done,
+    input wire        topk_fail,
+    input wire [ 7:0] topk_code,
+    input wire [23:0] topk_item,
+    input wire [ 2:0] topk_passes,
+    input wire        pkt_done,
+    input wire        pkt_fail,
+    input wire [ 7:0] pkt_code,
+    input wire [23:0] pkt_item,
+    input wire [31:0] pkt_addr,
+    input wire        upq_done,
+    input wire        upq_fail,
+    input wire [ 7:0] upq_code,
+    input wire [23:0] upq_item,
+    input wire [31:0] upq_addr,
+    input wire [15:0] upq_count,
 
     // WRITE ENGINE ERROR CAPTURE
     output reg         wr_err_clear,
@@ -100,6 +124,7 @@ module ldm_cmd #(
   localparam integer SBEAT_W = (STATUS_BEATS > 1) ? $clog2(STATUS_BEATS) : 1;
   localparam integer STATUS_OFFSET = LDM_JD_ST_FIRST * 4;
   localparam integer POOLED_OUT = (BUS_W == 32) ? 1 : 0;  // LQ writes pooled vectors
+  localparam [NRC-1:0] ONE_CLIENT = {{(NRC - 1) {1'b0}}, 1'b1};
 
   // JOB STATES
   localparam [2:0] J_IDLE = 3'd0;
@@ -119,12 +144,17 @@ module ldm_cmd #(
   reg                 abort_pending;
   reg                 idx_seen;
   reg                 pool_seen;
+  reg                 dfb_seen;
+  reg                 topk_seen;
+  reg                 pkt_seen;
+  reg                 upq_seen;
 
   // RESULT
   reg                 res_fail;
   reg  [         7:0] res_code;
   reg  [        23:0] res_item;
   reg  [        31:0] res_count;
+  reg  [        31:0] res_lookup;
   reg                 res_bus;
   reg                 res_write;
   reg  [LDM_CLIW-1:0] res_client;
@@ -134,6 +164,7 @@ module ldm_cmd #(
   reg                 status_req_done;
   reg                 status_dat_done;
   reg  [ SBEAT_W-1:0] status_beat;
+  reg                 status_acked;
 
   // FETCH INTERFACE
   wire                fe_idle;
@@ -203,14 +234,22 @@ module ldm_cmd #(
   wire abort_now = (state == J_FETCH) && (abort_pending || cfg_abort);
 
   // UNIT FAILURES
-  // The first failure reported wins. Within one cycle the index fetcher comes
-  // first, then pooling, then the write engine's own capture.
+  // The first failure reported wins. Within one cycle the units come in job
+  // order, then the write engine's own capture.
   wire idx_failed = idx_done && idx_fail;
   wire pool_failed = pool_done && pool_fail;
+  wire dfb_failed = dfb_done && dfb_fail;
+  wire topk_failed = topk_done && topk_fail;
+  wire pkt_failed = pkt_done && pkt_fail;
+  wire upq_failed = upq_done && upq_fail;
   wire wr_failed = wr_err_valid && !wr_err_clear;
   wire idx_bus = (idx_code == LDM_ST_READ_ERROR) || (idx_code == LDM_ST_WRITE_ERROR);
   wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
-  wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) || wr_failed;
+  wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR) || (dfb_code == LDM_ST_WRITE_ERROR);
+  wire pkt_bus = (pkt_code == LDM_ST_WRITE_ERROR);
+  wire upq_bus = (upq_code == LDM_ST_WRITE_ERROR);
+  wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) ||
+      (dfb_failed && dfb_bus) || (pkt_failed && pkt_bus) || (upq_failed && upq_bus) || wr_failed;
 
   reg cap_valid;
   reg [7:0] cap_code;
@@ -258,6 +297,40 @@ module ldm_cmd #(
         cap_client = LDM_RC_ROW[LDM_CLIW-1:0];
         cap_addr   = pool_addr;
       end
+    end else if (dfb_failed) begin
+      cap_valid = 1'b1;
+      cap_code  = dfb_code;
+      cap_item  = dfb_item;
+      if (dfb_bus) begin
+        cap_bus    = 1'b1;
+        cap_write  = (dfb_code == LDM_ST_WRITE_ERROR);
+        cap_client = dfb_client;
+        cap_addr   = dfb_addr;
+      end
+    end else if (topk_failed) begin
+      cap_valid = 1'b1;
+      cap_code  = topk_code;
+      cap_item  = topk_item;
+    end else if (pkt_failed) begin
+      cap_valid = 1'b1;
+      cap_code  = pkt_code;
+      cap_item  = pkt_item;
+      if (pkt_bus) begin
+        cap_bus    = 1'b1;
+        cap_write  = 1'b1;
+        cap_client = LDM_WC_PKT[LDM_CLIW-1:0];
+        cap_addr   = pkt_addr;
+      end
+    end else if (upq_failed) begin
+      cap_valid = 1'b1;
+      cap_code  = upq_code;
+      cap_item  = upq_item;
+      if (upq_bus) begin
+        cap_bus    = 1'b1;
+        cap_write  = 1'b1;
+        cap_client = LDM_WC_UPQ[LDM_CLIW-1:0];
+        cap_addr   = upq_addr;
+      end
     end else if (wr_failed) begin
       cap_valid  = 1'b1;
       cap_code   = LDM_ST_WRITE_ERROR;
@@ -270,13 +343,23 @@ module ldm_cmd #(
   end
 
   // WORK END
+  // SELECT_PACK ends once its producer index write is acknowledged, so a
+  // failure of that write still shows in the status block.
   wire [15:0] job_bags = job_desc[LDM_JD_BAGS*32+:16];
-  wire work_end = (state == J_RUN) && idx_seen && pool_seen && !gather_busy && !wr_busy;
-  wire aborted_early = job_abort && (pool_count < job_bags);
+  wire cur_select = (cur_op == LDM_OP_SELECT_PACK);
+  wire select_parts_done = dfb_seen && topk_seen && pkt_seen;
+  wire select_parts_now = (dfb_seen || dfb_done) && (topk_seen || topk_done) &&
+      (pkt_seen || pkt_done);
+  wire gather_end = idx_seen && pool_seen && !wr_busy;
+  wire select_end = select_parts_done && (upq_seen || upq_done) && !wr_busy;
+  wire work_end = (state == J_RUN) && !gather_busy && (cur_select ? select_end : gather_end);
+  wire aborted_early = job_abort && (cur_select || (pool_count < job_bags));
+  wire status_err_now = wc_ack_valid && wc_ack_err;
+  wire ack_end = status_acked || wc_ack_valid;
 
   // STATUS BLOCK
   wire [31:0] status_word = {1'b1, 19'd0, cur_op, res_code};
-  wire [127:0] status_block = {status_word, 32'd0, res_count, {8'd0, res_item}};
+  wire [127:0] status_block = {status_word, res_lookup, res_count, {8'd0, res_item}};
   wire status_data_taken = wc_dat_valid && wc_dat_ready;
   wire status_req_taken = wc_req_valid && wc_req_ready;
   wire status_last = (status_beat == STATUS_BEATS[SBEAT_W-1:0] - 1'b1);
@@ -303,10 +386,15 @@ module ldm_cmd #(
       abort_pending   <= 1'b0;
       idx_seen        <= 1'b0;
       pool_seen       <= 1'b0;
+      dfb_seen        <= 1'b0;
+      topk_seen       <= 1'b0;
+      pkt_seen        <= 1'b0;
+      upq_seen        <= 1'b0;
       res_fail        <= 1'b0;
       res_code        <= LDM_ST_OK;
       res_item        <= 24'd0;
       res_count       <= 32'd0;
+      res_lookup      <= 32'd0;
       res_bus         <= 1'b0;
       res_write       <= 1'b0;
       res_client      <= {LDM_CLIW{1'b0}};
@@ -326,6 +414,7 @@ module ldm_cmd #(
       status_req_done <= 1'b0;
       status_dat_done <= 1'b0;
       status_beat     <= {SBEAT_W{1'b0}};
+      status_acked    <= 1'b0;
       irq_set_done    <= 1'b0;
       irq_set_error   <= 1'b0;
       st_err_code     <= LDM_ST_OK;
@@ -340,6 +429,11 @@ module ldm_cmd #(
       fence_start   <= 1'b0;
       irq_set_done  <= 1'b0;
       irq_set_error <= 1'b0;
+
+      // SELECT_PACK REPORTS
+      if (dfb_done) res_lookup[20:0] <= dfb_nan;
+      if (topk_done) res_lookup[26:24] <= topk_passes;
+      if (upq_done) upq_seen <= 1'b1;
 
       // READ AHEAD
       if (prefetch && !fetch_start) begin
@@ -365,11 +459,17 @@ module ldm_cmd #(
           if (cfg_abort) abort_pending <= 1'b1;
         end
 
+        // The stop falls, or is never raised, once the SELECT_PACK units have
+        // ended, so that the producer index is still published after a bus error.
         J_RUN: begin
           if (idx_done) idx_seen <= 1'b1;
           if (pool_done) pool_seen <= 1'b1;
+          if (dfb_done) dfb_seen <= 1'b1;
+          if (topk_done) topk_seen <= 1'b1;
+          if (pkt_done) pkt_seen <= 1'b1;
           if (cfg_abort) job_abort <= 1'b1;
-          if (bus_event) job_stop <= 1'b1;
+          if (cur_select && select_parts_now) job_stop <= 1'b0;
+          else if (bus_event) job_stop <= 1'b1;
           if (cap_valid && !res_fail) begin
             res_fail   <= 1'b1;
             res_code   <= cap_code;
@@ -380,7 +480,7 @@ module ldm_cmd #(
             res_addr   <= cap_addr;
           end
           if (work_end) begin
-            res_count <= {16'd0, pool_count};
+            res_count <= {16'd0, cur_select ? upq_count : pool_count};
             if (!res_fail && !cap_valid && aborted_early) begin
               res_fail <= 1'b1;
               res_code <= LDM_ST_ABORTED;
@@ -436,17 +536,19 @@ module ldm_cmd #(
 
         // A failed status write replaces any earlier failure of the job.
         J_ACK: begin
-          if (wc_ack_valid) begin
-            if (wc_ack_err) begin
-              res_fail   <= 1'b1;
-              res_code   <= LDM_ST_WRITE_ERROR;
-              res_bus    <= 1'b1;
-              res_write  <= 1'b1;
-              res_client <= LDM_WC_CMD[LDM_CLIW-1:0];
-              res_addr   <= wc_req_addr;
-            end
-            irq_set_done  <= !res_fail && !wc_ack_err && cur_irq;
-            irq_set_error <= res_fail || wc_ack_err;
+          if (wc_ack_valid) status_acked <= 1'b1;
+          if (status_err_now) begin
+            res_fail   <= 1'b1;
+            res_code   <= LDM_ST_WRITE_ERROR;
+            res_bus    <= 1'b1;
+            res_write  <= 1'b1;
+            res_client <= LDM_WC_CMD[LDM_CLIW-1:0];
+            res_addr   <= wc_req_addr;
+          end
+          if (ack_end) begin
+            irq_set_done  <= !res_fail && !status_err_now && cur_irq;
+            irq_set_error <= res_fail || status_err_now;
+            status_acked  <= 1'b0;
             state         <= J_DONE;
           end
         end
@@ -484,6 +586,11 @@ module ldm_cmd #(
         wr_err_clear  <= 1'b1;
         idx_seen      <= 1'b0;
         pool_seen     <= 1'b0;
+        dfb_seen      <= 1'b0;
+        topk_seen     <= 1'b0;
+        pkt_seen      <= 1'b0;
+        upq_seen      <= 1'b0;
+        res_lookup    <= 32'd0;
         res_fail      <= !fe_ok;
         res_code      <= fe_code;
         res_item      <= 24'd0;
@@ -504,9 +611,12 @@ module ldm_cmd #(
           if (fe_op == LDM_OP_FENCE) begin
             fence_start <= 1'b1;
             state       <= J_FENCE;
+          end else if (fe_op == LDM_OP_SELECT_PACK) begin
+            job_rd_active <= (ONE_CLIENT << LDM_RC_CUR) | (ONE_CLIENT << LDM_RC_SNAP) |
+                (ONE_CLIENT << LDM_RC_RES);
+            state <= J_RUN;
           end else begin
-            job_rd_active <= ({{(NRC - 1) {1'b0}}, 1'b1} << LDM_RC_BAG) |
-                ({{(NRC - 1) {1'b0}}, 1'b1} << LDM_RC_ROW);
+            job_rd_active <= (ONE_CLIENT << LDM_RC_BAG) | (ONE_CLIENT << LDM_RC_ROW);
             state <= J_RUN;
           end
         end
@@ -542,6 +652,7 @@ module ldm_cmd #(
       .fetch_index   (fetch_index),
       .fetch_addr    (entry_addr(cfg_cmd_base, fetch_index, ring_mask)),
       .cfg_tdesc_base(cfg_tdesc_base),
+      .cfg_upq_slot  (cfg_upq_slot),
       .take          (take),
       .discard       (discard),
       .poll_start    (poll_start),

@@ -7,6 +7,7 @@ module ldm_cmd_check #(
     input  wire [511:0] desc,
     input  wire [511:0] tdesc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 12:0] upq_slot,  // upload ring slot bytes
     output reg  [  7:0] code
 );
 
@@ -50,9 +51,42 @@ module ldm_cmd_check #(
   wire        stride_bad = stride[0] || (stride < {7'd0, dim, 1'b0});
   wire        table_bad = base_odd || rows_bad || dim_bad || stride_bad;
 
+  // SELECT_PACK WORDS
+  localparam [20:0] MAX_COUNT = 21'h10_0000;
+  localparam [14:0] MAX_K = 15'd16384;
+  localparam [10:0] MIN_PAYLOAD = 11'd64;
+  localparam [10:0] MAX_PAYLOAD = 11'd1024;
+  localparam [12:0] PACKET_EXTRA = 13'd24;  // header and CRC
+
+  wire [31:0] sp_first_word = desc[LDM_JD_SP_FIRST*32+:32];
+  wire [31:0] sp_count_word = desc[LDM_JD_SP_COUNT*32+:32];
+  wire [31:0] sp_k_word = desc[LDM_JD_SP_K*32+:32];
+  wire [31:0] sp_payload_word = desc[LDM_JD_SP_PAYLOAD*32+:32];
+  wire [1:0] sp_res_in_low = desc[LDM_JD_SP_RES_IN*32+:2];
+  wire [1:0] sp_res_out_low = desc[LDM_JD_SP_RES_OUT*32+:2];
+  wire [22:0] sp_first = sp_first_word[22:0];
+  wire [20:0] sp_count = sp_count_word[20:0];
+  wire [10:0] sp_payload = sp_payload_word[10:0];
+
+  wire        sp_reserved_bad = (sp_first_word[31:23] != 9'd0) ||
+      (sp_count_word[31:21] != 11'd0) || (sp_k_word[31:15] != 17'd0) ||
+      (sp_payload_word[31:11] != 21'd0);
+  wire sp_count_bad = (sp_count == 21'd0) || (sp_count > MAX_COUNT);
+  wire sp_k_bad = (sp_k_word[14:0] > MAX_K);
+  wire sp_align_bad = (sp_res_in_low != 2'd0) || (sp_res_out_low != 2'd0);
+  wire sp_payload_bad = (sp_payload < MIN_PAYLOAD) || (sp_payload > MAX_PAYLOAD);
+  wire sp_slot_bad = (upq_slot < PACKET_EXTRA + {2'd0, sp_payload});
+  wire        select_bad = sp_reserved_bad || sp_count_bad || sp_k_bad || sp_align_bad ||
+      sp_payload_bad || sp_slot_bad;
+
+  wire snap_odd = tdesc[LDM_TD_SNAP*32];
+  wire [24:0] table_elems = {8'd0, rows} * {17'd0, dim};
+  wire [24:0] region_end = {2'd0, sp_first} + {4'd0, sp_count};
+  wire region_bad = (region_end > table_elems);
+
   // FENCE WORDS
-  wire [ 1:0] fence_addr_low = desc[LDM_JD_FN_ADDR*32+:2];
-  wire        fence_bad = wait_word && (fence_addr_low != 2'd0);
+  wire [1:0] fence_addr_low = desc[LDM_JD_FN_ADDR*32+:2];
+  wire fence_bad = wait_word && (fence_addr_low != 2'd0);
 
   // VERDICT
   always @(*) begin
@@ -65,6 +99,16 @@ module ldm_cmd_check #(
         code = LDM_ST_BAD_FIELD;
       end else if (table_bad) begin
         code = LDM_ST_BAD_TABLE;
+      end else begin
+        code = LDM_ST_OK;
+      end
+    end else if (op == LDM_OP_SELECT_PACK) begin
+      if (select_bad) begin
+        code = LDM_ST_BAD_FIELD;
+      end else if (table_bad || snap_odd) begin
+        code = LDM_ST_BAD_TABLE;
+      end else if (region_bad) begin
+        code = LDM_ST_INDEX_RANGE;
       end else begin
         code = LDM_ST_OK;
       end

@@ -11,6 +11,7 @@ module ldm_cmd_fetch #(
     input wire [15:0] fetch_index,
     input wire [31:0] fetch_addr,
     input wire [31:0] cfg_tdesc_base,
+    input wire [12:0] cfg_upq_slot,
     input wire        take,
     input wire        discard,
 
@@ -219,9 +220,10 @@ module ldm_cmd_fetch #(
   ldm_cmd_check #(
       .POOLED_OUT(POOLED_OUT)
   ) u_check (
-      .desc (fe_desc),
-      .tdesc(fe_tdesc),
-      .code (check_code)
+      .desc    (fe_desc),
+      .tdesc   (fe_tdesc),
+      .upq_slot(cfg_upq_slot),
+      .code    (check_code)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -68,7 +68,8 @@ module ldm_core #(
 
   localparam integer NRC = LDM_NRC;
   localparam integer NWC = LDM_NWC;
-  localparam integer NGATE = 7;
+  localparam integer NGATE = 11;
+  localparam integer KEY_LANES = BUS_BYTES / 4;
 
   // GATED CLOCKS
   wire clk_regs;
@@ -77,6 +78,10 @@ module ldm_core #(
   wire clk_pool;
   wire clk_gather;
   wire clk_wr;
+  wire clk_dfb;
+  wire clk_topk;
+  wire clk_pkt;
+  wire clk_upq;
 
   // CONFIGURATION FROM REGISTERS
   wire        cfg_enable;
@@ -87,6 +92,11 @@ module ldm_core #(
   wire        cfg_abort;
   wire        cfg_resume;
   wire        cfg_doorbell;
+  wire [31:0] cfg_upq_base;
+  wire [12:0] cfg_upq_slot;
+  wire [3:0]  cfg_upq_log;
+  wire [15:0] cfg_upq_cons;
+  wire [31:0] cfg_upq_paddr;
 
   // STATUS TO REGISTERS
   wire        st_busy;
@@ -94,6 +104,7 @@ module ldm_core #(
   wire        st_fence;
   wire [3:0]  st_op;
   wire [15:0] st_cmd_cons;
+  wire [15:0] st_upq_prod;
   wire        st_pending;
   wire [7:0]  st_err_code;
   wire [31:0] st_err_tag;
@@ -124,6 +135,30 @@ module ldm_core #(
   wire [23:0] pool_item;
   wire [31:0] pool_addr;
   wire [15:0] pool_count;
+  wire        dfb_done;
+  wire        dfb_fail;
+  wire [7:0]  dfb_code;
+  wire [23:0] dfb_item;
+  wire [31:0] dfb_addr;
+  wire [3:0]  dfb_client;
+  wire [20:0] dfb_nan;
+  wire        topk_done;
+  wire        topk_fail;
+  wire [7:0]  topk_code;
+  wire [23:0] topk_item;
+  wire [31:0] topk_addr;
+  wire [2:0]  topk_passes;
+  wire        pkt_done;
+  wire        pkt_fail;
+  wire [7:0]  pkt_code;
+  wire [23:0] pkt_item;
+  wire [31:0] pkt_addr;
+  wire        upq_done;
+  wire        upq_fail;
+  wire [7:0]  upq_code;
+  wire [23:0] upq_item;
+  wire [31:0] upq_addr;
+  wire [15:0] upq_count;
 
   // WRITE ENGINE ERROR CAPTURE
   wire        wr_err_clear;
@@ -176,39 +211,87 @@ module ldm_core #(
   wire [23:0] lk_pos;
   wire [31:0] lk_addr;
 
+  // KEY STREAM, DELTA UNIT TO SELECTION
+  wire                    kv_valid;
+  wire                    kv_ready;
+  wire                    kv_end;
+  wire [2:0]              kv_pass;
+  wire                    kv_last;
+  wire [KEY_LANES-1:0]    kv_mask;
+  wire [20:0]             kv_index;
+  wire [KEY_LANES*32-1:0] kv_key;
+  wire [KEY_LANES*32-1:0] kv_acc;
+  wire [2:0]              tk_granted;
+  wire                    tk_final_known;
+  wire [2:0]              tk_final;
+
+  // SELECTED-ELEMENT STREAM
+  wire        se_valid;
+  wire        se_ready;
+  wire [20:0] se_index;
+  wire [31:0] se_acc;
+  wire        se_end;
+
+  // UPLOAD SLOTS, PACKETIZER TO UPLOAD QUEUE
+  wire        upq_grant_valid;
+  wire        pkt_grant_ready;
+  wire [31:0] upq_grant_addr;
+  wire        pkt_commit_valid;
+  wire        upq_commit_ready;
+  wire        pkt_commit_end;
+  wire        upq_full;
+
   // BUSY AND IDLE
   wire cmd_busy;
   wire idx_busy;
   wire pool_busy;
   wire gather_busy;
   wire wr_busy;
+  wire dfb_busy;
+  wire topk_busy;
+  wire pkt_busy;
+  wire upq_busy;
   wire regs_busy;
   wire idx_ram_sel;
   wire pool_ram_sel;
   wire gather_ram_sel;
+  wire dfb_ram_sel;
+  wire topk_ram_sel;
+  wire pkt_ram_sel;
   wire q_stopped;
 
   // TEST OBSERVATION
   wire [NGATE-1:0] core_gate_en;
   wire             core_sram_sel_any;
 
-  assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel;
+  assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel | dfb_ram_sel |
+      topk_ram_sel | pkt_ram_sel;
 
   // UNUSED CLIENTS OF THIS BUILD'S JOBS
-  // The training and upload units attach here; until then their client ports are idle.
-  assign rd_req_valid[NRC-1:LDM_RC_GRAD]                   = {(NRC - LDM_RC_GRAD){1'b0}};
-  assign rd_req_addr[NRC*32-1:LDM_RC_GRAD*32]              = {(NRC - LDM_RC_GRAD) * 32{1'b0}};
-  assign rd_req_bytes[NRC*9-1:LDM_RC_GRAD*9]               = {(NRC - LDM_RC_GRAD) * 9{1'b0}};
-  assign rd_rsp_ready[NRC-1:LDM_RC_GRAD]                   = {(NRC - LDM_RC_GRAD){1'b1}};
-  assign wr_req_valid[NWC-1:LDM_WC_OROW]                   = {(NWC - LDM_WC_OROW){1'b0}};
-  assign wr_req_addr[NWC*32-1:LDM_WC_OROW*32]              = {(NWC - LDM_WC_OROW) * 32{1'b0}};
-  assign wr_req_bytes[NWC*9-1:LDM_WC_OROW*9]               = {(NWC - LDM_WC_OROW) * 9{1'b0}};
-  assign wr_req_item[NWC*24-1:LDM_WC_OROW*24]              = {(NWC - LDM_WC_OROW) * 24{1'b0}};
-  assign wr_req_more[NWC-1:LDM_WC_OROW]                    = {(NWC - LDM_WC_OROW){1'b0}};
-  assign wr_req_barrier[NWC-1:LDM_WC_OROW]                 = {(NWC - LDM_WC_OROW){1'b0}};
-  assign wr_dat_valid[NWC-1:LDM_WC_OROW]                   = {(NWC - LDM_WC_OROW){1'b0}};
-  assign wr_dat_data[NWC*BUS_W-1:LDM_WC_OROW*BUS_W]        = {(NWC - LDM_WC_OROW) * BUS_W{1'b0}};
-  assign wr_dat_last[NWC-1:LDM_WC_OROW]                    = {(NWC - LDM_WC_OROW){1'b0}};
+  // The accumulator and optimizer attach here; until then their client ports are idle.
+  localparam integer NRC_IDLE = LDM_RC_CUR - LDM_RC_GRAD;
+  localparam integer NWC_IDLE = LDM_WC_RES - LDM_WC_OROW;
+
+  assign rd_req_valid[LDM_RC_CUR-1:LDM_RC_GRAD]            = {NRC_IDLE{1'b0}};
+  assign rd_req_addr[LDM_RC_CUR*32-1:LDM_RC_GRAD*32]       = {NRC_IDLE * 32{1'b0}};
+  assign rd_req_bytes[LDM_RC_CUR*9-1:LDM_RC_GRAD*9]        = {NRC_IDLE * 9{1'b0}};
+  assign rd_rsp_ready[LDM_RC_CUR-1:LDM_RC_GRAD]            = {NRC_IDLE{1'b1}};
+  assign wr_req_valid[LDM_WC_RES-1:LDM_WC_OROW]            = {NWC_IDLE{1'b0}};
+  assign wr_req_addr[LDM_WC_RES*32-1:LDM_WC_OROW*32]       = {NWC_IDLE * 32{1'b0}};
+  assign wr_req_bytes[LDM_WC_RES*9-1:LDM_WC_OROW*9]        = {NWC_IDLE * 9{1'b0}};
+  assign wr_req_item[LDM_WC_RES*24-1:LDM_WC_OROW*24]       = {NWC_IDLE * 24{1'b0}};
+  assign wr_req_more[LDM_WC_RES-1:LDM_WC_OROW]             = {NWC_IDLE{1'b0}};
+  assign wr_req_barrier[LDM_WC_RES-1:LDM_WC_OROW]          = {NWC_IDLE{1'b0}};
+  assign wr_dat_valid[LDM_WC_RES-1:LDM_WC_OROW]            = {NWC_IDLE{1'b0}};
+  assign wr_dat_data[LDM_WC_RES*BUS_W-1:LDM_WC_OROW*BUS_W] = {NWC_IDLE * BUS_W{1'b0}};
+  assign wr_dat_last[LDM_WC_RES-1:LDM_WC_OROW]             = {NWC_IDLE{1'b0}};
+
+  // PUBLICATION
+  // The command processor issues a SELECT_PACK status block once the write
+  // engine has taken the producer index write, which carries the barrier.
+
+  // The selector fails only by abort and names no address.
+  wire unused_topk_addr = &{1'b0, topk_addr};
 
   // POWER CONTROLLER
   ldm_pwr #(
@@ -225,6 +308,10 @@ module ldm_core #(
       .pool_busy    (pool_busy),
       .gather_busy  (gather_busy),
       .wr_busy      (wr_busy),
+      .dfb_busy     (dfb_busy),
+      .topk_busy    (topk_busy),
+      .pkt_busy     (pkt_busy),
+      .upq_busy     (upq_busy),
       .bus_busy     (bus_busy),
       .st_halted    (st_halted),
       .st_pending   (st_pending),
@@ -242,6 +329,10 @@ module ldm_core #(
       .clk_gather   (clk_gather),
       .clk_wr       (clk_wr),
       .clk_bus      (clk_bus),
+      .clk_dfb      (clk_dfb),
+      .clk_topk     (clk_topk),
+      .clk_pkt      (clk_pkt),
+      .clk_upq      (clk_upq),
       .gate_en      (core_gate_en)
   );
 
@@ -269,6 +360,11 @@ module ldm_core #(
       .cfg_abort      (cfg_abort),
       .cfg_resume     (cfg_resume),
       .cfg_doorbell   (cfg_doorbell),
+      .cfg_upq_base   (cfg_upq_base),
+      .cfg_upq_slot   (cfg_upq_slot),
+      .cfg_upq_log    (cfg_upq_log),
+      .cfg_upq_cons   (cfg_upq_cons),
+      .cfg_upq_paddr  (cfg_upq_paddr),
       .st_busy        (st_busy),
       .st_halted      (st_halted),
       .st_qstop       (q_stopped),
@@ -276,6 +372,7 @@ module ldm_core #(
       .st_slots       (1'b0),
       .st_op          (st_op),
       .st_cmd_cons    (st_cmd_cons),
+      .st_upq_prod    (st_upq_prod),
       .st_err_code    (st_err_code),
       .st_err_tag     (st_err_tag),
       .st_err_addr    (st_err_addr),
@@ -300,6 +397,7 @@ module ldm_core #(
       .cfg_cmd_log    (cfg_cmd_log),
       .cfg_cmd_prod   (cfg_cmd_prod),
       .cfg_tdesc_base (cfg_tdesc_base),
+      .cfg_upq_slot   (cfg_upq_slot),
       .cfg_abort      (cfg_abort),
       .cfg_resume     (cfg_resume),
       .q_stopped      (q_stopped),
@@ -355,6 +453,29 @@ module ldm_core #(
       .pool_item      (pool_item),
       .pool_addr      (pool_addr),
       .pool_count     (pool_count),
+      .dfb_done       (dfb_done),
+      .dfb_fail       (dfb_fail),
+      .dfb_code       (dfb_code),
+      .dfb_item       (dfb_item),
+      .dfb_addr       (dfb_addr),
+      .dfb_client     (dfb_client),
+      .dfb_nan        (dfb_nan),
+      .topk_done      (topk_done),
+      .topk_fail      (topk_fail),
+      .topk_code      (topk_code),
+      .topk_item      (topk_item),
+      .topk_passes    (topk_passes),
+      .pkt_done       (pkt_done),
+      .pkt_fail       (pkt_fail),
+      .pkt_code       (pkt_code),
+      .pkt_item       (pkt_item),
+      .pkt_addr       (pkt_addr),
+      .upq_done       (upq_done),
+      .upq_fail       (upq_fail),
+      .upq_code       (upq_code),
+      .upq_item       (upq_item),
+      .upq_addr       (upq_addr),
+      .upq_count      (upq_count),
       .wr_err_clear   (wr_err_clear),
       .wr_err_valid   (wr_err_valid),
       .wr_err_tag     (wr_err_tag),
@@ -460,6 +581,215 @@ module ldm_core #(
       .pool_count     (pool_count),
       .pool_busy      (pool_busy),
       .pool_ram_sel   (pool_ram_sel)
+  );
+
+  // DELTA AND FEEDBACK UNIT
+  ldm_dfb #(
+      .ELEM_FMT (ELEM_FMT),
+      .BUS_BYTES(BUS_BYTES)
+  ) u_dfb (
+      .clk             (clk_dfb),
+      .rst_n           (rst_n),
+      .job_go          (job_go),
+      .job_op          (job_op),
+      .job_desc        (job_desc),
+      .job_tdesc       (job_tdesc),
+      .job_abort       (job_abort),
+      .job_stop        (job_stop),
+      .cur_req_valid   (rd_req_valid[LDM_RC_CUR]),
+      .cur_req_ready   (rd_req_ready[LDM_RC_CUR]),
+      .cur_req_addr    (rd_req_addr[LDM_RC_CUR*32+:32]),
+      .cur_req_bytes   (rd_req_bytes[LDM_RC_CUR*9+:9]),
+      .cur_rsp_valid   (rd_rsp_valid[LDM_RC_CUR]),
+      .cur_rsp_ready   (rd_rsp_ready[LDM_RC_CUR]),
+      .cur_rsp_data    (rd_rsp_data[LDM_RC_CUR*BUS_W+:BUS_W]),
+      .cur_rsp_last    (rd_rsp_last[LDM_RC_CUR]),
+      .cur_rsp_err     (rd_rsp_err[LDM_RC_CUR]),
+      .snap_req_valid  (rd_req_valid[LDM_RC_SNAP]),
+      .snap_req_ready  (rd_req_ready[LDM_RC_SNAP]),
+      .snap_req_addr   (rd_req_addr[LDM_RC_SNAP*32+:32]),
+      .snap_req_bytes  (rd_req_bytes[LDM_RC_SNAP*9+:9]),
+      .snap_rsp_valid  (rd_rsp_valid[LDM_RC_SNAP]),
+      .snap_rsp_ready  (rd_rsp_ready[LDM_RC_SNAP]),
+      .snap_rsp_data   (rd_rsp_data[LDM_RC_SNAP*BUS_W+:BUS_W]),
+      .snap_rsp_last   (rd_rsp_last[LDM_RC_SNAP]),
+      .snap_rsp_err    (rd_rsp_err[LDM_RC_SNAP]),
+      .res_req_valid   (rd_req_valid[LDM_RC_RES]),
+      .res_req_ready   (rd_req_ready[LDM_RC_RES]),
+      .res_req_addr    (rd_req_addr[LDM_RC_RES*32+:32]),
+      .res_req_bytes   (rd_req_bytes[LDM_RC_RES*9+:9]),
+      .res_rsp_valid   (rd_rsp_valid[LDM_RC_RES]),
+      .res_rsp_ready   (rd_rsp_ready[LDM_RC_RES]),
+      .res_rsp_data    (rd_rsp_data[LDM_RC_RES*BUS_W+:BUS_W]),
+      .res_rsp_last    (rd_rsp_last[LDM_RC_RES]),
+      .res_rsp_err     (rd_rsp_err[LDM_RC_RES]),
+      .rout_req_valid  (wr_req_valid[LDM_WC_RES]),
+      .rout_req_ready  (wr_req_ready[LDM_WC_RES]),
+      .rout_req_addr   (wr_req_addr[LDM_WC_RES*32+:32]),
+      .rout_req_bytes  (wr_req_bytes[LDM_WC_RES*9+:9]),
+      .rout_req_item   (wr_req_item[LDM_WC_RES*24+:24]),
+      .rout_req_more   (wr_req_more[LDM_WC_RES]),
+      .rout_req_barrier(wr_req_barrier[LDM_WC_RES]),
+      .rout_dat_valid  (wr_dat_valid[LDM_WC_RES]),
+      .rout_dat_ready  (wr_dat_ready[LDM_WC_RES]),
+      .rout_dat_data   (wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W]),
+      .rout_dat_last   (wr_dat_last[LDM_WC_RES]),
+      .rout_ack_valid  (wr_ack_valid[LDM_WC_RES]),
+      .rout_ack_err    (wr_ack_err[LDM_WC_RES]),
+      .kv_valid        (kv_valid),
+      .kv_ready        (kv_ready),
+      .kv_end          (kv_end),
+      .kv_pass         (kv_pass),
+      .kv_last         (kv_last),
+      .kv_mask         (kv_mask),
+      .kv_index        (kv_index),
+      .kv_key          (kv_key),
+      .kv_acc          (kv_acc),
+      .tk_granted      (tk_granted),
+      .tk_final_known  (tk_final_known),
+      .tk_final        (tk_final),
+      .dfb_done        (dfb_done),
+      .dfb_fail        (dfb_fail),
+      .dfb_code        (dfb_code),
+      .dfb_item        (dfb_item),
+      .dfb_addr        (dfb_addr),
+      .dfb_client      (dfb_client),
+      .dfb_nan         (dfb_nan),
+      .dfb_busy        (dfb_busy),
+      .dfb_ram_sel     (dfb_ram_sel)
+  );
+
+  // TOP-K SELECTOR
+  ldm_topk #(
+      .BUS_BYTES(BUS_BYTES)
+  ) u_topk (
+      .clk           (clk_topk),
+      .rst_n         (rst_n),
+      .job_go        (job_go),
+      .job_op        (job_op),
+      .job_desc      (job_desc),
+      .job_tdesc     (job_tdesc),
+      .job_abort     (job_abort),
+      .job_stop      (job_stop),
+      .kv_valid      (kv_valid),
+      .kv_ready      (kv_ready),
+      .kv_end        (kv_end),
+      .kv_pass       (kv_pass),
+      .kv_last       (kv_last),
+      .kv_mask       (kv_mask),
+      .kv_index      (kv_index),
+      .kv_key        (kv_key),
+      .kv_acc        (kv_acc),
+      .tk_granted    (tk_granted),
+      .tk_final_known(tk_final_known),
+      .tk_final      (tk_final),
+      .se_valid      (se_valid),
+      .se_ready      (se_ready),
+      .se_index      (se_index),
+      .se_acc        (se_acc),
+      .se_end        (se_end),
+      .topk_done     (topk_done),
+      .topk_fail     (topk_fail),
+      .topk_code     (topk_code),
+      .topk_item     (topk_item),
+      .topk_addr     (topk_addr),
+      .topk_passes   (topk_passes),
+      .topk_busy     (topk_busy),
+      .topk_ram_sel  (topk_ram_sel)
+  );
+
+  // QUANTIZER AND PACKETIZER
+  ldm_pkt #(
+      .ELEM_FMT (ELEM_FMT),
+      .BUS_BYTES(BUS_BYTES)
+  ) u_pkt (
+      .clk             (clk_pkt),
+      .rst_n           (rst_n),
+      .job_go          (job_go),
+      .job_op          (job_op),
+      .job_desc        (job_desc),
+      .job_tdesc       (job_tdesc),
+      .job_abort       (job_abort),
+      .job_stop        (job_stop),
+      .se_valid        (se_valid),
+      .se_ready        (se_ready),
+      .se_index        (se_index),
+      .se_acc          (se_acc),
+      .se_end          (se_end),
+      .pkt_req_valid   (wr_req_valid[LDM_WC_PKT]),
+      .pkt_req_ready   (wr_req_ready[LDM_WC_PKT]),
+      .pkt_req_addr    (wr_req_addr[LDM_WC_PKT*32+:32]),
+      .pkt_req_bytes   (wr_req_bytes[LDM_WC_PKT*9+:9]),
+      .pkt_req_item    (wr_req_item[LDM_WC_PKT*24+:24]),
+      .pkt_req_more    (wr_req_more[LDM_WC_PKT]),
+      .pkt_req_barrier (wr_req_barrier[LDM_WC_PKT]),
+      .pkt_dat_valid   (wr_dat_valid[LDM_WC_PKT]),
+      .pkt_dat_ready   (wr_dat_ready[LDM_WC_PKT]),
+      .pkt_dat_data    (wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]),
+      .pkt_dat_last    (wr_dat_last[LDM_WC_PKT]),
+      .pkt_ack_valid   (wr_ack_valid[LDM_WC_PKT]),
+      .pkt_ack_err     (wr_ack_err[LDM_WC_PKT]),
+      .upq_grant_valid (upq_grant_valid),
+      .pkt_grant_ready (pkt_grant_ready),
+      .upq_grant_addr  (upq_grant_addr),
+      .pkt_commit_valid(pkt_commit_valid),
+      .upq_commit_ready(upq_commit_ready),
+      .pkt_commit_end  (pkt_commit_end),
+      .upq_full        (upq_full),
+      .pkt_done        (pkt_done),
+      .pkt_fail        (pkt_fail),
+      .pkt_code        (pkt_code),
+      .pkt_item        (pkt_item),
+      .pkt_addr        (pkt_addr),
+      .pkt_busy        (pkt_busy),
+      .pkt_ram_sel     (pkt_ram_sel)
+  );
+
+  // UPLOAD QUEUE
+  ldm_upq #(
+      .BUS_W(BUS_W)
+  ) u_upq (
+      .clk             (clk_upq),
+      .rst_n           (rst_n),
+      .job_go          (job_go),
+      .job_op          (job_op),
+      .job_desc        (job_desc),
+      .job_tdesc       (job_tdesc),
+      .job_abort       (job_abort),
+      .job_stop        (job_stop),
+      .cfg_upq_base    (cfg_upq_base),
+      .cfg_upq_slot    (cfg_upq_slot),
+      .cfg_upq_log     (cfg_upq_log),
+      .cfg_upq_cons    (cfg_upq_cons),
+      .cfg_upq_paddr   (cfg_upq_paddr),
+      .st_upq_prod     (st_upq_prod),
+      .upq_grant_valid (upq_grant_valid),
+      .pkt_grant_ready (pkt_grant_ready),
+      .upq_grant_addr  (upq_grant_addr),
+      .pkt_commit_valid(pkt_commit_valid),
+      .upq_commit_ready(upq_commit_ready),
+      .pkt_commit_end  (pkt_commit_end),
+      .upq_full        (upq_full),
+      .upq_req_valid   (wr_req_valid[LDM_WC_UPQ]),
+      .upq_req_ready   (wr_req_ready[LDM_WC_UPQ]),
+      .upq_req_addr    (wr_req_addr[LDM_WC_UPQ*32+:32]),
+      .upq_req_bytes   (wr_req_bytes[LDM_WC_UPQ*9+:9]),
+      .upq_req_item    (wr_req_item[LDM_WC_UPQ*24+:24]),
+      .upq_req_more    (wr_req_more[LDM_WC_UPQ]),
+      .upq_req_barrier (wr_req_barrier[LDM_WC_UPQ]),
+      .upq_dat_valid   (wr_dat_valid[LDM_WC_UPQ]),
+      .upq_dat_ready   (wr_dat_ready[LDM_WC_UPQ]),
+      .upq_dat_data    (wr_dat_data[LDM_WC_UPQ*BUS_W+:BUS_W]),
+      .upq_dat_last    (wr_dat_last[LDM_WC_UPQ]),
+      .upq_ack_valid   (wr_ack_valid[LDM_WC_UPQ]),
+      .upq_ack_err     (wr_ack_err[LDM_WC_UPQ]),
+      .upq_done        (upq_done),
+      .upq_fail        (upq_fail),
+      .upq_code        (upq_code),
+      .upq_item        (upq_item),
+      .upq_addr        (upq_addr),
+      .upq_count       (upq_count),
+      .upq_busy        (upq_busy)
   );
 
   // READ ENGINE

@@ -152,10 +152,37 @@ module ldm_dfb_rows #(
   wire [31:0] kept_wide = {{(32 - CNTW) {1'b0}}, kept};
   wire [31:0] add_wide = {{(32 - CNTW) {1'b0}}, add_count};
 
+  // Source indices are clamped to the array ends, and the shifted entry is
+  // picked by constant indices. The clamp never changes a selected value,
+  // because a kept entry lies below the count and an added one inside the word.
+  localparam integer PICK_W = $clog2(WORD_ELEMS);
+  integer              slot;
+  integer              src;
+  reg     [      31:0] move_from;
+  reg     [      31:0] add_raw   [0:CAP-1];
+  reg     [      15:0] moved     [0:CAP-1];
+  reg     [      15:0] added     [0:CAP-1];
+  reg     [PICK_W-1:0] add_pick;
+
+  always @(*) begin
+    for (slot = 0; slot < CAP; slot = slot + 1) begin
+      move_from = slot + pop_wide;
+      if (move_from > CAP - 1) move_from = CAP - 1;
+      moved[slot] = buffer[CAP-1];
+      for (src = 0; src < CAP; src = src + 1) begin
+        if (move_from == src) moved[slot] = buffer[src];
+      end
+      add_raw[slot] = slot - kept_wide;
+      add_pick = (add_raw[slot] > WORD_ELEMS - 1) ? WORD_ELEMS[PICK_W-1:0] - 1'b1 :
+          add_raw[slot][PICK_W-1:0];
+      added[slot] = rsp_data[add_pick*16+:16];
+    end
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < CAP; i = i + 1) begin
-      if (i < kept_wide) buffer[i] <= buffer[i+pop_wide];
-      else if ((i - kept_wide) < add_wide) buffer[i] <= rsp_data[(i-kept_wide)*16+:16];
+      if (i < kept_wide) buffer[i] <= moved[i];
+      else if (add_raw[i] < add_wide) buffer[i] <= added[i];
     end
   end
 

@@ -1,6 +1,6 @@
 // Power controller with a clock gate per unit and the Q-channel handshake.
 module ldm_pwr #(
-    parameter integer NGATE = 7
+    parameter integer NGATE = 11
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +15,10 @@ module ldm_pwr #(
     input wire pool_busy,
     input wire gather_busy,
     input wire wr_busy,
+    input wire dfb_busy,
+    input wire topk_busy,
+    input wire pkt_busy,
+    input wire upq_busy,
     input wire bus_busy,
     input wire st_halted,
     input wire st_pending,
@@ -36,6 +40,10 @@ module ldm_pwr #(
     output wire             clk_gather,
     output wire             clk_wr,
     output wire             clk_bus,
+    output wire             clk_dfb,
+    output wire             clk_topk,
+    output wire             clk_pkt,
+    output wire             clk_upq,
     output wire [NGATE-1:0] gate_en
 );
 
@@ -47,7 +55,11 @@ module ldm_pwr #(
   localparam integer G_GATHER = 4;
   localparam integer G_WR = 5;
   localparam integer G_BUS = 6;
-  localparam integer NUNIT = 7;
+  localparam integer G_DFB = 7;
+  localparam integer G_TOPK = 8;
+  localparam integer G_PKT = 9;
+  localparam integer G_UPQ = 10;
+  localparam integer NUNIT = 11;
 
   // GATE ENABLES
   // A unit's clock runs in the cycle its first input arrives, so every
@@ -64,6 +76,10 @@ module ldm_pwr #(
   assign enable[G_GATHER] = gather_busy | job_active | cmd_busy;
   assign enable[G_WR]     = wr_busy | job_active;
   assign enable[G_BUS]    = bus_busy | gather_busy | wr_busy;
+  assign enable[G_DFB]    = dfb_busy | job_active;
+  assign enable[G_TOPK]   = topk_busy | job_active;
+  assign enable[G_PKT]    = pkt_busy | job_active;
+  assign enable[G_UPQ]    = upq_busy | job_active;
 
   assign gate_en          = enable[NGATE-1:0];
 
@@ -89,6 +105,10 @@ module ldm_pwr #(
   assign clk_gather = gclk[G_GATHER];
   assign clk_wr     = gclk[G_WR];
   assign clk_bus    = gclk[G_BUS];
+  assign clk_dfb    = gclk[G_DFB];
+  assign clk_topk   = gclk[G_TOPK];
+  assign clk_pkt    = gclk[G_PKT];
+  assign clk_upq    = gclk[G_UPQ];
 
   // ENGINE BUSY
   wire busy = job_active | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |

@@ -29,6 +29,13 @@ module ldm_regs #(
     output reg         cfg_resume,
     output reg         cfg_doorbell,
 
+    // UPLOAD RING
+    output wire [31:0] cfg_upq_base,
+    output wire [12:0] cfg_upq_slot,
+    output wire [ 3:0] cfg_upq_log,
+    output wire [15:0] cfg_upq_cons,
+    output wire [31:0] cfg_upq_paddr,
+
     // ENGINE STATUS
     input wire        st_busy,
     input wire        st_halted,
@@ -37,6 +44,7 @@ module ldm_regs #(
     input wire        st_slots,
     input wire [ 3:0] st_op,
     input wire [15:0] st_cmd_cons,
+    input wire [15:0] st_upq_prod,
     input wire [ 7:0] st_err_code,
     input wire [31:0] st_err_tag,
     input wire [31:0] st_err_addr,
@@ -72,6 +80,11 @@ module ldm_regs #(
 
   assign cfg_cmd_base   = {cmd_base, 6'd0};
   assign cfg_tdesc_base = {tdesc_base, 6'd0};
+  assign cfg_upq_base   = {upq_base, 3'd0};
+  assign cfg_upq_slot   = {upq_slot, 3'd0};
+  assign cfg_upq_log    = upq_log;
+  assign cfg_upq_cons   = upq_cons;
+  assign cfg_upq_paddr  = {upq_paddr, 2'd0};
 
   // DECODE
   wire [WORD_AW-1:0] word = rg_addr[LDM_RA_W-1:2];
@@ -120,6 +133,8 @@ module ldm_regs #(
   wire wr = rg_valid && rg_write && !refused;
 
   // READ DATA
+  // STATUS.FLUSH and CTRL.FLUSH_END serve the LB gradient stream. This build
+  // has none, so both read zero and a write of FLUSH_END does nothing.
   wire [31:0] build_word = {8'd0, LDM_VERSION, BUS_BYTES[7:0], LANES[3:0], 3'd0, ELEM_FMT[0]};
   wire [31:0] status_word = {20'd0, st_op, 3'd0, st_slots, st_fence, st_qstop, st_halted, st_busy};
 
@@ -141,6 +156,7 @@ module ldm_regs #(
       sel_upq_base:   read_word = {upq_base, 3'd0};
       sel_upq_slot:   read_word = {19'd0, upq_slot, 3'd0};
       sel_upq_count:  read_word = {28'd0, upq_log};
+      sel_upq_prod:   read_word = {16'd0, st_upq_prod};
       sel_upq_cons:   read_word = {16'd0, upq_cons};
       sel_upq_paddr:  read_word = {upq_paddr, 2'd0};
       sel_err_code:   read_word = {err_index, 4'd0, err_op, st_err_code};

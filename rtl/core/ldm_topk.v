@@ -303,7 +303,16 @@ module ldm_topk #(
   reg  [      20:0] ser_index;
   reg  [ KL*32-1:0] ser_acc;
   reg  [LANE_W-1:0] ser_lane;
-  reg               ser_one;  // at most one lane left
+  wire [      31:0] ser_acc_lane;
+
+  generate
+    if (KL > 1) begin : g_acc_lanes
+      assign ser_acc_lane = ser_acc[ser_lane*32+:32];
+    end else begin : g_acc_one
+      assign ser_acc_lane = ser_acc[31:0];
+    end
+  endgenerate
+  reg ser_one;  // at most one lane left
 
   always @(*) begin
     ties_run  = ties_taken;
@@ -345,7 +354,7 @@ module ldm_topk #(
 
   always @(*) begin
     se_push = 1'b0;
-    se_in   = {1'b0, ser_index + {{(21 - LANE_W) {1'b0}}, ser_lane}, ser_acc[ser_lane*32+:32]};
+    se_in   = {1'b0, ser_index + {{(21 - LANE_W) {1'b0}}, ser_lane}, ser_acc_lane};
     if (ser_push && (state == T_EMIT) && !stop_now) begin
       se_push = 1'b1;
     end else if (end_push) begin

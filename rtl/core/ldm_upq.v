@@ -188,10 +188,11 @@ module ldm_upq #(
       if (commit_packet) st_upq_prod <= prod_n;
 
       // PUBLICATION
-      if (state == U_RUN && state_n == U_PUBLISH) begin
-        upq_req_valid <= 1'b1;
-        upq_dat_valid <= 1'b1;
-      end
+      // The write waits while the job is stopped, because the write engine
+      // drops a new request then. The command processor lowers the stop once
+      // the other units have drained, so the index is still published.
+      if (state == U_PUBLISH && !job_stop && !req_done && !upq_req_valid) upq_req_valid <= 1'b1;
+      if (state == U_PUBLISH && !job_stop && !dat_done && !upq_dat_valid) upq_dat_valid <= 1'b1;
       if (req_fire) begin
         upq_req_valid <= 1'b0;
         req_done      <= 1'b1;

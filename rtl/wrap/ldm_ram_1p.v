@@ -54,7 +54,14 @@ module ldm_ram_1p #(
       wire [ PADW-1:0] bank_dout [0:NBANK-1];
       wire [BANKW-1:0] bank_sel;
       reg  [BANKW-1:0] rd_bank_q;
-      reg              rd_en_q;
+      wire [ PADW-1:0] bank_pick;
+
+      if (NBANK > 1) begin : g_bank_mux
+        assign bank_pick = bank_dout[rd_bank_q];
+      end else begin : g_bank_one
+        assign bank_pick = bank_dout[0];
+      end
+      reg rd_en_q;
 
       assign wdata_pad = {{(PADW - WIDTH) {1'b0}}, wdata};
 
@@ -113,7 +120,7 @@ module ldm_ram_1p #(
       always @(posedge clk) begin
         rd_en_q <= rd_en;
         if (rd_en) rd_bank_q <= bank_sel;
-        if (rd_en_q) rdata <= bank_dout[rd_bank_q][WIDTH-1:0];
+        if (rd_en_q) rdata <= bank_pick[WIDTH-1:0];
       end
 
     end

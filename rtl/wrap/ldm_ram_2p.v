@@ -54,7 +54,18 @@ module ldm_ram_2p #(
       wire [BANKW-1:0] wr_bank;
       wire [BANKW-1:0] rd_bank;
       reg  [BANKW-1:0] rd_bank_q;
-      reg              rd_en_q;
+      wire [ PADW-1:0] bank_sel;
+
+      if (NBANK > 1) begin : g_bank_mux
+        assign bank_sel = bank_dout[rd_bank_q];
+      end else begin : g_bank_one
+        // One bank leaves the bank register and the padding unread
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_bank = ^{rd_bank_q, bank_sel};
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign bank_sel = bank_dout[0];
+      end
+      reg rd_en_q;
 
       assign wr_data_pad = {{(PADW - WIDTH) {1'b0}}, wr_data};
 
@@ -122,7 +133,7 @@ module ldm_ram_2p #(
       always @(posedge clk) begin
         rd_en_q <= rd_en;
         if (rd_en) rd_bank_q <= rd_bank;
-        if (rd_en_q) rd_data <= bank_dout[rd_bank_q][WIDTH-1:0];
+        if (rd_en_q) rd_data <= bank_sel[WIDTH-1:0];
       end
 
     end
