@@ -1,7 +1,10 @@
 #include "ldm_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdarg>
+
+#include "ldm_select.h"
 
 namespace ldm {
 
@@ -255,6 +258,19 @@ uint32_t Model::entry_address(uint32_t index) const {
 
 void Model::reset(bool job_running) {
   if (job_running) {
+    // A SELECT_PACK cut by reset leaves residual-out, the ring and the
+    // published word undefined.
+    uint32_t lost = entry_address(regs.cmd_cons);
+    if ((mem.read32(lost) & 0xF) == kOpSelectPack) {
+      uint32_t count = std::min<uint32_t>(mem.read32(lost + 12) & 0x1FFFFF, select::kMaxCount);
+      set_undefined(mem.read32(lost + 24), 4 * count);
+      set_undefined(regs.upq_paddr, 4);
+      uint32_t slots = std::min<uint32_t>(1u << regs.upq_count, 1024);
+      for (uint32_t n = 0; n < slots; n++) {
+        uint32_t number = (regs.upq_prod + n) & 0xFFFF;
+        set_undefined(regs.upq_base + (number & ((1u << regs.upq_count) - 1)) * regs.upq_slot, regs.upq_slot);
+      }
+    }
     // Every GATHER output of the lost job is undefined. Its status block is
     // never written, so the descriptor stays as it was.
     uint32_t entry = entry_address(regs.cmd_cons);
@@ -305,6 +321,8 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     run_gather(desc, seen, expect);
   } else if (result.op == kOpFence) {
     run_fence(desc, seen, expect);
+  } else if (result.op == kOpSelectPack && implemented_ops.count(kOpSelectPack)) {
+    run_select(desc, seen, expect, errors);
   } else if (implemented_ops.count(result.op) == 0) {
     result.code = kUnsupported;
     expect.count_open = true;
@@ -605,6 +623,246 @@ void Model::run_fence(const uint32_t* desc, const JobObservation& seen, Expect& 
   }
   result.code = kFenceTimeout;
   result.count = 0xFFFFFFFFu;  // a FENCE without LIMIT and without a match can only end by an abort
+}
+
+// SELECT_PACK
+namespace {
+
+// One way the job can fail on a bus error, with the freedom the specification
+// leaves in ITEM, COUNT and ERR_ADDR.
+struct SelectFailure {
+  int stage = 0;  // 0 delta pass, 1 histogram passes, 2 emit pass, 3 publication
+  uint32_t code = kOk;
+  uint32_t tag = 0;
+  uint32_t item_low = 0;
+  uint32_t item_high = 0;
+  uint32_t addr_low = 0;
+  uint32_t addr_high = 0;
+  uint32_t count_low = 0;
+  uint32_t count_high = 0;
+  uint32_t err_count = 0;
+  bool prod_write = false;
+};
+
+uint32_t back(uint32_t i, uint32_t elements) { return i >= elements - 1 ? i - (elements - 1) : 0; }
+
+}  // namespace
+
+void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect& expect,
+                       std::vector<std::string>& errors) {
+  JobResult& result = expect.result;
+  uint32_t table = (desc[0] >> 4) & 7;
+  if (((desc[0] >> 8) & 3) == 3) {
+    result.code = kBadField;
+    return;
+  }
+
+  // TABLE DESCRIPTOR
+  uint32_t tdesc_addr = regs.tdesc_base + table * kDescBytes;
+  uint32_t fault_at = 0;
+  if (read_fault(tdesc_addr, kDescBytes, &fault_at)) {
+    result.code = kReadError;
+    expect.tag_high = 0x80;
+    expect.err_addr_low = tdesc_addr;
+    expect.err_addr_high = fault_at & ~3u;
+    return;
+  }
+  uint32_t tdesc[16];
+  for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(tdesc_addr + 4 * i);
+
+  // FIELD AND REGION CHECKS
+  // INDEX_RANGE is taken as one of the checks, so it publishes nothing.
+  select::Result plan = select::plan(mem, desc, tdesc, regs.upq_slot, false);
+  if (plan.code != select::kOk) {
+    result.code = plan.code;
+    return;
+  }
+  const select::Job& job = plan.job;
+  const select::Table& shape = plan.table;
+  uint32_t packets = static_cast<uint32_t>(plan.packets.size());
+  select::Ring ring;
+  ring.base = regs.upq_base;
+  ring.slot = regs.upq_slot;
+  ring.count_log2 = regs.upq_count;
+  ring.prod = regs.upq_prod;
+  ring.cons = regs.upq_cons;
+  ring.paddr = regs.upq_paddr;
+
+  // BUS ERRORS THE JOB CAN MEET
+  std::vector<SelectFailure> failures;
+  auto add = [&](int stage, uint32_t code, uint32_t tag, uint32_t low, uint32_t high, uint32_t addr_low,
+                 uint32_t addr_high) {
+    SelectFailure failure;
+    failure.stage = stage;
+    failure.code = code;
+    failure.tag = tag;
+    failure.item_low = low;
+    failure.item_high = high;
+    failure.addr_low = addr_low;
+    failure.addr_high = addr_high;
+    failure.err_count = code == kWriteError ? 1 : 0;
+    failures.push_back(failure);
+    return &failures.back();
+  };
+  auto emit_fault = [&](uint32_t addr) {
+    for (const BusFault& fault : faults)
+      if (fault.write && fault.emit_only && overlaps(addr, 4, fault.addr, fault.bytes)) return true;
+    return false;
+  };
+  auto delta_write_fault = [&](uint32_t addr) {
+    for (const BusFault& fault : faults)
+      if (fault.write && !fault.emit_only && overlaps(addr, 4, fault.addr, fault.bytes)) return true;
+    return false;
+  };
+  if (!faults.empty()) {
+    bool cur_done = false, snap_done = false, res_done = false, out_done = false, pass_done = false;
+    for (uint32_t i = 0; i < job.count; i++) {
+      uint32_t cur = select::current_address(job, shape, i);
+      uint32_t snap = select::snapshot_address(job, shape, i);
+      uint32_t in = job.res_in + 4 * i;
+      uint32_t out = job.res_out + 4 * i;
+      if (!cur_done && read_fault(cur, 2)) {
+        uint32_t low = back(i, 128);
+        add(0, kReadError, 0x86, low, i, select::current_address(job, shape, low), cur);
+        cur_done = true;
+      }
+      if (!snap_done && read_fault(snap, 2)) {
+        uint32_t low = back(i, 128);
+        add(0, kReadError, 0x87, low, i, select::snapshot_address(job, shape, low), snap);
+        snap_done = true;
+      }
+      if (!res_done && read_fault(in, 4)) {
+        uint32_t low = back(i, 64);
+        add(0, kReadError, 0x88, low, i, job.res_in + 4 * low, in);
+        res_done = true;
+      }
+      if (!out_done && delta_write_fault(out)) {
+        uint32_t low = back(i, 64);
+        add(0, kWriteError, 0xC4, low, i, job.res_out + 4 * low, out);
+        out_done = true;
+      }
+      if (!pass_done && plan.selection.m > 0 && read_fault(out, 4)) {
+        // A histogram pass reads residual-out first, else the emit pass does.
+        uint32_t low = back(i, 64);
+        if (plan.selection.passes > 1) {
+          add(1, kReadError, 0x88, low, i, job.res_out + 4 * low, out);
+        } else {
+          SelectFailure* failure = add(2, kReadError, 0x88, low, i, job.res_out + 4 * low, out);
+          for (uint32_t p = 0; p + 1 < packets; p++)
+            if (plan.packets[p + 1].entries[0].index < i) failure->count_high = p + 1;
+        }
+        pass_done = true;
+      }
+    }
+    for (uint32_t p = 0; p < packets; p++) {
+      uint32_t slot = select::slot_address(ring, (ring.prod + p) & 0xFFFF);
+      uint32_t bytes = static_cast<uint32_t>(select::slot_image(plan.packets[p]).size());
+      if (write_fault(slot, bytes, &fault_at)) {
+        uint32_t item = plan.packets[p].entries[0].index;
+        SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, slot, fault_at & ~3u);
+        failure->count_low = failure->count_high = p;
+        break;
+      }
+    }
+    for (const select::Packet& packet : plan.packets) {
+      bool found = false;
+      for (const select::Entry& entry : packet.entries) {
+        if (!emit_fault(job.res_out + 4 * entry.index)) continue;
+        uint32_t low = back(entry.index, 64);
+        SelectFailure* failure =
+            add(2, kWriteError, 0xC5, low, entry.index, job.res_out + 4 * low, job.res_out + 4 * entry.index);
+        failure->count_high = packets;
+        found = true;
+        break;
+      }
+      if (found) break;
+    }
+    if (write_fault(ring.paddr, 4)) {
+      SelectFailure* failure = add(3, kWriteError, 0xC6, 0, 0, ring.paddr, ring.paddr);
+      failure->count_low = failure->count_high = packets;
+      failure->prod_write = true;
+    }
+  }
+
+  // OUTCOME
+  uint32_t seen_code = seen.status[3] & 0xFF;
+  uint32_t seen_item = seen.status[0];
+  const SelectFailure* failure = nullptr;
+  if (!failures.empty()) {
+    int first_stage = failures.front().stage;
+    for (const SelectFailure& f : failures) first_stage = std::min(first_stage, f.stage);
+    for (const SelectFailure& f : failures) {
+      if (f.stage != first_stage) continue;
+      if (!failure) failure = &f;
+      if (f.code == seen_code && seen_item >= f.item_low && seen_item <= f.item_high) {
+        failure = &f;
+        break;
+      }
+    }
+  }
+  bool aborted = seen.abort_requested && seen_code == kAborted;
+
+  if (!aborted && !failure) {
+    select::apply_success(mem, plan, ring);
+    define(job.res_out, 4 * job.count);
+    for (uint32_t p = 0; p < packets; p++)
+      define(select::slot_address(ring, (regs.upq_prod + p) & 0xFFFF),
+             static_cast<uint32_t>(select::slot_image(plan.packets[p]).size()));
+    define(ring.paddr, 4);
+    regs.upq_prod = ring.prod;
+    result.count = packets;
+    result.lookup = plan.word14();
+    return;
+  }
+
+  uint32_t published = 0;
+  bool prod_write = false;
+  if (aborted) {
+    result.code = kAborted;
+    expect.count_seen = true;
+    expect.count_low = 0;
+    expect.count_high = packets;
+  } else {
+    result.code = failure->code;
+    expect.tag_high = failure->tag;
+    expect.err_addr_low = failure->addr_low;
+    expect.err_addr_high = failure->addr_high;
+    expect.err_count = failure->err_count;
+    expect.count_seen = true;
+    expect.count_low = failure->count_low;
+    expect.count_high = failure->count_high;
+    prod_write = failure->prod_write;
+    if (failure->item_low != failure->item_high) {
+      expect.item_open = true;
+      if (seen_item < failure->item_low || seen_item > failure->item_high)
+        errors.push_back(format("job %u: ITEM %u outside %u to %u for code 0x%02x", result.ring_index, seen_item,
+                                failure->item_low, failure->item_high, failure->code));
+    }
+    result.item = failure->item_low;
+  }
+  published = seen.status[1];
+  if (published < expect.count_low || published > expect.count_high) published = expect.count_low;
+
+  // Word 14 of a failed job counts the passes completed so far.
+  uint32_t lookup = seen.status[2];
+  uint32_t passes = (lookup >> 24) & 7;
+  if ((lookup & ~(7u << 24)) != 0 || passes > plan.selection.passes)
+    errors.push_back(format("job %u: LOOKUP 0x%08x, expected no NaN and at most %u passes", result.ring_index,
+                            lookup, plan.selection.passes));
+  else
+    result.lookup = lookup;
+
+  uint32_t prod_before = ring.prod;
+  auto undefined = select::apply_failure(mem, plan, ring, published, prod_write);
+  for (uint32_t p = 0; p < published; p++)
+    define(select::slot_address(ring, (prod_before + p) & 0xFFFF),
+           static_cast<uint32_t>(select::slot_image(plan.packets[p]).size()));
+  if (prod_write)
+    set_undefined(ring.paddr, 4);
+  else
+    define(ring.paddr, 4);
+  for (const auto& range : undefined) set_undefined(range.first, range.second);
+  regs.upq_prod = ring.prod;
 }
 
 }  // namespace ldm

@@ -107,11 +107,14 @@ struct Registers {
   uint32_t err_count = 0;
 };
 
-// A byte range whose bus transfers answer ERROR.
+// A byte range whose bus transfers answer ERROR. A fault marked emit_only is
+// armed by the testbench once a SELECT_PACK has started its emit pass, so it
+// hits the residual corrections and not the delta pass writes.
 struct BusFault {
   uint32_t addr;
   uint32_t bytes;
   bool write;
+  bool emit_only = false;
 };
 
 // What the testbench saw of one job on the bus and at the registers. The model
@@ -146,7 +149,7 @@ class Model {
   SparseMem mem;
   Registers regs;
   std::vector<BusFault> faults;
-  std::set<uint32_t> implemented_ops{kOpGather, kOpFence};
+  std::set<uint32_t> implemented_ops{kOpGather, kOpSelectPack, kOpFence};
 
   // REGISTERS
   // Returns the PSLVERR the write must see. engine_busy is STATUS.BUSY at the
@@ -193,6 +196,8 @@ class Model {
 
   void run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect);
   void run_fence(const uint32_t* desc, const JobObservation& seen, Expect& expect);
+  void run_select(const uint32_t* desc, const JobObservation& seen, Expect& expect,
+                  std::vector<std::string>& errors);
 
   // Freedom left in the ERR registers by the last failure
   uint32_t err_addr_low_ = 0;

@@ -7,20 +7,23 @@ TOP_TESTS   ?= all
 TOP_PARALLEL ?= $(JOBS)
 TOP_KNOWN   := dv/tb_top/known_issues.txt
 TOP_CHECKERS_F ?= $(CHECKERS_F)
-TOP_CPP     := $(wildcard dv/tb_top/*.cpp) dv/model/ldm_model.cpp dv/common/ahb_slave.cpp
+TOP_CPP     := $(wildcard dv/tb_top/*.cpp) dv/model/ldm_model.cpp dv/model/ldm_select.cpp \
+               dv/model/ldm_unpack.cpp dv/common/ahb_slave.cpp
 TOP_HDR     := $(wildcard dv/tb_top/*.h dv/model/*.h dv/common/*.h)
 TOP_RTL     := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(TOP_CHECKERS_F) 2>/dev/null)) \
                $(wildcard $(INCLUDE)/*.vh)
 TOP_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_top
 
-.PHONY: test-top test-top-verilator test-top-nochk bw-lq top-build top-trace
+TOP_LDFLAGS := -lz
+
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq top-build top-trace
 
 top-build: $(TOP_BIN)
 
 $(TOP_BIN): dv/tb_top/tb_lq.sv $(TOP_CPP) $(TOP_HDR) $(LQ_RTL_F) $(TOP_CHECKERS_F) $(TOP_RTL)
 	@mkdir -p $(TOP_OBJ)
 	$(TOP_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lq \
-	  -Mdir $(TOP_OBJ) -o Vtb_lq -CFLAGS "$(TOP_CFLAGS)" \
+	  -Mdir $(TOP_OBJ) -o Vtb_lq -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(TOP_LDFLAGS)" \
 	  -f $(LQ_RTL_F) -f $(TOP_CHECKERS_F) dv/tb_top/tb_lq.sv $(abspath $(TOP_CPP)) \
 	  > $(TOP_OBJ)/build.log 2>&1 || (tail -40 $(TOP_OBJ)/build.log; exit 1)
 
@@ -42,6 +45,16 @@ bw-lq: $(TOP_BIN)
 	@$(TOP_BIN) +test=bw_lq > $(TOP_DIR)/logs/bw_lq.log 2>&1; status=$$?; \
 	  grep -h '^LQ gather AHB data-phase occupancy' $(TOP_DIR)/logs/bw_lq.log || \
 	    echo "LQ gather AHB data-phase occupancy: not measured (see $(TOP_DIR)/logs/bw_lq.log)"; \
+	  exit $$status
+
+# Selection cost sweep, N from 1 to 2^20. The large points run only here.
+cost-lq: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_COST_POINTS=full $(TOP_BIN) +test=select_cost > $(TOP_DIR)/logs/cost_lq.log 2>&1; status=$$?; \
+	  grep -h '^LQ SELECT_PACK cost' $(TOP_DIR)/logs/cost_lq.log; \
+	  grep -q '^LQ SELECT_PACK cost: worst ratio' $(TOP_DIR)/logs/cost_lq.log || \
+	    { echo "LQ SELECT_PACK cost: not measured (see $(TOP_DIR)/logs/cost_lq.log)"; status=1; }; \
+	  tail -1 $(TOP_DIR)/logs/cost_lq.log; \
 	  exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)

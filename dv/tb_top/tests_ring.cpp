@@ -509,10 +509,15 @@ LDM_TEST(reset_mid_gather, 331) {
 }
 
 // UNIMPLEMENTED JOBS
+// SELECT_PACK runs for real on a small region, the others answer UNSUPPORTED.
 LDM_TEST(unsupported_ops, 341) {
+  bench.reg_write(ldm::kRegUpqBase, 0x02800000);
+  bench.reg_write(ldm::kRegUpqSlot, 88);
+  bench.reg_write(ldm::kRegUpqCount, 2);
+  bench.reg_write(ldm::kRegUpqPaddr, 0x02F00000);
   standard_setup(bench, 4);
   write_table(bench, make_table(0, 16, 50));
-  uint32_t ops[] = {ldm::kOpBackward, ldm::kOpUpdate, ldm::kOpSelectPack};
+  uint32_t ops[] = {ldm::kOpBackward, ldm::kOpUpdate};
   for (uint32_t op : ops) {
     if (bench.model.implemented_ops.count(op)) continue;
     uint32_t index = bench.producer();
@@ -521,5 +526,15 @@ LDM_TEST(unsupported_ops, 341) {
     bench.wait_jobs(bench.status_count() + 1);
     clear_error_and_resume(bench);
   }
+
+  // SELECT_PACK of 16 elements with k 3, snapshot rows at 0x01008000
+  bench.poke32(kTdescBase + 16, kTableBase + 0x8000);
+  for (uint32_t i = 0; i < 16; i++) bench.poke32(0x02000000 + 4 * i, static_cast<uint32_t>(bench.rng() % 2001) - 1000);
+  write_raw(bench, bench.producer(), ldm::control_word(ldm::kOpSelectPack, 0, true),
+            {5, 16, 3, 0x02000000, 0x02400000, 9, 64});
+  run_jobs(bench, 1);
+  uint32_t status = bench.status_writes().back().words[3];
+  bench.check((status & 0xFF) == ldm::kOk, "SELECT_PACK status 0x%08x, expected OK", status);
+  bench.reg_expect(ldm::kRegUpqProd, bench.model.regs.upq_prod, "UPQ_PROD");
   bench.finish();
 }
