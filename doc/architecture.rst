@@ -116,7 +116,7 @@ Deduplicator and slot buffer
 ----------------------------
 
 The tag store has 4 ways of up to 64 sets. Row tags sit in a small RAM, while
-valid bits, first-touch bits and the set pointers sit in flops, so reset and
+valid bits and the set pointers sit in flops, so reset and
 UPDATE clear them in one cycle and no unwritten RAM word is ever used. The
 set index is the XOR fold of the row number given in the Loudi-EMB interface
 specification, section Deduplication, and
@@ -127,8 +127,7 @@ two cycles later. A lookup to a set that is still in the pipeline stalls until
 the write has landed. A miss in a full set starts an eviction and holds the
 lookup until the victim's write-back is acknowledged, because freeing the way
 earlier would lose the victim's gradient if that write failed. Lookups behind
-it may go through the tag pipeline for other sets and start their own
-evictions, but contributions leave in lookup order. This keeps the applied
+it wait in order. This keeps the applied
 lookups a prefix of the bag, which the status reports. BACKWARD throughput
 under heavy eviction is therefore about one write round trip per eviction in
 the worst case, and no throughput target applies to it.
@@ -512,6 +511,19 @@ Signal        Width Meaning
 ``gq_valid``  1     request
 ``gq_ready``  1     taken
 ``gq_bag``    16    bag number
+============= ===== ==============================================================
+
+Gradient arrivals (``gr_*``, accumulator to deduplicator) are one-cycle
+pulses, one per gradient request, in request order, once the bag's whole
+gradient is in the accumulator's buffer. The deduplicator starts a bag's
+lookups only after its arrival, and stops applying lookups at an arrival with
+``gr_err``, so no slot is allocated for a bag whose gradient failed.
+
+============= ===== ==============================================================
+Signal        Width Meaning
+============= ===== ==============================================================
+``gr_valid``  1     the bag's gradient has arrived
+``gr_err``    1     a word of it met a bus error
 ============= ===== ==============================================================
 
 Slot operations (``so_*``, deduplicator to accumulator) carry contributions
