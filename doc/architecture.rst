@@ -156,15 +156,20 @@ state the smaller window as a deviation, because 256 rows of 128 elements at
 Optimizer
 ---------
 
-``ldm_opt`` takes a row's gradient from a slot read-out, reads the row and,
-for Adagrad, its state word, and holds all three in its row buffer of 512
-words. This is four rows of 128 elements or eight of up to 64, enough to keep
-the read and write channels busy behind 40 cycles of latency. Rows are
-written back in the order they entered.
+``ldm_opt`` takes a row's gradient from a slot read-out into its gradient
+buffer of 512 words and issues the row read and, for Adagrad, the state word
+read two cycles after the read-out starts. The buffer is split into eight
+spans of 64 elements, or four of 128 when the dimension is above 64, so four
+to eight rows are buffered, and a span is given back once the lanes have read
+it. The old row values sit in a separate row-value buffer (256 x 32 in LQ,
+128 x 64 in LB). Up to 16 rows are held from read-out until their slot is
+freed, which keeps the read and write channels busy behind 40 cycles of
+latency. Rows are written back in the order they entered.
 
-For Adagrad the row passes the lanes twice. The first pass squares and sums
-the gradient and computes the new state, the seed lookup and the Newton step.
-The second pass applies the update element by element. The LQ per-element
+For Adagrad the sum of squares is taken while the gradient streams in, and a
+fixed pipeline that accepts one row per cycle computes the new state, the
+seed lookup and the Newton step before the update is applied element by
+element. The LQ per-element
 path is one 32 x 16 multiply (two 16 x 16 pieces and an adder level), a
 variable shift, the stochastic-rounding compare and a saturating subtract.
 The LFSR advances 16 shifts per element, which is a fixed XOR network, and
@@ -256,7 +261,8 @@ Slot buffer            8 x 1024 x 32, two-port          ``ldm_gacc``
 Reorder buffer         8 bursts x 16 beats x bus width  ``ldm_gather``
 Tag store              64 sets x 4 ways x 16-bit tag    ``ldm_idx``
 Pooling accumulators   2 bags x 128 x 32, per lane      ``ldm_pool``
-Optimizer row buffers  512 x 32 (4 to 8 rows)           ``ldm_opt``
+Optimizer gradient     512 x 32 (4 to 8 rows)           ``ldm_opt``
+Optimizer row values   256 x 32 (LQ), 128 x 64 (LB)     ``ldm_opt``
 Histogram              256 x 21 per bank                ``ldm_topk``
 Packet buffers         2 x 512 x (20 + 32)              ``ldm_pkt``
 Gradient buffer (LB)   2 bags x 128 x 32                ``ldm_axis_in``
