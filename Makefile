@@ -15,7 +15,7 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.args
 
 # TEST FRAGMENTS
-TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk
+TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk
 
 # PROTOCOL MODELS
 MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
@@ -52,7 +52,7 @@ lint-slang: $(SLANG_WAIVERS)
 -include $(TEST_FRAGMENTS)
 
 test: test-fragments
-	$(MAKE) --no-print-directory test-top test-gather test-topk test-pkt
+	$(MAKE) --no-print-directory test-top test-gather test-topk test-pkt test-slot
 
 test-fragments:
 	@missing=0; for f in $(TEST_FRAGMENTS); do \

@@ -523,7 +523,9 @@ Gradient arrivals (``gr_*``, accumulator to deduplicator) are one-cycle
 pulses, one per gradient request, in request order, once the bag's whole
 gradient is in the accumulator's buffer. The deduplicator starts a bag's
 lookups only after its arrival, and stops applying lookups at an arrival with
-``gr_err``, so no slot is allocated for a bag whose gradient failed.
+``gr_err``, so no slot is allocated for a bag whose gradient failed. After a
+gradient bus error, ``job_stop`` or ``job_abort``, the accumulator takes and
+drops every remaining gradient request, and those requests get no arrival.
 
 ============= ===== ==============================================================
 Signal        Width Meaning

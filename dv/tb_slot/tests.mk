@@ -1,0 +1,43 @@
+SLOT_TB_DIR   := $(BUILD)/slot_tb
+SLOT_TB_BIN   := $(SLOT_TB_DIR)/obj/Vtb_slot
+SLOT_TB_KNOWN := dv/tb_slot/known_issues.txt
+SLOT_TB_SEEDS ?= 1
+SLOT_TB_TESTS ?=
+SLOT_TB_MODEL := dv/model/ldm_train.cpp
+SLOT_TB_CPP   := dv/tb_slot/tb_slot.cpp $(SLOT_TB_MODEL)
+SLOT_TB_HDR   := dv/model/ldm_train.h dv/tb_pkt/client_port.h dv/common/sparse_mem.h
+SLOT_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+SLOT_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
+# Units of the slot pipeline not yet in the build's file list
+SLOT_TB_RTL   := $(filter-out $(shell cat $(LQ_RTL_F) 2>/dev/null),$(wildcard rtl/core/ldm_idx_dedup*.v rtl/core/ldm_gacc*.v))
+SLOT_TB_CHK   := $(filter-out $(shell cat $(CHECKERS_F) 2>/dev/null),$(wildcard dv/checkers/ldm_idx_dedup_chk.sv dv/checkers/ldm_gacc_chk.sv))
+SLOT_OPT_BIN  := $(SLOT_TB_DIR)/opt_cases
+SLOT_OPT_TXT  := $(SLOT_TB_DIR)/opt_cases.txt
+
+.PHONY: test-slot slot-tb slot-trace
+
+$(SLOT_TB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_TB_CPP) $(SLOT_TB_HDR) $(SLOT_TB_DEPS) $(SLOT_TB_RTL) $(SLOT_TB_CHK) $(LQ_RTL_F) $(CHECKERS_F)
+	@mkdir -p $(@D)
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot \
+	  -f $(LQ_RTL_F) $(SLOT_TB_RTL) -f $(CHECKERS_F) $(SLOT_TB_CHK) dv/tb_slot/tb_slot.sv $(abspath $(SLOT_TB_CPP)) \
+	  -CFLAGS "$(SLOT_TB_FLAGS)" \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# The optimizer cases are written by the C++ model and recomputed in Python.
+$(SLOT_OPT_TXT): dv/tb_slot/opt_cases.cpp $(SLOT_TB_MODEL) dv/model/ldm_train.h
+	@mkdir -p $(@D)
+	$(CXX) -O2 -std=c++17 -Idv/common -Idv/model -o $(SLOT_OPT_BIN) dv/tb_slot/opt_cases.cpp $(SLOT_TB_MODEL)
+	$(SLOT_OPT_BIN) $@
+
+slot-tb: $(SLOT_TB_BIN) $(SLOT_OPT_TXT)
+
+test-slot: slot-tb
+	$(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_TB_KNOWN) --logs $(SLOT_TB_DIR)/logs \
+	  --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_TB_TESTS),--tests $(SLOT_TB_TESTS)) \
+	  --check "$(PYTHON) dv/tb_slot/opt_check.py $(SLOT_OPT_TXT)" \
+	  $(SLOT_TB_BIN)
+
+# Waveform build for debugging one test (TB_VCD=file.vcd)
+slot-trace:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(SLOT_TB_DIR)/trace/Vtb_slot SLOT_TB_BIN=$(SLOT_TB_DIR)/trace/Vtb_slot \
+	  SIM_OPTS='$(SIM_OPTS) --trace'
