@@ -164,18 +164,24 @@ module ldm_dfb #(
   // REGION START
   // A restoring division of FIRST by dim gives the row and element, one
   // quotient bit per cycle, and the row offset row * STRIDE builds up from
-  // the same quotient bits.
+  // the same quotient bits. The row addresses are registered one cycle before
+  // the streams start, so no adder sits behind the wide start select.
   reg  [DIVW-1:0] div_num;
   reg  [     7:0] div_rem;
   reg  [    31:0] div_off;
   reg  [     4:0] div_left;
   reg             div_run;
+  reg             rows_arm;
   reg             rows_start;
+  reg  [    31:0] cur_start_row;
+  reg  [    31:0] snap_start_row;
   reg             rows_live;
 
   wire [     8:0] div_trial = {div_rem, div_num[DIVW-1]};
   wire            div_ge = div_trial >= {1'b0, cfg_dim};
   wire [     7:0] div_next = div_ge ? div_trial[7:0] - cfg_dim : div_trial[7:0];
+  wire [    31:0] div_shift = {div_off[30:0], 1'b0};
+  wire [    31:0] div_add = div_shift + {16'd0, cfg_stride};  // formed beside the compare
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +190,7 @@ module ldm_dfb #(
       div_num    <= {DIVW{1'b0}};
       div_rem    <= 8'd0;
       div_off    <= 32'd0;
+      rows_arm   <= 1'b0;
       rows_start <= 1'b0;
       rows_live  <= 1'b0;
     end else if (go) begin
@@ -192,21 +199,30 @@ module ldm_dfb #(
       div_num    <= job_desc[LDM_JD_SP_FIRST*32+:DIVW];
       div_rem    <= 8'd0;
       div_off    <= 32'd0;
+      rows_arm   <= 1'b0;
       rows_start <= 1'b0;
       rows_live  <= 1'b0;
     end else begin
-      rows_start <= 1'b0;
+      rows_arm   <= 1'b0;
+      rows_start <= rows_arm && !halt;
       if (rows_start) rows_live <= 1'b1;
       if (div_run) begin
         div_num  <= {div_num[DIVW-2:0], 1'b0};
         div_rem  <= div_next;
-        div_off  <= {div_off[30:0], 1'b0} + (div_ge ? {16'd0, cfg_stride} : 32'd0);
+        div_off  <= div_ge ? div_add : div_shift;
         div_left <= div_left - 5'd1;
         if (div_left == 5'd1) begin
-          div_run    <= 1'b0;
-          rows_start <= !halt;
+          div_run  <= 1'b0;
+          rows_arm <= !halt;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rows_arm) begin
+      cur_start_row  <= cfg_base + div_off;
+      snap_start_row <= cfg_snap + div_off;
     end
   end
 
@@ -232,7 +248,7 @@ module ldm_dfb #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (rows_start),
-      .start_row (cfg_base + div_off),
+      .start_row (cur_start_row),
       .start_elem(div_rem),
       .dim       (cfg_dim),
       .stride    (cfg_stride),
@@ -263,7 +279,7 @@ module ldm_dfb #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (rows_start),
-      .start_row (cfg_snap + div_off),
+      .start_row (snap_start_row),
       .start_elem(div_rem),
       .dim       (cfg_dim),
       .stride    (cfg_stride),
@@ -292,13 +308,15 @@ module ldm_dfb #(
   // pass starts only after the join has taken the whole previous pass, so its
   // reads come after every residual-out write request was accepted and the
   // read engine's hazard check orders them behind those writes.
+  // The elements left in the pass are counted down, so the last request of
+  // a pass is found by a compare with a constant instead of a subtract.
   reg [2:0] rw_pass;
   reg [20:0] rw_elem;
+  reg [20:0] rw_left;  // elements of the pass not yet requested
   reg [2:0] join_pass;  // passes the join has finished
   reg [15:0] res_outstanding;
-  wire [20:0] rw_room = cfg_count - rw_elem;
-  wire [20:0] rw_seg = (rw_room < SEG21) ? rw_room : SEG21;
-  wire rw_final = (rw_elem + rw_seg == cfg_count);
+  wire rw_final = (rw_left <= SEG21);
+  wire [6:0] rw_seg = rw_final ? rw_left[6:0] : SEG21[6:0];
   wire        rw_allowed = (rw_pass == 3'd0) ||
       ((join_pass >= rw_pass) && !rout_req_valid && (rw_pass <= tk_granted + 3'd1) &&
        (!tk_final_known || (rw_pass <= tk_final)));
@@ -310,16 +328,19 @@ module ldm_dfb #(
     if (!rst_n) begin
       rw_pass       <= 3'd0;
       rw_elem       <= 21'd0;
+      rw_left       <= 21'd0;
       res_req_valid <= 1'b0;
     end else if (go) begin
       rw_pass       <= 3'd0;
       rw_elem       <= 21'd0;
+      rw_left       <= desc_count;
       res_req_valid <= 1'b0;
     end else begin
       if (res_req_fire) res_req_valid <= 1'b0;
       if (rw_step) begin
         res_req_valid <= 1'b1;
-        rw_elem       <= rw_final ? 21'd0 : rw_elem + rw_seg;
+        rw_elem       <= rw_final ? 21'd0 : rw_elem + SEG21;
+        rw_left       <= rw_final ? cfg_count : rw_left - SEG21;
         if (rw_final) rw_pass <= rw_pass + 3'd1;
       end
     end
@@ -328,7 +349,7 @@ module ldm_dfb #(
   always @(posedge clk) begin
     if (rw_step) begin
       res_req_addr  <= ((rw_pass == 3'd0) ? cfg_res_in : cfg_res_out) + {9'd0, rw_elem, 2'b00};
-      res_req_bytes <= {rw_seg[6:0], 2'b00};
+      res_req_bytes <= {rw_seg, 2'b00};
     end
   end
 
@@ -675,7 +696,7 @@ module ldm_dfb #(
   wire drained = cur_idle && snap_idle && !res_req_valid && (res_outstanding == 16'd0) &&
       !rq_valid && (inflight == {OCCW{1'b0}}) && end_pushed && (kv_occ == {OCCW{1'b0}}) &&
       !rout_req_valid && (wr_open == {(SEGW + 1) {1'b0}}) && (wd_credit == 12'd0) &&
-      !rout_dat_valid && !wd_valid && !div_run;
+      !rout_dat_valid && !wd_valid && !div_run && !rows_arm;
   wire finish = active && !go && drained;
 
   assign dfb_busy    = active;

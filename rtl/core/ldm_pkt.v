@@ -100,40 +100,6 @@ module ldm_pkt #(
     end
   end
 
-  // INPUT QUEUE
-  reg  [ENTRY_W-1:0] in_mem                                                   [0:1];
-  reg                in_wr;
-  reg                in_rd;
-  reg  [        1:0] in_count;
-  wire               in_push = se_valid && se_ready;
-  wire               in_pop;
-  wire [        1:0] in_count_n = in_count + {1'b0, in_push} - {1'b0, in_pop};
-  wire               head_valid = (in_count != 2'd0);
-  wire [ENTRY_W-1:0] head = in_mem[in_rd];
-  wire               head_end = head[53];
-  wire [       20:0] head_index = head[52:32];
-  wire [       31:0] head_acc = head[31:0];
-
-  always @(posedge clk) begin
-    if (in_push) in_mem[in_wr] <= {se_end, se_index, se_acc};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_wr    <= 1'b0;
-      in_rd    <= 1'b0;
-      in_count <= 2'd0;
-    end else if (go) begin
-      in_wr    <= 1'b0;
-      in_rd    <= 1'b0;
-      in_count <= 2'd0;
-    end else begin
-      if (in_push) in_wr <= !in_wr;
-      if (in_pop) in_rd <= !in_rd;
-      in_count <= in_count_n;
-    end
-  end
-
   // ENTRY COST
   function [2:0] leb_bytes;
     input [20:0] value;
@@ -155,6 +121,62 @@ module ldm_pkt #(
     end
   endfunction
 
+  // INPUT QUEUE
+  // Each entry's cost, key and run step are computed as it enters, against
+  // the entry pushed before it, to keep them off the packet-fill path. Until
+  // the end entry every pushed entry is taken in order, so that entry is also
+  // the one held when the cost is used.
+  localparam integer QUEUE_W = ENTRY_W + 3 + 3 + 1 + 32;
+  reg  [QUEUE_W-1:0] in_mem                                                         [0:1];
+  reg                in_wr;
+  reg                in_rd;
+  reg  [        1:0] in_count;
+  reg  [       20:0] push_prev;  // index of the entry pushed last
+  wire               in_push = se_valid && se_ready;
+  wire               in_pop;
+  wire [        1:0] in_count_n = in_count + {1'b0, in_push} - {1'b0, in_pop};
+  wire               head_valid = (in_count != 2'd0);
+  wire [QUEUE_W-1:0] head = in_mem[in_rd];
+  wire               head_end = head[QUEUE_W-1];
+  wire [       20:0] head_index = head[QUEUE_W-2-:21];
+  wire [       31:0] head_acc = head[QUEUE_W-23-:32];
+  wire [        2:0] head_cost_index = head[38:36];
+  wire [        2:0] head_cost_step = head[35:33];
+  wire               head_step = head[32];
+  wire [       31:0] head_key = head[31:0];
+
+  wire [        2:0] value_bytes = cfg_raw ? 3'd2 : 3'd1;
+  wire [        2:0] push_cost_index = leb_bytes(se_index) + value_bytes;
+  wire [        2:0] push_cost_step = leb_bytes(se_index - push_prev) + value_bytes;
+  wire               push_step = (se_index == push_prev + 21'd1);
+
+  always @(posedge clk) begin
+    if (in_push) begin
+      in_mem[in_wr] <= {
+        se_end, se_index, se_acc, push_cost_index, push_cost_step, push_step, key_of(se_acc)
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wr     <= 1'b0;
+      in_rd     <= 1'b0;
+      in_count  <= 2'd0;
+      push_prev <= 21'd0;
+    end else if (go) begin
+      in_wr     <= 1'b0;
+      in_rd     <= 1'b0;
+      in_count  <= 2'd0;
+      push_prev <= 21'd0;
+    end else begin
+      if (in_push) in_wr <= !in_wr;
+      if (in_pop) in_rd <= !in_rd;
+      if (in_push && !se_end) push_prev <= se_index;
+      in_count <= in_count_n;
+    end
+  end
+
   // FILL
   reg  [ 1:0] buf_closed;
   wire [ 1:0] buf_release;
@@ -162,7 +184,6 @@ module ldm_pkt #(
   reg  [ 9:0] fill_count;  // entries of the filling packet, the newest one held
   reg  [10:0] fill_bytes;
   reg  [31:0] fill_kmax;
-  reg  [20:0] fill_prev;
   reg  [20:0] fill_first;
   reg  [ 4:0] run_len;
   reg  [20:0] held_index;
@@ -173,20 +194,17 @@ module ldm_pkt #(
   reg  [41:0] meta_first;
   wire        flush;
 
-  wire [ 2:0] value_bytes = cfg_raw ? 3'd2 : 3'd1;
-  wire [20:0] delta = head_index - fill_prev;
-  wire [ 2:0] cost_delta = leb_bytes(delta) + value_bytes;
-  wire [ 2:0] cost_index = leb_bytes(head_index) + value_bytes;
-  wire [11:0] bytes_after = {1'b0, fill_bytes} + {9'd0, cost_delta};
   wire        filling = (fill_count != 10'd0);
+  wire [ 2:0] cost_delta = filling ? head_cost_step : head_cost_index;
+  wire [ 2:0] cost_index = head_cost_index;
+  wire [11:0] bytes_after = {1'b0, fill_bytes} + {9'd0, cost_delta};
   wire        fits = !filling || (bytes_after <= {1'b0, cfg_payload});
   wire        other_free = !buf_closed[!fill_buf];
   wire        take_entry = head_valid && !head_end && !halt && (fits || other_free);
   wire        take_end = head_valid && head_end && !halt;
   wire        discard = head_valid && halt;
   wire        close = (take_entry && !fits) || (take_end && filling);
-  wire        run_continues = (head_index == held_index + 21'd1) && (run_len < RUN_MAX[4:0]);
-  wire [31:0] head_key = key_of(head_acc);
+  wire        run_continues = head_step && (run_len < RUN_MAX[4:0]);
 
   assign in_pop = take_entry || take_end || discard;
 
@@ -203,7 +221,6 @@ module ldm_pkt #(
       fill_count   <= 10'd0;
       fill_bytes   <= 11'd0;
       fill_kmax    <= 32'd0;
-      fill_prev    <= 21'd0;
       fill_first   <= 21'd0;
       run_len      <= 5'd0;
       held_index   <= 21'd0;
@@ -218,7 +235,6 @@ module ldm_pkt #(
       fill_count <= 10'd0;
       fill_bytes <= 11'd0;
       fill_kmax  <= 32'd0;
-      fill_prev  <= 21'd0;
       run_len    <= 5'd0;
     end else begin
       buf_closed <= buf_closed & ~buf_release;
@@ -233,7 +249,6 @@ module ldm_pkt #(
       if (take_entry) begin
         held_index <= head_index;
         held_acc   <= head_acc;
-        fill_prev  <= head_index;
         if (!fits) begin
           fill_count <= 10'd1;
           fill_bytes <= {8'd0, cost_index};
@@ -251,7 +266,6 @@ module ldm_pkt #(
         fill_count <= 10'd0;
         fill_bytes <= 11'd0;
         fill_kmax  <= 32'd0;
-        fill_prev  <= 21'd0;
         run_len    <= 5'd0;
       end
     end

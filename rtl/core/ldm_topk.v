@@ -79,6 +79,7 @@ module ldm_topk #(
   integer b;
   integer e;
   integer s;
+  integer u;
   genvar lane;
 
   reg  [3:0] state;
@@ -222,17 +223,32 @@ module ldm_topk #(
 
   // SUFFIX SUMS
   // Four doubling steps turn the group counts into the number of keys in
-  // each group and every group above it.
-  reg  [CW-1:0] suffix   [0:15];
+  // each group and every group above it. Each step's addend is picked from
+  // the previous step's sums and registered, so the step select does not sit
+  // in front of the adders.
+  reg  [CW-1:0] suffix                         [0:15];
+  reg  [CW-1:0] partner                        [0:15];  // addend of the next doubling step
+  reg  [CW-1:0] tree_sum                       [0:15];
   reg  [   1:0] tree_step;
-  wire [  31:0] tree_span = 32'd1 << tree_step;
+  wire [  31:0] next_span = 32'd2 << tree_step;
+
+  always @(*) begin
+    for (t = 0; t < 16; t = t + 1) tree_sum[t] = suffix[t] + partner[t];
+  end
 
   always @(posedge clk) begin
     if (state == T_DRAIN) begin
-      for (t = 0; t < 16; t = t + 1) suffix[t] <= group_count[t];
+      for (t = 0; t < 16; t = t + 1) begin
+        suffix[t]  <= group_count[t];
+        partner[t] <= (t < 15) ? group_count[(t+1)%16] : {CW{1'b0}};
+      end
     end else if (state == T_TREE) begin
       for (t = 0; t < 16; t = t + 1) begin
-        if (t + tree_span < 16) suffix[t] <= suffix[t] + suffix[t+tree_span];
+        suffix[t]  <= tree_sum[t];
+        partner[t] <= {CW{1'b0}};
+        for (u = 1; u < 16; u = u + 1) begin
+          if (t + next_span == u) partner[t] <= tree_sum[u];
+        end
       end
     end
   end
