@@ -400,8 +400,10 @@ Signal              Width   Meaning
 A request of *n* bytes carries ``ceil(n / BUS_BYTES)`` data words, sent after
 or together with the request. A client must deliver the data of an accepted
 request without waiting on other memory traffic. ``ldm_wr`` realigns them to the bus, splits
-them into bursts and drives the byte strobes. A unit is a run of requests of
-one client linked by ``wr_req_more`` (a row and its state word). Once the
+them into bursts and drives the byte strobes. A unit is a run of requests
+linked by ``wr_req_more``: requests of one client, or an optimizer row on
+write client 2 whose ``wr_req_more`` is set, followed by its state word on
+write client 3. Once the
 first burst of a unit has been issued, the rest of the unit is issued even
 after ``wr_stop``. A unit that has not started when ``wr_stop`` is high is
 accepted, not issued, and acknowledged with ``wr_ack_err``.

@@ -95,7 +95,6 @@ module ldm_wr #(
   reg [NHAZ-1:0] ent_inuse_q;
   reg [NHAZ-1:0] ent_haz_q;
   reg [NHAZ-1:0] ent_issued_q;
-  reg [NHAZ-1:0] ent_done_q;
   reg [NHAZ-1:0] ent_drop_q;
   reg [NHAZ-1:0] ent_err_q;
   reg [NHAZ-1:0] ent_more_q;
@@ -111,6 +110,8 @@ module ldm_wr #(
   reg [NHAZ-1:0] ent_inuse_n;
   reg [NHAZ-1:0] ent_issued_n;
   reg [NHAZ-1:0] ent_done_n;
+  reg [NHAZ-1:0] ent_fin;  // issued and every response back, from this cycle's response on
+  reg [NHAZ-1:0] ent_err_n;
   reg [BOW-1:0] ent_bout_n[0:NHAZ-1];
 
   // CLIENT ORDER QUEUES
@@ -187,10 +188,13 @@ module ldm_wr #(
   reg [CW-1:0] sel_rr_q;
   reg [NWC-1:0] sel_elig;
   reg [NWC-1:0] sel_drop_c;
+  reg [NWC-1:0] sel_head_ok;
+  reg [NWC-1:0] sel_taking;
   reg sel_valid;
   reg [CW-1:0] sel_client;
   reg [EW-1:0] sel_entry;
   reg sel_drop;
+  reg sel_bypass;  // the request accepted in this cycle is taken at once
 
   // WRITE DATA BUFFER
   reg [BUS_W+BUS_BYTES:0] wb_mem[0:WDEPTH-1];
@@ -265,7 +269,7 @@ module ldm_wr #(
   always @* begin
     ack_free = {NHAZ{1'b0}};
     for (c = 0; c < NWC; c = c + 1) begin
-      ack_go[c] = (ord_ack_q[c] != ord_iss_q[c]) && ent_done_q[ack_head[c]];
+      ack_go[c] = (ord_ack_q[c] != ord_iss_q[c]) && ent_fin[ack_head[c]];
       if (ack_go[c]) ack_free[ack_head[c]] = 1'b1;
     end
   end
@@ -310,13 +314,19 @@ module ldm_wr #(
   assign fm_free = !fm_active_q || fm_finish;
 
   // ISSUE SELECTION
-  // Only a client whose data has arrived is taken, so a slow client does not hold the former.
+  // A queued request is taken only once its data has arrived, so a slow client does not hold
+  // the former. Two cases go ahead of their data to keep one client's requests back to back:
+  // the request accepted in this cycle (unless it is a barrier), and the next request of the
+  // client whose last word is taken now. Clients deliver the data of an accepted request
+  // without waiting on memory, so the former waits a few cycles at most.
   always @* begin
     for (c = 0; c < NWC; c = c + 1) begin
       sel_drop_c[c] = unit_q[c] == UNIT_DROP || (unit_q[c] == UNIT_IDLE && wr_stop);
-      sel_elig[c] = iss_pending[c] && wr_dat_valid[c] &&
-          (sel_drop_c[c] || ent_wait_q[iss_head[c]] == {NHAZ{1'b0}}) &&
-          !(fm_active_q && fm_client_q == c[CW-1:0] && dat_fire);
+      sel_taking[c] = fm_active_q && fm_client_q == c[CW-1:0] && dat_fire;
+      sel_head_ok[c] = iss_pending[c] ?
+          (sel_drop_c[c] || ent_wait_q[iss_head[c]] == {NHAZ{1'b0}}) :
+          (req_fire[c] && (sel_drop_c[c] || !wr_req_barrier[c]));
+      sel_elig[c] = sel_head_ok[c] && (wr_dat_valid[c] || sel_taking[c] || !iss_pending[c]);
     end
     sel_valid  = 1'b0;
     sel_client = {CW{1'b0}};
@@ -329,16 +339,25 @@ module ldm_wr #(
     for (c = NWC - 1; c >= 0; c = c - 1) begin
       if (sel_elig[c] && c[CW-1:0] >= sel_rr_q) sel_client = c[CW-1:0];
     end
-    sel_valid = sel_valid && fm_free;
-    sel_entry = {EW{1'b0}};
-    sel_drop  = 1'b0;
+    sel_valid  = sel_valid && fm_free;
+    sel_entry  = {EW{1'b0}};
+    sel_drop   = 1'b0;
+    sel_bypass = 1'b0;
     for (c = 0; c < NWC; c = c + 1) begin
       if (sel_client == c[CW-1:0]) begin
-        sel_entry = iss_head[c];
-        sel_drop  = sel_drop_c[c];
+        sel_entry  = iss_pending[c] ? iss_head[c] : acc_entry_q;
+        sel_drop   = sel_drop_c[c];
+        sel_bypass = !iss_pending[c];
       end
     end
   end
+
+  // Fields of the selected request, from the table or straight from the client
+  wire [31:0] sel_lo = sel_bypass ? acc_addr : ent_lo_q[sel_entry];
+  wire [LB-1:0] sel_endoff = sel_bypass ? acc_hi[LB-1:0] : ent_hi_q[sel_entry][LB-1:0];
+  wire [NW-1:0] sel_words = sel_bypass ? acc_words : ent_words_q[sel_entry];
+  wire [NW-1:0] sel_beats = sel_bypass ? acc_beats : ent_beats_q[sel_entry];
+  wire sel_more = sel_bypass ? acc_more : ent_more_q[sel_entry];
 
   // ACCEPTANCE ARBITER
   // The ready of the next cycle goes to one client that holds a request now. A client
@@ -383,18 +402,24 @@ module ldm_wr #(
   end
 
   // ENTRY NEXT STATE
+  // An entry is acknowledged in the cycle its last response returns. Its finish flag is kept
+  // apart from the in-use flags, which the acknowledgements clear.
   always @* begin
     for (e = 0; e < NHAZ; e = e + 1) begin
       ent_bout_n[e] = ent_bout_q[e];
       if (burst_end && fm_entry_q == e[EW-1:0]) ent_bout_n[e] = ent_bout_n[e] + 1'b1;
       if (b_fire && b_entry == e[EW-1:0]) ent_bout_n[e] = ent_bout_n[e] - 1'b1;
-      ent_inuse_n[e]  = ent_inuse_q[e] & ~ack_free[e];
       ent_issued_n[e] = ent_issued_q[e] | (fm_finish && fm_entry_q == e[EW-1:0]);
-      if (acc_fire && acc_entry_q == e[EW-1:0]) begin
-        ent_inuse_n[e]  = 1'b1;
-        ent_issued_n[e] = 1'b0;
-      end
-      ent_done_n[e] = ent_inuse_n[e] && ent_issued_n[e] && ent_bout_n[e] == {BOW{1'b0}};
+      if (acc_fire && acc_entry_q == e[EW-1:0]) ent_issued_n[e] = 1'b0;
+      ent_fin[e]   = ent_inuse_q[e] && ent_issued_n[e] && ent_bout_n[e] == {BOW{1'b0}};
+      ent_err_n[e] = ent_err_q[e] || (b_fire && mem_b_err && b_entry == e[EW-1:0]);
+    end
+  end
+
+  always @* begin
+    for (e = 0; e < NHAZ; e = e + 1) begin
+      ent_inuse_n[e] = (ent_inuse_q[e] & ~ack_free[e]) || (acc_fire && acc_entry_q == e[EW-1:0]);
+      ent_done_n[e]  = ent_inuse_n[e] && ent_issued_n[e] && ent_bout_n[e] == {BOW{1'b0}};
     end
   end
 
@@ -404,7 +429,6 @@ module ldm_wr #(
       ent_inuse_q  <= {NHAZ{1'b0}};
       ent_haz_q    <= {NHAZ{1'b0}};
       ent_issued_q <= {NHAZ{1'b0}};
-      ent_done_q   <= {NHAZ{1'b0}};
       ent_drop_q   <= {NHAZ{1'b0}};
       ent_err_q    <= {NHAZ{1'b0}};
       ent_more_q   <= {NHAZ{1'b0}};
@@ -416,18 +440,17 @@ module ldm_wr #(
       ent_inuse_q  <= ent_inuse_n;
       ent_haz_q    <= ent_inuse_n & ~ent_done_n;
       ent_issued_q <= ent_issued_n;
-      ent_done_q   <= ent_done_n;
       for (e = 0; e < NHAZ; e = e + 1) begin
         ent_bout_q[e] <= ent_bout_n[e];
         ent_wait_q[e] <= ent_wait_q[e] & ~ack_free;
         if (b_fire && mem_b_err && b_entry == e[EW-1:0]) ent_err_q[e] <= 1'b1;
-        if (sel_valid && sel_entry == e[EW-1:0]) ent_drop_q[e] <= sel_drop;
         if (acc_fire && acc_entry_q == e[EW-1:0]) begin
           ent_err_q[e]  <= 1'b0;
           ent_drop_q[e] <= 1'b0;
           ent_more_q[e] <= acc_more;
           ent_wait_q[e] <= acc_barrier ? (ent_inuse_q & ~ack_free) : {NHAZ{1'b0}};
         end
+        if (sel_valid && sel_entry == e[EW-1:0]) ent_drop_q[e] <= sel_drop;
       end
     end
   end
@@ -465,8 +488,12 @@ module ldm_wr #(
         if (ack_go[c]) ord_ack_q[c] <= ord_ack_q[c] + 1'b1;
         if (sel_valid && sel_client == c[CW-1:0]) begin
           ord_iss_q[c] <= ord_iss_q[c] + 1'b1;
-          if (!ent_more_q[sel_entry]) unit_q[c] <= UNIT_IDLE;
-          else if (sel_drop) unit_q[c] <= UNIT_DROP;
+          // An optimizer row with more set continues on the state word client
+          if (!sel_more) unit_q[c] <= UNIT_IDLE;
+          else if (NWC > LDM_WC_OSTATE && c == LDM_WC_OROW) begin
+            unit_q[c] <= UNIT_IDLE;
+            unit_q[LDM_WC_OSTATE] <= sel_drop ? UNIT_DROP : UNIT_ISSUE;
+          end else if (sel_drop) unit_q[c] <= UNIT_DROP;
           else unit_q[c] <= UNIT_ISSUE;
         end
       end
@@ -477,8 +504,7 @@ module ldm_wr #(
   wire fm_active_n = sel_valid || (fm_active_q && !fm_finish);
   wire [CW-1:0] fm_client_n = sel_valid ? sel_client : fm_client_q;
   wire fm_drop_n = sel_valid ? sel_drop : fm_drop_q;
-  wire [NW-1:0]  fm_words_n = sel_valid ? ent_words_q[sel_entry] :
-                              fm_words_q - {{(NW - 1) {1'b0}}, dat_fire};
+  wire [NW-1:0] fm_words_n = sel_valid ? sel_words : fm_words_q - {{(NW - 1) {1'b0}}, dat_fire};
   wire fm_room_n = (wb_count_n != W_FULL) && (aw_count_n != AW_FULL);
 
   always @(posedge clk or negedge rst_n) begin
@@ -505,10 +531,10 @@ module ldm_wr #(
       fm_words_q  <= fm_words_n;
       if (sel_valid) begin
         fm_entry_q  <= sel_entry;
-        fm_addr_q   <= {ent_lo_q[sel_entry][31:LB], {LB{1'b0}}};
-        fm_off_q    <= ent_lo_q[sel_entry][LB-1:0];
-        fm_endoff_q <= ent_hi_q[sel_entry][LB-1:0];
-        fm_beats_q  <= sel_drop ? {NW{1'b0}} : ent_beats_q[sel_entry];
+        fm_addr_q   <= {sel_lo[31:LB], {LB{1'b0}}};
+        fm_off_q    <= sel_lo[LB-1:0];
+        fm_endoff_q <= sel_endoff;
+        fm_beats_q  <= sel_drop ? {NW{1'b0}} : sel_beats;
         fm_left_q   <= 5'd0;
         fm_first_q  <= 1'b1;
         sel_rr_q    <= (sel_client == NWC[CW-1:0] - 1'b1) ? {CW{1'b0}} : sel_client + 1'b1;
@@ -638,7 +664,7 @@ module ldm_wr #(
     end else begin
       ack_valid_q <= ack_go;
       for (c = 0; c < NWC; c = c + 1) begin
-        ack_err_q[c] <= ack_go[c] && (ent_err_q[ack_head[c]] || ent_drop_q[ack_head[c]]);
+        ack_err_q[c] <= ack_go[c] && (ent_err_n[ack_head[c]] || ent_drop_q[ack_head[c]]);
       end
     end
   end
