@@ -1,0 +1,325 @@
+// Bound checker for the optimizer: client handshakes, held rows, write-back units, slot frees and queues.
+module ldm_opt_chk #(
+    parameter integer LANES = 2,
+    parameter integer BUS_W = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        go,
+    input wire        active,
+    input wire        halt,
+    input wire        end_seen,
+    input wire [ 7:0] cfg_dim,
+    input wire [ 7:0] cfg_groups,
+    input wire        cfg_adagrad,
+    input wire [31:0] cfg_state,
+
+    input wire                ro_valid,
+    input wire                ro_ready,
+    input wire [        15:0] ro_row,
+    input wire [         7:0] ro_slot,
+    input wire                ro_first,
+    input wire                ro_last,
+    input wire                ro_end,
+    input wire [LANES*32-1:0] ro_data,
+
+    input wire       sf_valid,
+    input wire [7:0] sf_slot,
+    input wire       sf_ok,
+
+    input wire        orow_req_valid,
+    input wire        orow_req_ready,
+    input wire [31:0] orow_req_addr,
+    input wire [ 8:0] orow_req_bytes,
+    input wire        orow_rsp_valid,
+    input wire        orow_rsp_ready,
+    input wire        orow_rsp_last,
+    input wire        ostate_req_valid,
+    input wire        ostate_req_ready,
+    input wire [31:0] ostate_req_addr,
+    input wire [ 8:0] ostate_req_bytes,
+    input wire        ostate_rsp_valid,
+    input wire        ostate_rsp_ready,
+    input wire        ostate_rsp_last,
+
+    input wire             orow_wreq_valid,
+    input wire             orow_wreq_ready,
+    input wire [     31:0] orow_wreq_addr,
+    input wire [      8:0] orow_wreq_bytes,
+    input wire [     23:0] orow_wreq_item,
+    input wire             orow_wreq_more,
+    input wire             orow_wreq_barrier,
+    input wire             orow_wdat_valid,
+    input wire             orow_wdat_ready,
+    input wire [BUS_W-1:0] orow_wdat_data,
+    input wire             orow_wdat_last,
+    input wire             orow_wack_valid,
+    input wire             ostate_wreq_valid,
+    input wire             ostate_wreq_ready,
+    input wire [     31:0] ostate_wreq_addr,
+    input wire [      8:0] ostate_wreq_bytes,
+    input wire [     23:0] ostate_wreq_item,
+    input wire             ostate_wreq_more,
+    input wire             ostate_wreq_barrier,
+    input wire             ostate_wdat_valid,
+    input wire             ostate_wdat_ready,
+    input wire [BUS_W-1:0] ostate_wdat_data,
+    input wire             ostate_wdat_last,
+    input wire             ostate_wack_valid,
+
+    input wire             alloc,
+    input wire             held,
+    input wire [      3:0] alloc_ptr,
+    input wire [     15:0] ent_valid,
+    input wire [     15:0] ent_row       [0:15],
+    input wire [      7:0] span_busy,
+    input wire [      2:0] span_ptr,
+    input wire             take_group,
+    input wire [      7:0] grp_index,
+    input wire             decide,
+    input wire             decide_write,
+    input wire             wb_issue,
+    input wire [      2:0] wb_span,
+    input wire             row_rq_push,
+    input wire             row_rq_ready,
+    input wire             state_rq_push,
+    input wire             state_rq_ready,
+    input wire             wb_req_push,
+    input wire             wb_req_room,
+    input wire             wb_state_push,
+    input wire             wb_state_room,
+    input wire [LANES-1:0] lane_valid,
+    input wire             wb_dat_room,
+
+    input wire opt_done,
+    input wire opt_busy
+);
+
+  // The unit's clock is gated and stops during reset, so samples taken before
+  // reset are stale until one edge has passed after it.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
+  localparam integer BUS_BYTES = BUS_W / 8;
+  localparam integer NENT = 16;
+  localparam integer SFQ = 32;
+
+  wire ro_fire = ro_valid && ro_ready;
+  wire row_rd_fire = orow_req_valid && orow_req_ready;
+  wire st_rd_fire = ostate_req_valid && ostate_req_ready;
+  wire row_rsp_fire = orow_rsp_valid && orow_rsp_ready;
+  wire st_rsp_fire = ostate_rsp_valid && ostate_rsp_ready;
+  wire row_wr_fire = orow_wreq_valid && orow_wreq_ready;
+  wire st_wr_fire = ostate_wreq_valid && ostate_wreq_ready;
+  wire row_dat_fire = orow_wdat_valid && orow_wdat_ready;
+  wire st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
+
+  // CHECKER STATE
+  reg unit_open;
+  reg [31:0] rows_read;  // row read requests not yet answered in full
+  reg [31:0] states_read;
+  reg [31:0] row_acks_owed;
+  reg [31:0] state_acks_owed;
+  reg [31:0] words_owed;
+  reg [31:0] words_left;
+  reg [31:0] req_words_q[0:15];
+  reg [3:0] rq_head;
+  reg [3:0] rq_tail;
+  reg [7:0] sf_slots[0:SFQ-1];
+  reg [5:0] sf_wr;
+  reg [5:0] sf_rd;
+  reg job_open;
+  reg dup_rows;
+  integer i;
+  integer j;
+
+  wire [31:0] req_words = ({23'd0, orow_wreq_bytes} + BUS_BYTES - 1) / BUS_BYTES;
+  wire [31:0] expected_left = (words_left == 32'd0) ? req_words_q[rq_head] : words_left;
+
+  always @* begin
+    dup_rows = 1'b0;
+    for (i = 0; i < NENT; i = i + 1) begin
+      for (j = i + 1; j < NENT; j = j + 1) begin
+        if (ent_valid[i] && ent_valid[j] && (ent_row[i] == ent_row[j])) dup_rows = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_open       <= 1'b0;
+      rows_read       <= 32'd0;
+      states_read     <= 32'd0;
+      row_acks_owed   <= 32'd0;
+      state_acks_owed <= 32'd0;
+      words_owed      <= 32'd0;
+      words_left      <= 32'd0;
+      rq_head         <= 4'd0;
+      rq_tail         <= 4'd0;
+      sf_wr           <= 6'd0;
+      sf_rd           <= 6'd0;
+      job_open        <= 1'b0;
+    end else begin
+      if (go) job_open <= 1'b1;
+      else if (opt_done) job_open <= 1'b0;
+      if (row_wr_fire) unit_open <= orow_wreq_more;
+      else if (st_wr_fire) unit_open <= 1'b0;
+      rows_read <= rows_read + {31'd0, row_rd_fire} - {31'd0, row_rsp_fire && orow_rsp_last};
+      states_read <= states_read + {31'd0, st_rd_fire} - {31'd0, st_rsp_fire && ostate_rsp_last};
+      row_acks_owed <= row_acks_owed + {31'd0, row_wr_fire} - {31'd0, orow_wack_valid};
+      state_acks_owed <= state_acks_owed + {31'd0, st_wr_fire} - {31'd0, ostate_wack_valid};
+      words_owed <= words_owed + (row_wr_fire ? req_words : 32'd0) - {31'd0, row_dat_fire};
+      if (row_wr_fire) begin
+        req_words_q[rq_tail] <= req_words;
+        rq_tail              <= rq_tail + 4'd1;
+      end
+      if (row_dat_fire) begin
+        if (words_left == 32'd0) begin
+          words_left <= req_words_q[rq_head] - 32'd1;
+          rq_head    <= rq_head + 4'd1;
+        end else words_left <= words_left - 32'd1;
+      end
+      if (ro_fire && ro_first && !ro_end) begin
+        sf_slots[sf_wr[4:0]] <= ro_slot;
+        sf_wr <= sf_wr + 6'd1;
+      end
+      if (sf_valid) sf_rd <= sf_rd + 6'd1;
+    end
+  end
+
+  // READ CLIENTS
+  a_row_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_req_valid && !orow_req_ready |=> orow_req_valid && $stable(
+      {orow_req_addr, orow_req_bytes}
+  ));
+  a_state_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_req_valid && !ostate_req_ready |=> ostate_req_valid && $stable(
+      {ostate_req_addr, ostate_req_bytes}
+  ));
+  a_row_rd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_req_valid |-> !orow_req_addr[0] && (orow_req_bytes == {cfg_dim, 1'b0}));
+  a_state_rd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_req_valid |-> (ostate_req_addr[1:0] == 2'b00) &&
+                   (ostate_req_bytes == 9'd4) && cfg_adagrad);
+  a_row_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_rsp_fire |-> rows_read != 32'd0);
+  a_state_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) st_rsp_fire |-> states_read != 32'd0);
+
+  // READ-OUTS
+  a_ro_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ro_valid && !ro_ready |=> ro_valid && $stable(
+      {ro_row, ro_slot, ro_first, ro_last, ro_end, ro_data}
+  ));
+  a_ro_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ro_fire |-> job_open && !end_seen);
+  a_group_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) take_group |-> grp_index < cfg_groups);
+
+  // HELD ROWS
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) alloc |-> !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !held);
+  a_read_busy_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_issue |-> span_busy[wb_span]);
+  a_row_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !dup_rows);
+
+  // WRITE-BACK UNITS
+  a_row_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid && !orow_wreq_ready |=> orow_wreq_valid && $stable(
+      {orow_wreq_addr, orow_wreq_bytes, orow_wreq_item, orow_wreq_more}
+  ));
+  a_state_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_wreq_valid && !ostate_wreq_ready |=> ostate_wreq_valid && $stable(
+      {ostate_wreq_addr, ostate_wreq_bytes, ostate_wreq_item}
+  ));
+  a_row_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wdat_valid && !orow_wdat_ready |=> orow_wdat_valid && $stable(
+      {orow_wdat_data, orow_wdat_last}
+  ));
+  a_state_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_wdat_valid && !ostate_wdat_ready |=> ostate_wdat_valid && $stable(
+      {ostate_wdat_data, ostate_wdat_last}
+  ));
+  a_row_wr_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid |-> !orow_wreq_addr[0] && (orow_wreq_bytes == {cfg_dim, 1'b0}) &&
+                   (orow_wreq_more == cfg_adagrad) && !orow_wreq_barrier);
+  a_state_wr_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_wreq_valid |-> (ostate_wreq_bytes == 9'd4) && !ostate_wreq_more &&
+                   !ostate_wreq_barrier && ostate_wdat_last &&
+                   (ostate_wreq_addr == cfg_state + {6'd0, ostate_wreq_item, 2'b00}));
+  a_unit_row_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_wr_fire |-> !unit_open);
+  a_unit_state_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) st_wr_fire |-> unit_open);
+  a_row_dat_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_dat_fire |-> words_owed != 32'd0);
+  a_row_dat_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   row_dat_fire |-> orow_wdat_last == (expected_left == 32'd1));
+  a_row_ack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) orow_wack_valid |-> row_acks_owed != 32'd0);
+  a_state_ack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_wack_valid |-> state_acks_owed != 32'd0);
+  a_no_new_row_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide && halt |-> !decide_write);
+
+  // SLOT FREES
+  a_sf_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) sf_valid |-> sf_rd != sf_wr);
+  a_sf_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   sf_valid |-> sf_slot == sf_slots[sf_rd[4:0]]);
+  a_sf_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (sf_wr - sf_rd) <= 6'd18);
+
+  // QUEUES
+  a_row_rq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_rq_push |-> row_rq_ready);
+  a_state_rq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) state_rq_push |-> state_rq_ready);
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_req_push |-> wb_req_room);
+  a_stq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_state_push |-> wb_state_room);
+  a_dq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lane_valid[0] |-> wb_dat_room);
+
+  // REPORT
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   opt_done |-> job_open && !active && (ent_valid == 16'd0) && (span_busy == 8'd0) &&
+                   (rows_read == 32'd0) && (states_read == 32'd0) &&
+                   (row_acks_owed == 32'd0) && (state_acks_owed == 32'd0) &&
+                   (words_owed == 32'd0) && (sf_rd == sf_wr));
+  a_busy_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) active |-> opt_busy);
+  a_go_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !active);
+
+endmodule
+
+bind ldm_opt ldm_opt_chk #(
+    .LANES(LANES),
+    .BUS_W(BUS_W)
+) u_ldm_opt_chk (.*);

@@ -1,0 +1,236 @@
+// Optimizer write-back: row and state word requests as one unit, row data and acknowledgement order.
+module ldm_opt_wb #(
+    parameter integer LANES = 2,
+    parameter integer BUS_W = 32,
+    parameter integer ENT_W = 4,
+    parameter integer NENT  = 16,
+    parameter integer NREQ  = 8    // rows decided and not yet requested
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ 7:0] cfg_dim,
+    input wire [31:0] cfg_state,
+
+    // DECIDED ROWS
+    input  wire             req_push,
+    input  wire [     31:0] req_addr,
+    input  wire [     15:0] req_row,
+    input  wire             req_more,   // Adagrad, a state word follows
+    input  wire [ENT_W-1:0] req_ent,
+    input  wire [     31:0] req_state,  // new state word
+    output wire             req_room,
+
+    // UPDATED ROW DATA
+    input  wire                dat_push,
+    input  wire                dat_last,
+    input  wire [LANES*16-1:0] dat_row,
+    output wire                dat_room,
+    output wire                dat_taken,
+
+    // TABLE ROWS, WRITE CLIENT 2
+    output reg              orow_wreq_valid,
+    input  wire             orow_wreq_ready,
+    output reg  [     31:0] orow_wreq_addr,
+    output wire [      8:0] orow_wreq_bytes,
+    output reg  [     23:0] orow_wreq_item,
+    output reg              orow_wreq_more,
+    output wire             orow_wreq_barrier,
+    output wire             orow_wdat_valid,
+    input  wire             orow_wdat_ready,
+    output wire [BUS_W-1:0] orow_wdat_data,
+    output wire             orow_wdat_last,
+    input  wire             orow_wack_valid,
+
+    // STATE WORDS, WRITE CLIENT 3
+    output reg              ostate_wreq_valid,
+    input  wire             ostate_wreq_ready,
+    output reg  [     31:0] ostate_wreq_addr,
+    output wire [      8:0] ostate_wreq_bytes,
+    output reg  [     23:0] ostate_wreq_item,
+    output wire             ostate_wreq_more,
+    output wire             ostate_wreq_barrier,
+    output reg              ostate_wdat_valid,
+    input  wire             ostate_wdat_ready,
+    output wire [BUS_W-1:0] ostate_wdat_data,
+    output wire             ostate_wdat_last,
+    input  wire             ostate_wack_valid,
+
+    // ACKNOWLEDGED ENTRIES
+    output wire [ENT_W-1:0] row_ack_ent,
+    output wire [ENT_W-1:0] state_ack_ent,
+    output wire             state_push,
+    output wire             state_room
+);
+
+  localparam integer ROW_W = LANES * 16;
+  localparam integer WQ_W = 32 + 16 + 1 + ENT_W + 32;
+  localparam integer SQ_W = 32 + 24 + 32 + ENT_W;
+  localparam integer DQ_DEPTH = 16;
+
+  // REQUEST QUEUE
+  wire            wq_pop;
+  wire            wq_valid;
+  wire [WQ_W-1:0] wq_out;
+
+  ldm_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(NREQ)
+  ) u_req_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_push),
+      .in_ready (req_room),
+      .in_data  ({req_addr, req_row, req_more, req_ent, req_state}),
+      .out_valid(wq_valid),
+      .out_ready(wq_pop),
+      .out_data (wq_out)
+  );
+
+  // ROW REQUEST
+  // The row request carries more, and the next row request waits until the
+  // state word request has been taken, so a unit is never interleaved.
+  wire             row_fire = orow_wreq_valid && orow_wreq_ready;
+  wire             st_req_fire = ostate_wreq_valid && ostate_wreq_ready;
+  reg              unit_open;
+  reg  [ENT_W-1:0] row_ent;
+  reg  [     31:0] row_state;
+  wire             unit_open_next = (unit_open && !st_req_fire) || (row_fire && orow_wreq_more);
+  assign wq_pop = wq_valid && (!orow_wreq_valid || row_fire) && !unit_open_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orow_wreq_valid <= 1'b0;
+      unit_open       <= 1'b0;
+    end else begin
+      unit_open <= unit_open_next;
+      if (wq_pop) orow_wreq_valid <= 1'b1;
+      else if (row_fire) orow_wreq_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wq_pop) begin
+      orow_wreq_addr <= wq_out[WQ_W-1-:32];
+      orow_wreq_item <= {8'd0, wq_out[32+ENT_W+1+:16]};
+      orow_wreq_more <= wq_out[32+ENT_W];
+      row_ent        <= wq_out[32+:ENT_W];
+      row_state      <= wq_out[31:0];
+    end
+  end
+
+  assign orow_wreq_bytes   = {cfg_dim, 1'b0};
+  assign orow_wreq_barrier = 1'b0;
+
+  // ROW DATA
+  generate
+    if (BUS_W > ROW_W) begin : g_pad
+      assign orow_wdat_data[BUS_W-1:ROW_W] = {(BUS_W - ROW_W) {1'b0}};
+    end
+  endgenerate
+
+  ldm_fifo #(
+      .WIDTH(ROW_W + 1),
+      .DEPTH(DQ_DEPTH)
+  ) u_data_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dat_push),
+      .in_ready (dat_room),
+      .in_data  ({dat_last, dat_row}),
+      .out_valid(orow_wdat_valid),
+      .out_ready(orow_wdat_ready),
+      .out_data ({orow_wdat_last, orow_wdat_data[ROW_W-1:0]})
+  );
+
+  assign dat_taken = orow_wdat_valid && orow_wdat_ready;
+
+  // STATE WORD
+  wire             sq_valid;
+  wire [ SQ_W-1:0] sq_out;
+  wire             st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
+  wire             st_req_free = !ostate_wreq_valid || st_req_fire;
+  wire             st_dat_free = !ostate_wdat_valid || st_dat_fire;
+  wire             sq_pop = sq_valid && st_req_free && st_dat_free;
+  reg  [     31:0] st_data;
+  reg  [ENT_W-1:0] st_ent;
+
+  assign state_push = row_fire && orow_wreq_more;
+
+  ldm_fifo #(
+      .WIDTH(SQ_W),
+      .DEPTH(2)
+  ) u_state_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(state_push),
+      .in_ready(state_room),
+      .in_data({
+        cfg_state + {14'd0, orow_wreq_item[15:0], 2'b00}, orow_wreq_item, row_state, row_ent
+      }),
+      .out_valid(sq_valid),
+      .out_ready(sq_pop),
+      .out_data(sq_out)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ostate_wreq_valid <= 1'b0;
+      ostate_wdat_valid <= 1'b0;
+    end else if (sq_pop) begin
+      ostate_wreq_valid <= 1'b1;
+      ostate_wdat_valid <= 1'b1;
+    end else begin
+      if (st_req_fire) ostate_wreq_valid <= 1'b0;
+      if (st_dat_fire) ostate_wdat_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sq_pop) begin
+      ostate_wreq_addr <= sq_out[SQ_W-1-:32];
+      ostate_wreq_item <= sq_out[32+ENT_W+:24];
+      st_data          <= sq_out[ENT_W+:32];
+      st_ent           <= sq_out[ENT_W-1:0];
+    end
+  end
+
+  assign ostate_wreq_bytes   = 9'd4;
+  assign ostate_wreq_more    = 1'b0;
+  assign ostate_wreq_barrier = 1'b0;
+  assign ostate_wdat_data    = {{(BUS_W - 32) {1'b0}}, st_data};
+  assign ostate_wdat_last    = 1'b1;
+
+  // ACKNOWLEDGEMENT ORDER
+  // Each client acknowledges in request order, so a queue of entry numbers
+  // per client names the entry of every acknowledgement.
+  reg [ENT_W-1:0] row_ack_q[0:NENT-1];
+  reg [ENT_W-1:0] state_ack_q[0:NENT-1];
+  reg [ENT_W:0] row_ack_wr;
+  reg [ENT_W:0] row_ack_rd;
+  reg [ENT_W:0] state_ack_wr;
+  reg [ENT_W:0] state_ack_rd;
+
+  assign row_ack_ent   = row_ack_q[row_ack_rd[ENT_W-1:0]];
+  assign state_ack_ent = state_ack_q[state_ack_rd[ENT_W-1:0]];
+
+  always @(posedge clk) begin
+    if (row_fire) row_ack_q[row_ack_wr[ENT_W-1:0]] <= row_ent;
+    if (st_req_fire) state_ack_q[state_ack_wr[ENT_W-1:0]] <= st_ent;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_ack_wr   <= {(ENT_W + 1) {1'b0}};
+      row_ack_rd   <= {(ENT_W + 1) {1'b0}};
+      state_ack_wr <= {(ENT_W + 1) {1'b0}};
+      state_ack_rd <= {(ENT_W + 1) {1'b0}};
+    end else begin
+      if (row_fire) row_ack_wr <= row_ack_wr + 1'b1;
+      if (orow_wack_valid) row_ack_rd <= row_ack_rd + 1'b1;
+      if (st_req_fire) state_ack_wr <= state_ack_wr + 1'b1;
+      if (ostate_wack_valid) state_ack_rd <= state_ack_rd + 1'b1;
+    end
+  end
+
+endmodule
