@@ -442,7 +442,8 @@ requests on ``LDM_RC_ROW``, plus one entry with ``lk_empty`` for a bag with no
 lookups. When it stops releasing bags, at the end of the job or early after an
 abort, a check failure or ``job_stop``, it sends one final entry with
 ``lk_end`` that carries no row. Pooling finishes the job's bags up to that
-entry and then reports.
+entry and then reports. In BACKWARD the same stream goes to the
+deduplicator instead, and the index fetcher makes no row requests.
 
 ============= ===== =============================================================
 Signal        Width Meaning
@@ -456,6 +457,7 @@ Signal        Width Meaning
 ``lk_bag``    16    bag number
 ``lk_pos``    24    position of the lookup in the index array
 ``lk_addr``   32    address of the row
+``lk_row``    16    row number
 ============= ===== =============================================================
 
 Register port
@@ -471,7 +473,10 @@ Clock gates and observation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ldm_pwr`` drives one ``ldm_clk_gate`` per unit. Its gate enables are
-collected in ``ldm_core`` as ``core_gate_en`` and every SRAM wrapper's select
+collected in ``ldm_core`` as ``core_gate_en``, bit 0 upward: register block,
+command processor, index fetcher with the deduplicator, pooling, read engine,
+write engine, bus adapter, delta unit, selector, packetizer, upload queue,
+accumulator and optimizer, and every SRAM wrapper's select
 is ORed into ``core_sram_sel_any``. The testbench observes these two signals
 by hierarchical name.
 

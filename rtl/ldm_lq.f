@@ -20,18 +20,33 @@ rtl/core/ldm_cmd.v
 rtl/core/ldm_cmd_check.v
 rtl/core/ldm_cmd_fence.v
 rtl/core/ldm_cmd_fetch.v
+rtl/core/ldm_cmd_report.v
 rtl/core/ldm_core.v
 rtl/core/ldm_dfb.v
 rtl/core/ldm_dfb_lane_i16.v
 rtl/core/ldm_dfb_rows.v
+rtl/core/ldm_gacc.v
+rtl/core/ldm_gacc_fetch.v
+rtl/core/ldm_gacc_lane_i16.v
 rtl/core/ldm_gather.v
 rtl/core/ldm_gather_align.v
 rtl/core/ldm_gather_req.v
 rtl/core/ldm_idx.v
+rtl/core/ldm_idx_dedup.v
+rtl/core/ldm_idx_dedup_flush.v
 rtl/core/ldm_idx_fetch.v
 rtl/core/ldm_idx_fifo.v
 rtl/core/ldm_idx_rows.v
 rtl/core/ldm_mul16.v
+rtl/core/ldm_opt.v
+rtl/core/ldm_opt_lane_i16.v
+rtl/core/ldm_opt_lfsr.v
+rtl/core/ldm_opt_param_i16.v
+rtl/core/ldm_opt_rd_table.v
+rtl/core/ldm_opt_rsqrt.v
+rtl/core/ldm_opt_seed_table.v
+rtl/core/ldm_opt_sumsq_i16.v
+rtl/core/ldm_opt_wb.v
 rtl/core/ldm_pkt.v
 rtl/core/ldm_pkt_frame.v
 rtl/core/ldm_pkt_out.v

@@ -93,6 +93,8 @@ module ldm_cmd_chk #(
   end
 
   localparam [NRC-1:0] SELECT_CLIENTS = (1 << LDM_RC_CUR) | (1 << LDM_RC_SNAP) | (1 << LDM_RC_RES);
+  localparam [NRC-1:0] UPDATE_CLIENTS = (1 << LDM_RC_OROW) | (1 << LDM_RC_OSTATE);
+  localparam [NRC-1:0] BACKWARD_CLIENTS = UPDATE_CLIENTS | (1 << LDM_RC_BAG) | (1 << LDM_RC_GRAD);
 
   // READ CLIENT
   a_rc_req_hold :
@@ -182,6 +184,12 @@ module ldm_cmd_chk #(
   a_select_clients :
   assert property (@(posedge clk) disable iff (!past_valid)
       job_go && (job_op == LDM_OP_SELECT_PACK) |-> job_rd_active == SELECT_CLIENTS);
+  a_backward_clients :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      job_go && (job_op == LDM_OP_BACKWARD) |-> job_rd_active == BACKWARD_CLIENTS);
+  a_update_clients :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      job_go && (job_op == LDM_OP_UPDATE) |-> job_rd_active == UPDATE_CLIENTS);
   a_active_in_job :
   assert property (@(posedge clk) disable iff (!past_valid) (job_rd_active != 0) |-> job_open || job_go);
 

@@ -39,6 +39,8 @@ module ldm_idx_chk #(
     input wire [15:0] lk_bag,
     input wire [23:0] lk_pos,
     input wire [31:0] lk_addr,
+    input wire [15:0] lk_row,
+    input wire        cfg_fetch_rows,
 
     input wire        rsp_idx,
     input wire [ 6:0] beat_words,
@@ -163,12 +165,14 @@ module ldm_idx_chk #(
                    row_req_valid |-> !row_req_addr[0] && (row_req_bytes == {cfg_dim, 1'b0}));
   a_row_req_in_job :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_req_valid |-> active);
+  a_row_req_gather_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_req_valid |-> cfg_fetch_rows);
 
   // LOOKUP STREAM
   a_lk_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    lk_valid && !lk_ready |=> lk_valid && $stable(
-      {lk_weight, lk_count, lk_first, lk_last, lk_empty, lk_end, lk_bag, lk_pos, lk_addr}
+      {lk_weight, lk_count, lk_first, lk_last, lk_empty, lk_end, lk_bag, lk_pos, lk_addr, lk_row}
   ));
   a_lk_in_job :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lk_valid |-> job_open && !end_seen);

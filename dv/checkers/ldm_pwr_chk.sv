@@ -1,6 +1,6 @@
 // Assertions on the Q-channel handshake and the clock gate enables.
 module ldm_pwr_chk #(
-    parameter integer NGATE = 11
+    parameter integer NGATE = 13
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,6 +17,8 @@ module ldm_pwr_chk #(
     input wire topk_busy,
     input wire pkt_busy,
     input wire upq_busy,
+    input wire gacc_busy,
+    input wire opt_busy,
     input wire bus_busy,
     input wire qaccept_n,
     input wire qdeny,
@@ -108,6 +110,10 @@ module ldm_pwr_chk #(
   assert property (@(posedge clk) disable iff (!past_valid) pkt_busy || job_active |-> gate_en[9]);
   a_upq_gate :
   assert property (@(posedge clk) disable iff (!past_valid) upq_busy || job_active |-> gate_en[10]);
+  a_gacc_gate :
+  assert property (@(posedge clk) disable iff (!past_valid) gacc_busy || job_active |-> gate_en[11]);
+  a_opt_gate :
+  assert property (@(posedge clk) disable iff (!past_valid) opt_busy || job_active |-> gate_en[12]);
 
 endmodule
 

@@ -40,6 +40,7 @@ module ldm_wr_chk #(
     input wire [             2:0] mem_b_id,
     input wire                    mem_b_err,
     input wire [$clog2(NHAZ)-1:0] acc_entry,
+    input wire [            31:0] burst_addr,
     input wire                    aw_push,
     input wire                    aw_room,
     input wire                    beat_push,
@@ -109,7 +110,9 @@ module ldm_wr_chk #(
   endgenerate
 
   a_one_accept :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(wr_req_valid & wr_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(
+      wr_req_valid & wr_req_ready
+  ));
 
   // INTERNAL QUEUES
   a_aw_queue_room :
@@ -150,11 +153,19 @@ module ldm_wr_chk #(
   a_aw_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_aw_valid |-> haz_valid[mem_aw_id]);
 
+  // The burst former holds a bus-aligned address at all times
+  assert property (@(posedge clk) disable iff (!rst_n) burst_addr[$clog2(BUS_BYTES)-1:0] == '0);
+
   // The read engine registers its overlap check, so a valid entry keeps its bounds
   generate
     for (genvar e = 0; e < NHAZ; e++) begin : g_haz_stable
-      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-          haz_valid[e] && $past(haz_valid[e]) |-> $stable(haz_lo[32*e+:32]) && $stable(haz_hi[32*e+:32]));
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid) haz_valid[e] && $past(
+          haz_valid[e]
+      ) |-> $stable(
+          haz_lo[32*e+:32]
+      ) && $stable(
+          haz_hi[32*e+:32]
+      ));
     end
   endgenerate
 
@@ -344,6 +355,7 @@ bind ldm_wr ldm_wr_chk #(
     .mem_b_id      (mem_b_id),
     .mem_b_err     (mem_b_err),
     .acc_entry     (acc_entry_q),
+    .burst_addr    (fm_addr_q),
     .aw_push       (burst_end),
     .aw_room       (aw_in_ready),
     .beat_push     (push),

@@ -72,6 +72,21 @@ module ldm_cmd #(
     input wire [ 7:0] idx_code,
     input wire [23:0] idx_item,
     input wire [31:0] idx_addr,
+    input wire        dd_done,
+    input wire        dd_fail,
+    input wire [ 7:0] dd_code,
+    input wire [23:0] dd_item,
+    input wire        gacc_done,
+    input wire        gacc_fail,
+    input wire [23:0] gacc_item,
+    input wire [31:0] gacc_addr,
+    input wire        gr_fail,      // a gradient arrived with a bus error
+    input wire        opt_done,
+    input wire        opt_fail,
+    input wire [ 7:0] opt_code,
+    input wire [23:0] opt_item,
+    input wire [31:0] opt_addr,
+    input wire [ 3:0] opt_client,
     input wire        pool_done,
     input wire        pool_fail,
     input wire [ 7:0] pool_code,
@@ -102,6 +117,12 @@ module ldm_cmd #(
     input wire [31:0] upq_addr,
     input wire [15:0] upq_count,
 
+    // SLOT BUFFER
+    input wire [15:0] dd_count,
+    input wire [ 4:0] dd_lookup,
+    input wire [ 2:0] dd_table,
+    input wire        dd_table_valid,
+
     // WRITE ENGINE ERROR CAPTURE
     output reg         wr_err_clear,
     input  wire        wr_err_valid,
@@ -124,6 +145,7 @@ module ldm_cmd #(
   localparam integer SBEAT_W = (STATUS_BEATS > 1) ? $clog2(STATUS_BEATS) : 1;
   localparam integer STATUS_OFFSET = LDM_JD_ST_FIRST * 4;
   localparam integer POOLED_OUT = (BUS_W == 32) ? 1 : 0;  // LQ writes pooled vectors
+  localparam integer INT_OPTIMIZER = (BUS_W == 32) ? 1 : 0;  // LQ fixed-point optimizer fields
   localparam [NRC-1:0] ONE_CLIENT = {{(NRC - 1) {1'b0}}, 1'b1};
 
   // JOB STATES
@@ -143,6 +165,10 @@ module ldm_cmd #(
   reg                 cur_irq;
   reg                 abort_pending;
   reg                 idx_seen;
+  reg                 dd_seen;
+  reg                 gacc_seen;
+  reg                 opt_seen;
+  reg                 gacc_claim;  // a gradient failure waits for its item and address
   reg                 pool_seen;
   reg                 dfb_seen;
   reg                 topk_seen;
@@ -230,117 +256,85 @@ module ldm_cmd #(
   wire [3:0] fe_op = fe_op_valid ? fe_ctrl[LDM_CTRL_OP_LSB+:LDM_CTRL_OP_W] : 4'd0;
   wire fe_irq = fe_op_valid && fe_ctrl[LDM_CTRL_IRQ];
   wire fe_wait = fe_ctrl[LDM_CTRL_WAIT];
-  wire fe_ok = (fe_code == LDM_ST_OK);
+  wire fe_training = (fe_op == LDM_OP_BACKWARD) || (fe_op == LDM_OP_UPDATE);
+  wire [2:0] fe_table = fe_ctrl[LDM_CTRL_TABLE_LSB+:LDM_CTRL_TABLE_W];
+
+  // The slot buffer's owner can change in the job before, so this last check
+  // runs at the start, not with the fetch's own checks.
+  wire fe_mismatch = (fe_code == LDM_ST_OK) && fe_training && dd_table_valid &&
+      (dd_table != fe_table);
+  wire [7:0] fe_verdict = fe_mismatch ? LDM_ST_TABLE_MISMATCH : fe_code;
+  wire fe_ok = (fe_verdict == LDM_ST_OK);
   wire abort_now = (state == J_FETCH) && (abort_pending || cfg_abort);
 
   // UNIT FAILURES
-  // The first failure reported wins. Within one cycle the units come in job
-  // order, then the write engine's own capture.
-  wire idx_failed = idx_done && idx_fail;
-  wire pool_failed = pool_done && pool_fail;
-  wire dfb_failed = dfb_done && dfb_fail;
-  wire topk_failed = topk_done && topk_fail;
-  wire pkt_failed = pkt_done && pkt_fail;
-  wire upq_failed = upq_done && upq_fail;
-  wire wr_failed = wr_err_valid && !wr_err_clear;
-  wire idx_bus = (idx_code == LDM_ST_READ_ERROR) || (idx_code == LDM_ST_WRITE_ERROR);
-  wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
-  wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR) || (dfb_code == LDM_ST_WRITE_ERROR);
-  wire pkt_bus = (pkt_code == LDM_ST_WRITE_ERROR);
-  wire upq_bus = (upq_code == LDM_ST_WRITE_ERROR);
-  wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) ||
-      (dfb_failed && dfb_bus) || (pkt_failed && pkt_bus) || (upq_failed && upq_bus) || wr_failed;
+  wire cap_valid;
+  wire [7:0] cap_code;
+  wire [23:0] cap_item;
+  wire cap_bus;
+  wire cap_write;
+  wire [LDM_CLIW-1:0] cap_client;
+  wire [31:0] cap_addr;
+  wire cap_gradient;
+  wire bus_event;
 
-  reg cap_valid;
-  reg [7:0] cap_code;
-  reg [23:0] cap_item;
-  reg cap_bus;
-  reg cap_write;
-  reg [LDM_CLIW-1:0] cap_client;
-  reg [31:0] cap_addr;
-
-  always @(*) begin
-    cap_valid  = 1'b0;
-    cap_code   = LDM_ST_OK;
-    cap_item   = 24'd0;
-    cap_bus    = 1'b0;
-    cap_write  = 1'b0;
-    cap_client = {LDM_CLIW{1'b0}};
-    cap_addr   = 32'd0;
-    if (idx_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = idx_code;
-      cap_item  = idx_item;
-      if (idx_bus) begin
-        cap_bus    = 1'b1;
-        cap_write  = (idx_code == LDM_ST_WRITE_ERROR);
-        cap_client = LDM_RC_BAG[LDM_CLIW-1:0];
-        cap_addr   = idx_addr;
-      end
-    end else if (pool_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = pool_code;
-      cap_item  = pool_item;
-      if (pool_code == LDM_ST_WRITE_ERROR) begin
-        cap_bus   = 1'b1;
-        cap_write = 1'b1;
-        if (wr_failed) begin
-          cap_item   = wr_err_tag[LDM_ITEMW-1:0];
-          cap_client = wr_err_tag[LDM_TAGW-1:LDM_ITEMW];
-          cap_addr   = wr_err_addr;
-        end else begin
-          cap_client = LDM_WC_POOL[LDM_CLIW-1:0];
-          cap_addr   = pool_addr;
-        end
-      end else if (pool_code == LDM_ST_READ_ERROR) begin
-        cap_bus    = 1'b1;
-        cap_client = LDM_RC_ROW[LDM_CLIW-1:0];
-        cap_addr   = pool_addr;
-      end
-    end else if (dfb_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = dfb_code;
-      cap_item  = dfb_item;
-      if (dfb_bus) begin
-        cap_bus    = 1'b1;
-        cap_write  = (dfb_code == LDM_ST_WRITE_ERROR);
-        cap_client = dfb_client;
-        cap_addr   = dfb_addr;
-      end
-    end else if (topk_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = topk_code;
-      cap_item  = topk_item;
-    end else if (pkt_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = pkt_code;
-      cap_item  = pkt_item;
-      if (pkt_bus) begin
-        cap_bus    = 1'b1;
-        cap_write  = 1'b1;
-        cap_client = LDM_WC_PKT[LDM_CLIW-1:0];
-        cap_addr   = pkt_addr;
-      end
-    end else if (upq_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = upq_code;
-      cap_item  = upq_item;
-      if (upq_bus) begin
-        cap_bus    = 1'b1;
-        cap_write  = 1'b1;
-        cap_client = LDM_WC_UPQ[LDM_CLIW-1:0];
-        cap_addr   = upq_addr;
-      end
-    end else if (wr_failed) begin
-      cap_valid  = 1'b1;
-      cap_code   = LDM_ST_WRITE_ERROR;
-      cap_item   = wr_err_tag[LDM_ITEMW-1:0];
-      cap_bus    = 1'b1;
-      cap_write  = 1'b1;
-      cap_client = wr_err_tag[LDM_TAGW-1:LDM_ITEMW];
-      cap_addr   = wr_err_addr;
-    end
-  end
+  ldm_cmd_report u_report (
+      .cur_op      (cur_op),
+      .job_go      (job_go),
+      .wr_err_clear(wr_err_clear),
+      .idx_done    (idx_done),
+      .idx_fail    (idx_fail),
+      .idx_code    (idx_code),
+      .idx_item    (idx_item),
+      .idx_addr    (idx_addr),
+      .pool_done   (pool_done),
+      .pool_fail   (pool_fail),
+      .pool_code   (pool_code),
+      .pool_item   (pool_item),
+      .pool_addr   (pool_addr),
+      .dd_done     (dd_done),
+      .dd_fail     (dd_fail),
+      .dd_code     (dd_code),
+      .dd_item     (dd_item),
+      .gr_fail     (gr_fail),
+      .opt_fail    (opt_fail),
+      .opt_code    (opt_code),
+      .opt_item    (opt_item),
+      .opt_addr    (opt_addr),
+      .opt_client  (opt_client),
+      .dfb_done    (dfb_done),
+      .dfb_fail    (dfb_fail),
+      .dfb_code    (dfb_code),
+      .dfb_item    (dfb_item),
+      .dfb_addr    (dfb_addr),
+      .dfb_client  (dfb_client),
+      .topk_done   (topk_done),
+      .topk_fail   (topk_fail),
+      .topk_code   (topk_code),
+      .topk_item   (topk_item),
+      .pkt_done    (pkt_done),
+      .pkt_fail    (pkt_fail),
+      .pkt_code    (pkt_code),
+      .pkt_item    (pkt_item),
+      .pkt_addr    (pkt_addr),
+      .upq_done    (upq_done),
+      .upq_fail    (upq_fail),
+      .upq_code    (upq_code),
+      .upq_item    (upq_item),
+      .upq_addr    (upq_addr),
+      .wr_err_valid(wr_err_valid),
+      .wr_err_tag  (wr_err_tag),
+      .wr_err_addr (wr_err_addr),
+      .cap_valid   (cap_valid),
+      .cap_code    (cap_code),
+      .cap_item    (cap_item),
+      .cap_bus     (cap_bus),
+      .cap_write   (cap_write),
+      .cap_client  (cap_client),
+      .cap_addr    (cap_addr),
+      .cap_gradient(cap_gradient),
+      .bus_event   (bus_event)
+  );
 
   // WORK END
   // SELECT_PACK ends once its producer index write is acknowledged, so a
@@ -350,10 +344,21 @@ module ldm_cmd #(
   wire select_parts_done = dfb_seen && topk_seen && pkt_seen;
   wire select_parts_now = (dfb_seen || dfb_done) && (topk_seen || topk_done) &&
       (pkt_seen || pkt_done);
+  wire cur_backward = (cur_op == LDM_OP_BACKWARD);
+  wire cur_update = (cur_op == LDM_OP_UPDATE);
+  wire cur_training = cur_backward || cur_update;
   wire gather_end = idx_seen && pool_seen && !wr_busy;
+  wire training_end = (idx_seen || cur_update) && dd_seen && gacc_seen && opt_seen && !wr_busy;
   wire select_end = select_parts_done && (upq_seen || upq_done) && !wr_busy;
-  wire work_end = (state == J_RUN) && !gather_busy && (cur_select ? select_end : gather_end);
-  wire aborted_early = job_abort && (cur_select || (pool_count < job_bags));
+  wire work_end = (state == J_RUN) && !gather_busy &&
+      (cur_select ? select_end : cur_training ? training_end : gather_end);
+
+  // An abort that stopped the bag list before its end fails the job. The
+  // deduplicator reports its own abort, which covers UPDATE.
+  wire [15:0] bags_done = cur_backward ? dd_count : pool_count;
+  wire aborted_early = job_abort && !cur_update && (cur_select || (bags_done < job_bags));
+  wire [31:0] work_count = cur_select ? {16'd0, upq_count} :
+      cur_training ? {16'd0, dd_count} : {16'd0, pool_count};
   wire status_err_now = wc_ack_valid && wc_ack_err;
   wire ack_end = status_acked || wc_ack_valid;
 
@@ -385,6 +390,10 @@ module ldm_cmd #(
       cur_irq         <= 1'b0;
       abort_pending   <= 1'b0;
       idx_seen        <= 1'b0;
+      dd_seen         <= 1'b0;
+      gacc_seen       <= 1'b0;
+      opt_seen        <= 1'b0;
+      gacc_claim      <= 1'b0;
       pool_seen       <= 1'b0;
       dfb_seen        <= 1'b0;
       topk_seen       <= 1'b0;
@@ -463,6 +472,9 @@ module ldm_cmd #(
         // ended, so that the producer index is still published after a bus error.
         J_RUN: begin
           if (idx_done) idx_seen <= 1'b1;
+          if (dd_done) dd_seen <= 1'b1;
+          if (gacc_done) gacc_seen <= 1'b1;
+          if (opt_done) opt_seen <= 1'b1;
           if (pool_done) pool_seen <= 1'b1;
           if (dfb_done) dfb_seen <= 1'b1;
           if (topk_done) topk_seen <= 1'b1;
@@ -478,9 +490,17 @@ module ldm_cmd #(
             res_write  <= cap_write;
             res_client <= cap_client;
             res_addr   <= cap_addr;
+            gacc_claim <= cap_gradient;
+          end
+
+          // The accumulator names the failing bag and request at its done.
+          if (gacc_claim && gacc_done && gacc_fail) begin
+            res_item <= gacc_item;
+            res_addr <= gacc_addr;
           end
           if (work_end) begin
-            res_count <= {16'd0, cur_select ? upq_count : pool_count};
+            res_count <= work_count;
+            if (cur_backward) res_lookup <= {27'd0, dd_lookup};
             if (!res_fail && !cap_valid && aborted_early) begin
               res_fail <= 1'b1;
               res_code <= LDM_ST_ABORTED;
@@ -585,6 +605,10 @@ module ldm_cmd #(
         cur_irq       <= fe_irq;
         wr_err_clear  <= 1'b1;
         idx_seen      <= 1'b0;
+        dd_seen       <= 1'b0;
+        gacc_seen     <= 1'b0;
+        opt_seen      <= 1'b0;
+        gacc_claim    <= 1'b0;
         pool_seen     <= 1'b0;
         dfb_seen      <= 1'b0;
         topk_seen     <= 1'b0;
@@ -592,7 +616,7 @@ module ldm_cmd #(
         upq_seen      <= 1'b0;
         res_lookup    <= 32'd0;
         res_fail      <= !fe_ok;
-        res_code      <= fe_code;
+        res_code      <= fe_verdict;
         res_item      <= 24'd0;
         res_count     <= 32'd0;
         res_bus       <= (fe_code == LDM_ST_READ_ERROR);
@@ -614,6 +638,13 @@ module ldm_cmd #(
           end else if (fe_op == LDM_OP_SELECT_PACK) begin
             job_rd_active <= (ONE_CLIENT << LDM_RC_CUR) | (ONE_CLIENT << LDM_RC_SNAP) |
                 (ONE_CLIENT << LDM_RC_RES);
+            state <= J_RUN;
+          end else if (fe_op == LDM_OP_BACKWARD) begin
+            job_rd_active <= (ONE_CLIENT << LDM_RC_BAG) | (ONE_CLIENT << LDM_RC_GRAD) |
+                (ONE_CLIENT << LDM_RC_OROW) | (ONE_CLIENT << LDM_RC_OSTATE);
+            state <= J_RUN;
+          end else if (fe_op == LDM_OP_UPDATE) begin
+            job_rd_active <= (ONE_CLIENT << LDM_RC_OROW) | (ONE_CLIENT << LDM_RC_OSTATE);
             state <= J_RUN;
           end else begin
             job_rd_active <= (ONE_CLIENT << LDM_RC_BAG) | (ONE_CLIENT << LDM_RC_ROW);
@@ -643,8 +674,9 @@ module ldm_cmd #(
 
   // DESCRIPTOR FETCH
   ldm_cmd_fetch #(
-      .BUS_W     (BUS_W),
-      .POOLED_OUT(POOLED_OUT)
+      .BUS_W        (BUS_W),
+      .POOLED_OUT   (POOLED_OUT),
+      .INT_OPTIMIZER(INT_OPTIMIZER)
   ) u_fetch (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,6 +1,7 @@
 // Descriptor field checks in the specified order, giving the first failing code.
 module ldm_cmd_check #(
-    parameter integer POOLED_OUT = 1  // pooled vectors go to memory (LQ)
+    parameter integer POOLED_OUT    = 1,  // pooled vectors go to memory (LQ)
+    parameter integer INT_OPTIMIZER = 1   // fixed-point optimizer fields LR and OPTCFG (LQ)
 ) (
     // The checks read a few fields of each descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -36,6 +37,14 @@ module ldm_cmd_check #(
       ((pool == LDM_POOL_WEIGHTED) && weights_odd) ||
       ((POOLED_OUT != 0) && (pooled_low != 2'd0));
 
+  // BACKWARD WORDS
+  // START may equal B only with no first lookup, because bag B does not exist.
+  wire        backward_bad = (start[15:0] > bags[15:0]) ||
+      ((start[15:0] == bags[15:0]) && (start[20:16] != 5'd0)) || (bags[31:16] != 16'd0) ||
+      (offsets_low != 2'd0) || (indices_low != 2'd0) ||
+      ((pool == LDM_POOL_WEIGHTED) && weights_odd) ||
+      ((POOLED_OUT != 0) && (pooled_low != 2'd0));
+
   // TABLE DESCRIPTOR
   localparam [16:0] MAX_ROWS = LDM_MAX_ROWS[16:0];
   localparam [7:0] MIN_DIM = LDM_MIN_DIM[7:0];
@@ -50,6 +59,19 @@ module ldm_cmd_check #(
   wire        dim_bad = (dim < MIN_DIM) || (dim > MAX_DIM);
   wire        stride_bad = stride[0] || (stride < {7'd0, dim, 1'b0});
   wire        table_bad = base_odd || rows_bad || dim_bad || stride_bad;
+
+  // OPTIMIZER FIELDS
+  localparam [31:0] OPTCFG_USED = 32'h0000_1F3F;  // S [5:0] and Q [12:8]
+
+  wire [LDM_TD_OPT_W-1:0] optimizer = tdesc[LDM_TD_SHAPE*32+LDM_TD_OPT_LSB+:LDM_TD_OPT_W];
+  wire [1:0] state_low = tdesc[LDM_TD_STATE*32+:2];
+  wire [15:0] lr_high = tdesc[LDM_TD_LR*32+16+:16];
+  wire [31:0] optcfg = tdesc[LDM_TD_OPTCFG*32+:32];
+
+  wire optimizer_bad = (optimizer > LDM_OPT_ADAGRAD) ||
+      ((optimizer == LDM_OPT_ADAGRAD) && (state_low != 2'd0)) ||
+      ((INT_OPTIMIZER != 0) && ((lr_high != 16'd0) || ((optcfg & ~OPTCFG_USED) != 32'd0)));
+  wire train_table_bad = table_bad || optimizer_bad;
 
   // SELECT_PACK WORDS
   localparam [20:0] MAX_COUNT = 21'h10_0000;
@@ -102,6 +124,16 @@ module ldm_cmd_check #(
       end else begin
         code = LDM_ST_OK;
       end
+    end else if (op == LDM_OP_BACKWARD) begin
+      if (backward_bad) begin
+        code = LDM_ST_BAD_FIELD;
+      end else if (train_table_bad) begin
+        code = LDM_ST_BAD_TABLE;
+      end else begin
+        code = LDM_ST_OK;
+      end
+    end else if (op == LDM_OP_UPDATE) begin
+      code = train_table_bad ? LDM_ST_BAD_TABLE : LDM_ST_OK;
     end else if (op == LDM_OP_SELECT_PACK) begin
       if (select_bad) begin
         code = LDM_ST_BAD_FIELD;
@@ -112,10 +144,8 @@ module ldm_cmd_check #(
       end else begin
         code = LDM_ST_OK;
       end
-    end else if (op == LDM_OP_FENCE) begin
-      code = fence_bad ? LDM_ST_BAD_FIELD : LDM_ST_OK;
     end else begin
-      code = LDM_ST_UNSUPPORTED;
+      code = fence_bad ? LDM_ST_BAD_FIELD : LDM_ST_OK;
     end
   end
 

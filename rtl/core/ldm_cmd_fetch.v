@@ -1,7 +1,8 @@
 // Descriptor fetch and FENCE polls on read client 0.
 module ldm_cmd_fetch #(
-    parameter integer BUS_W      = 32,
-    parameter integer POOLED_OUT = 1
+    parameter integer BUS_W         = 32,
+    parameter integer POOLED_OUT    = 1,
+    parameter integer INT_OPTIMIZER = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -218,7 +219,8 @@ module ldm_cmd_fetch #(
   wire [7:0] check_code;
 
   ldm_cmd_check #(
-      .POOLED_OUT(POOLED_OUT)
+      .POOLED_OUT   (POOLED_OUT),
+      .INT_OPTIMIZER(INT_OPTIMIZER)
   ) u_check (
       .desc    (fe_desc),
       .tdesc   (fe_tdesc),

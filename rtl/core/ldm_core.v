@@ -1,290 +1,338 @@
 // Build-independent engine core: every unit between the register port and the memory port.
 module ldm_core #(
-    parameter integer ELEM_FMT    = 0,     // 0 int16 (LQ), 1 bfloat16 (LB)
+    parameter integer ELEM_FMT    = 0,             // 0 int16 (LQ), 1 bfloat16 (LB)
     parameter integer LANES       = 2,
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
     parameter integer BUS_W       = BUS_BYTES * 8
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // REGISTER PORT
-    input  wire                 rg_sel,
-    input  wire                 rg_valid,
-    input  wire                 rg_write,
-    input  wire [11:0]          rg_addr,
-    input  wire [31:0]          rg_wdata,
-    input  wire [3:0]           rg_wstrb,
-    output wire                 rg_done,
-    output wire [31:0]          rg_rdata,
-    output wire                 rg_err,
+    input  wire        rg_sel,
+    input  wire        rg_valid,
+    input  wire        rg_write,
+    input  wire [11:0] rg_addr,
+    input  wire [31:0] rg_wdata,
+    input  wire [ 3:0] rg_wstrb,
+    output wire        rg_done,
+    output wire [31:0] rg_rdata,
+    output wire        rg_err,
 
     // MEMORY PORT, READ
-    output wire                 mem_ar_valid,
-    input  wire                 mem_ar_ready,
-    output wire [2:0]           mem_ar_id,
-    output wire [31:0]          mem_ar_addr,
-    output wire [3:0]           mem_ar_len,
-    input  wire                 mem_r_valid,
-    output wire                 mem_r_ready,
-    input  wire [2:0]           mem_r_id,
-    input  wire [BUS_W-1:0]     mem_r_data,
-    input  wire                 mem_r_last,
-    input  wire                 mem_r_err,
+    output wire             mem_ar_valid,
+    input  wire             mem_ar_ready,
+    output wire [      2:0] mem_ar_id,
+    output wire [     31:0] mem_ar_addr,
+    output wire [      3:0] mem_ar_len,
+    input  wire             mem_r_valid,
+    output wire             mem_r_ready,
+    input  wire [      2:0] mem_r_id,
+    input  wire [BUS_W-1:0] mem_r_data,
+    input  wire             mem_r_last,
+    input  wire             mem_r_err,
 
     // MEMORY PORT, WRITE
     output wire                 mem_aw_valid,
     input  wire                 mem_aw_ready,
-    output wire [2:0]           mem_aw_id,
-    output wire [31:0]          mem_aw_addr,
-    output wire [3:0]           mem_aw_len,
+    output wire [          2:0] mem_aw_id,
+    output wire [         31:0] mem_aw_addr,
+    output wire [          3:0] mem_aw_len,
     output wire                 mem_w_valid,
     input  wire                 mem_w_ready,
-    output wire [BUS_W-1:0]     mem_w_data,
+    output wire [    BUS_W-1:0] mem_w_data,
     output wire [BUS_BYTES-1:0] mem_w_strb,
     output wire                 mem_w_last,
     input  wire                 mem_b_valid,
     output wire                 mem_b_ready,
-    input  wire [2:0]           mem_b_id,
+    input  wire [          2:0] mem_b_id,
     input  wire                 mem_b_err,
 
     // BUS ADAPTER CLOCK
-    input  wire                 bus_busy,
-    output wire                 clk_bus,
+    input  wire bus_busy,
+    output wire clk_bus,
 
     // INTERRUPTS
-    output wire                 irq_done,
-    output wire                 irq_error,
+    output wire irq_done,
+    output wire irq_error,
 
     // Q-CHANNEL
-    input  wire                 qreq_n,
-    output wire                 qaccept_n,
-    output wire                 qdeny,
-    output wire                 qactive
+    input  wire qreq_n,
+    output wire qaccept_n,
+    output wire qdeny,
+    output wire qactive
 );
 
-`include "ldm_defs.vh"
+  `include "ldm_defs.vh"
 
   localparam integer NRC = LDM_NRC;
   localparam integer NWC = LDM_NWC;
-  localparam integer NGATE = 11;
+  localparam integer NGATE = 13;
   localparam integer KEY_LANES = BUS_BYTES / 4;
 
   // GATED CLOCKS
-  wire clk_regs;
-  wire clk_cmd;
-  wire clk_idx;
-  wire clk_pool;
-  wire clk_gather;
-  wire clk_wr;
-  wire clk_dfb;
-  wire clk_topk;
-  wire clk_pkt;
-  wire clk_upq;
+  wire                    clk_regs;
+  wire                    clk_cmd;
+  wire                    clk_idx;
+  wire                    clk_pool;
+  wire                    clk_gather;
+  wire                    clk_wr;
+  wire                    clk_dfb;
+  wire                    clk_topk;
+  wire                    clk_pkt;
+  wire                    clk_upq;
+  wire                    clk_gacc;
+  wire                    clk_opt;
 
   // CONFIGURATION FROM REGISTERS
-  wire        cfg_enable;
-  wire [31:0] cfg_cmd_base;
-  wire [3:0]  cfg_cmd_log;
-  wire [15:0] cfg_cmd_prod;
-  wire [31:0] cfg_tdesc_base;
-  wire        cfg_abort;
-  wire        cfg_resume;
-  wire        cfg_doorbell;
-  wire [31:0] cfg_upq_base;
-  wire [12:0] cfg_upq_slot;
-  wire [3:0]  cfg_upq_log;
-  wire [15:0] cfg_upq_cons;
-  wire [31:0] cfg_upq_paddr;
+  wire                    cfg_enable;
+  wire [            31:0] cfg_cmd_base;
+  wire [             3:0] cfg_cmd_log;
+  wire [            15:0] cfg_cmd_prod;
+  wire [            31:0] cfg_tdesc_base;
+  wire                    cfg_abort;
+  wire                    cfg_resume;
+  wire                    cfg_doorbell;
+  wire [            31:0] cfg_upq_base;
+  wire [            12:0] cfg_upq_slot;
+  wire [             3:0] cfg_upq_log;
+  wire [            15:0] cfg_upq_cons;
+  wire [            31:0] cfg_upq_paddr;
 
   // STATUS TO REGISTERS
-  wire        st_busy;
-  wire        st_halted;
-  wire        st_fence;
-  wire [3:0]  st_op;
-  wire [15:0] st_cmd_cons;
-  wire [15:0] st_upq_prod;
-  wire        st_pending;
-  wire [7:0]  st_err_code;
-  wire [31:0] st_err_tag;
-  wire [31:0] st_err_addr;
-  wire [15:0] st_err_count;
-  wire        irq_set_done;
-  wire        irq_set_error;
-  wire        irq_pending;
+  wire                    st_busy;
+  wire                    st_halted;
+  wire                    st_fence;
+  wire [             3:0] st_op;
+  wire [            15:0] st_cmd_cons;
+  wire [            15:0] st_upq_prod;
+  wire                    st_pending;
+  wire [             7:0] st_err_code;
+  wire [            31:0] st_err_tag;
+  wire [            31:0] st_err_addr;
+  wire [            15:0] st_err_count;
+  wire                    irq_set_done;
+  wire                    irq_set_error;
+  wire                    irq_pending;
 
   // JOB CONTEXT
-  wire         job_go;
-  wire [3:0]   job_op;
-  wire [511:0] job_desc;
-  wire [511:0] job_tdesc;
-  wire         job_abort;
-  wire         job_stop;
-  wire [NRC-1:0] job_rd_active;
+  wire                    job_go;
+  wire [             3:0] job_op;
+  wire [           511:0] job_desc;
+  wire [           511:0] job_tdesc;
+  wire                    job_abort;
+  wire                    job_stop;
+  wire [         NRC-1:0] job_rd_active;
 
   // UNIT REPORTS
-  wire        idx_done;
-  wire        idx_fail;
-  wire [7:0]  idx_code;
-  wire [23:0] idx_item;
-  wire [31:0] idx_addr;
-  wire        pool_done;
-  wire        pool_fail;
-  wire [7:0]  pool_code;
-  wire [23:0] pool_item;
-  wire [31:0] pool_addr;
-  wire [15:0] pool_count;
-  wire        dfb_done;
-  wire        dfb_fail;
-  wire [7:0]  dfb_code;
-  wire [23:0] dfb_item;
-  wire [31:0] dfb_addr;
-  wire [3:0]  dfb_client;
-  wire [20:0] dfb_nan;
-  wire        topk_done;
-  wire        topk_fail;
-  wire [7:0]  topk_code;
-  wire [23:0] topk_item;
-  wire [31:0] topk_addr;
-  wire [2:0]  topk_passes;
-  wire        pkt_done;
-  wire        pkt_fail;
-  wire [7:0]  pkt_code;
-  wire [23:0] pkt_item;
-  wire [31:0] pkt_addr;
-  wire        upq_done;
-  wire        upq_fail;
-  wire [7:0]  upq_code;
-  wire [23:0] upq_item;
-  wire [31:0] upq_addr;
-  wire [15:0] upq_count;
+  wire                    idx_done;
+  wire                    idx_fail;
+  wire [             7:0] idx_code;
+  wire [            23:0] idx_item;
+  wire [            31:0] idx_addr;
+  wire                    dd_done;
+  wire                    dd_fail;
+  wire [             7:0] dd_code;
+  wire [            23:0] dd_item;
+  wire [            31:0] dd_addr;
+  wire                    gacc_done;
+  wire                    gacc_fail;
+  wire [             7:0] gacc_code;
+  wire [            23:0] gacc_item;
+  wire [            31:0] gacc_addr;
+  wire                    opt_done;
+  wire                    opt_fail;
+  wire [             7:0] opt_code;
+  wire [            23:0] opt_item;
+  wire [            31:0] opt_addr;
+  wire [             3:0] opt_client;
+  wire [            15:0] opt_count;
+  wire                    pool_done;
+  wire                    pool_fail;
+  wire [             7:0] pool_code;
+  wire [            23:0] pool_item;
+  wire [            31:0] pool_addr;
+  wire [            15:0] pool_count;
+  wire                    dfb_done;
+  wire                    dfb_fail;
+  wire [             7:0] dfb_code;
+  wire [            23:0] dfb_item;
+  wire [            31:0] dfb_addr;
+  wire [             3:0] dfb_client;
+  wire [            20:0] dfb_nan;
+  wire                    topk_done;
+  wire                    topk_fail;
+  wire [             7:0] topk_code;
+  wire [            23:0] topk_item;
+  wire [            31:0] topk_addr;
+  wire [             2:0] topk_passes;
+  wire                    pkt_done;
+  wire                    pkt_fail;
+  wire [             7:0] pkt_code;
+  wire [            23:0] pkt_item;
+  wire [            31:0] pkt_addr;
+  wire                    upq_done;
+  wire                    upq_fail;
+  wire [             7:0] upq_code;
+  wire [            23:0] upq_item;
+  wire [            31:0] upq_addr;
+  wire [            15:0] upq_count;
 
   // WRITE ENGINE ERROR CAPTURE
-  wire        wr_err_clear;
-  wire        wr_err_valid;
-  wire [27:0] wr_err_tag;
-  wire [31:0] wr_err_addr;
-  wire [15:0] wr_err_count;
+  wire                    wr_err_clear;
+  wire                    wr_err_valid;
+  wire [            27:0] wr_err_tag;
+  wire [            31:0] wr_err_addr;
+  wire [            15:0] wr_err_count;
 
   // READ CLIENTS
-  wire [NRC-1:0]       rd_req_valid;
-  wire [NRC-1:0]       rd_req_ready;
-  wire [NRC*32-1:0]    rd_req_addr;
-  wire [NRC*9-1:0]     rd_req_bytes;
-  wire [NRC-1:0]       rd_rsp_valid;
-  wire [NRC-1:0]       rd_rsp_ready;
-  wire [NRC*BUS_W-1:0] rd_rsp_data;
-  wire [NRC-1:0]       rd_rsp_last;
-  wire [NRC-1:0]       rd_rsp_err;
+  wire [         NRC-1:0] rd_req_valid;
+  wire [         NRC-1:0] rd_req_ready;
+  wire [      NRC*32-1:0] rd_req_addr;
+  wire [       NRC*9-1:0] rd_req_bytes;
+  wire [         NRC-1:0] rd_rsp_valid;
+  wire [         NRC-1:0] rd_rsp_ready;
+  wire [   NRC*BUS_W-1:0] rd_rsp_data;
+  wire [         NRC-1:0] rd_rsp_last;
+  wire [         NRC-1:0] rd_rsp_err;
 
   // WRITE CLIENTS
-  wire [NWC-1:0]       wr_req_valid;
-  wire [NWC-1:0]       wr_req_ready;
-  wire [NWC*32-1:0]    wr_req_addr;
-  wire [NWC*9-1:0]     wr_req_bytes;
-  wire [NWC*24-1:0]    wr_req_item;
-  wire [NWC-1:0]       wr_req_more;
-  wire [NWC-1:0]       wr_req_barrier;
-  wire [NWC-1:0]       wr_dat_valid;
-  wire [NWC-1:0]       wr_dat_ready;
-  wire [NWC*BUS_W-1:0] wr_dat_data;
-  wire [NWC-1:0]       wr_dat_last;
-  wire [NWC-1:0]       wr_ack_valid;
-  wire [NWC-1:0]       wr_ack_err;
+  wire [         NWC-1:0] wr_req_valid;
+  wire [         NWC-1:0] wr_req_ready;
+  wire [      NWC*32-1:0] wr_req_addr;
+  wire [       NWC*9-1:0] wr_req_bytes;
+  wire [      NWC*24-1:0] wr_req_item;
+  wire [         NWC-1:0] wr_req_more;
+  wire [         NWC-1:0] wr_req_barrier;
+  wire [         NWC-1:0] wr_dat_valid;
+  wire [         NWC-1:0] wr_dat_ready;
+  wire [   NWC*BUS_W-1:0] wr_dat_data;
+  wire [         NWC-1:0] wr_dat_last;
+  wire [         NWC-1:0] wr_ack_valid;
+  wire [         NWC-1:0] wr_ack_err;
 
   // HAZARD TABLE
-  wire [LDM_NHAZ-1:0]    haz_valid;
-  wire [LDM_NHAZ*32-1:0] haz_lo;
-  wire [LDM_NHAZ*32-1:0] haz_hi;
+  wire [    LDM_NHAZ-1:0] haz_valid;
+  wire [ LDM_NHAZ*32-1:0] haz_lo;
+  wire [ LDM_NHAZ*32-1:0] haz_hi;
 
   // LOOKUP STREAM, INDEX FETCH TO POOLING
-  wire        lk_valid;
-  wire        lk_ready;
-  wire [15:0] lk_weight;
-  wire [5:0]  lk_count;
-  wire        lk_first;
-  wire        lk_last;
-  wire        lk_empty;
-  wire        lk_end;
-  wire [15:0] lk_bag;
-  wire [23:0] lk_pos;
-  wire [31:0] lk_addr;
+  wire                    lk_valid;
+  wire                    lk_ready;
+  wire [            15:0] lk_weight;
+  wire [             5:0] lk_count;
+  wire                    lk_first;
+  wire                    lk_last;
+  wire                    lk_empty;
+  wire                    lk_end;
+  wire [            15:0] lk_bag;
+  wire [            23:0] lk_pos;
+  wire [            31:0] lk_addr;
+
+  // SLOT PIPELINE CHANNELS
+  wire                    gq_valid;
+  wire                    gq_ready;
+  wire [            15:0] gq_bag;
+  wire                    gr_valid;
+  wire                    gr_err;
+  wire                    so_valid;
+  wire                    so_ready;
+  wire                    so_kind;
+  wire [             7:0] so_slot;
+  wire [            15:0] so_row;
+  wire                    so_first;
+  wire                    so_flush;
+  wire [            15:0] so_weight;
+  wire [             5:0] so_count;
+  wire [            15:0] so_bag;
+  wire [             4:0] so_pos;
+  wire                    so_last;
+  wire                    so_end;
+  wire                    ro_valid;
+  wire                    ro_ready;
+  wire [            15:0] ro_row;
+  wire [             7:0] ro_slot;
+  wire [    LANES*32-1:0] ro_data;
+  wire                    ro_first;
+  wire                    ro_last;
+  wire                    ro_flush;
+  wire                    ro_end;
+  wire                    sf_valid;
+  wire [             7:0] sf_slot;
+  wire                    sf_ok;
+
+  // SLOT BUFFER STATUS
+  wire [            15:0] dd_count;
+  wire [             4:0] dd_lookup;
+  wire                    dd_slots_busy;
+  wire [             2:0] dd_table;
+  wire                    dd_table_valid;
 
   // KEY STREAM, DELTA UNIT TO SELECTION
   wire                    kv_valid;
   wire                    kv_ready;
   wire                    kv_end;
-  wire [2:0]              kv_pass;
+  wire [             2:0] kv_pass;
   wire                    kv_last;
-  wire [KEY_LANES-1:0]    kv_mask;
-  wire [20:0]             kv_index;
+  wire [   KEY_LANES-1:0] kv_mask;
+  wire [            20:0] kv_index;
   wire [KEY_LANES*32-1:0] kv_key;
   wire [KEY_LANES*32-1:0] kv_acc;
-  wire [2:0]              tk_granted;
+  wire [             2:0] tk_granted;
   wire                    tk_final_known;
-  wire [2:0]              tk_final;
+  wire [             2:0] tk_final;
 
   // SELECTED-ELEMENT STREAM
-  wire        se_valid;
-  wire        se_ready;
-  wire [20:0] se_index;
-  wire [31:0] se_acc;
-  wire        se_end;
+  wire                    se_valid;
+  wire                    se_ready;
+  wire [            20:0] se_index;
+  wire [            31:0] se_acc;
+  wire                    se_end;
 
   // UPLOAD SLOTS, PACKETIZER TO UPLOAD QUEUE
-  wire        upq_grant_valid;
-  wire        pkt_grant_ready;
-  wire [31:0] upq_grant_addr;
-  wire        pkt_commit_valid;
-  wire        upq_commit_ready;
-  wire        pkt_commit_end;
-  wire        upq_full;
+  wire                    upq_grant_valid;
+  wire                    pkt_grant_ready;
+  wire [            31:0] upq_grant_addr;
+  wire                    pkt_commit_valid;
+  wire                    upq_commit_ready;
+  wire                    pkt_commit_end;
+  wire                    upq_full;
 
   // BUSY AND IDLE
-  wire cmd_busy;
-  wire idx_busy;
-  wire pool_busy;
-  wire gather_busy;
-  wire wr_busy;
-  wire dfb_busy;
-  wire topk_busy;
-  wire pkt_busy;
-  wire upq_busy;
-  wire regs_busy;
-  wire idx_ram_sel;
-  wire pool_ram_sel;
-  wire gather_ram_sel;
-  wire dfb_ram_sel;
-  wire topk_ram_sel;
-  wire pkt_ram_sel;
-  wire q_stopped;
+  wire                    cmd_busy;
+  wire                    idx_busy;
+  wire                    pool_busy;
+  wire                    gather_busy;
+  wire                    wr_busy;
+  wire                    dfb_busy;
+  wire                    topk_busy;
+  wire                    pkt_busy;
+  wire                    upq_busy;
+  wire                    gacc_busy;
+  wire                    opt_busy;
+  wire                    regs_busy;
+  wire                    idx_ram_sel;
+  wire                    pool_ram_sel;
+  wire                    gather_ram_sel;
+  wire                    dfb_ram_sel;
+  wire                    topk_ram_sel;
+  wire                    pkt_ram_sel;
+  wire                    gacc_ram_sel;
+  wire                    opt_ram_sel;
+  wire                    q_stopped;
 
   // TEST OBSERVATION
-  wire [NGATE-1:0] core_gate_en;
-  wire             core_sram_sel_any;
+  wire [       NGATE-1:0] core_gate_en;
+  wire                    core_sram_sel_any;
 
   assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel | dfb_ram_sel |
-      topk_ram_sel | pkt_ram_sel;
+      topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel;
 
-  // UNUSED CLIENTS OF THIS BUILD'S JOBS
-  // The accumulator and optimizer attach here; until then their client ports are idle.
-  localparam integer NRC_IDLE = LDM_RC_CUR - LDM_RC_GRAD;
-  localparam integer NWC_IDLE = LDM_WC_RES - LDM_WC_OROW;
-
-  assign rd_req_valid[LDM_RC_CUR-1:LDM_RC_GRAD]            = {NRC_IDLE{1'b0}};
-  assign rd_req_addr[LDM_RC_CUR*32-1:LDM_RC_GRAD*32]       = {NRC_IDLE * 32{1'b0}};
-  assign rd_req_bytes[LDM_RC_CUR*9-1:LDM_RC_GRAD*9]        = {NRC_IDLE * 9{1'b0}};
-  assign rd_rsp_ready[LDM_RC_CUR-1:LDM_RC_GRAD]            = {NRC_IDLE{1'b1}};
-  assign wr_req_valid[LDM_WC_RES-1:LDM_WC_OROW]            = {NWC_IDLE{1'b0}};
-  assign wr_req_addr[LDM_WC_RES*32-1:LDM_WC_OROW*32]       = {NWC_IDLE * 32{1'b0}};
-  assign wr_req_bytes[LDM_WC_RES*9-1:LDM_WC_OROW*9]        = {NWC_IDLE * 9{1'b0}};
-  assign wr_req_item[LDM_WC_RES*24-1:LDM_WC_OROW*24]       = {NWC_IDLE * 24{1'b0}};
-  assign wr_req_more[LDM_WC_RES-1:LDM_WC_OROW]             = {NWC_IDLE{1'b0}};
-  assign wr_req_barrier[LDM_WC_RES-1:LDM_WC_OROW]          = {NWC_IDLE{1'b0}};
-  assign wr_dat_valid[LDM_WC_RES-1:LDM_WC_OROW]            = {NWC_IDLE{1'b0}};
-  assign wr_dat_data[LDM_WC_RES*BUS_W-1:LDM_WC_OROW*BUS_W] = {NWC_IDLE * BUS_W{1'b0}};
-  assign wr_dat_last[LDM_WC_RES-1:LDM_WC_OROW]             = {NWC_IDLE{1'b0}};
+  // UNUSED REPORT FIELDS
+  // The accumulator fails only with READ_ERROR, and the slot status gives
+  // the UPDATE count, so these fields are not read.
+  wire unused_reports = &{1'b0, gacc_code, dd_addr, opt_count};
 
   // PUBLICATION
   // The command processor issues a SELECT_PACK status block once the write
@@ -297,43 +345,47 @@ module ldm_core #(
   ldm_pwr #(
       .NGATE(NGATE)
   ) u_pwr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rg_sel       (rg_sel),
-      .regs_busy    (regs_busy),
-      .cmd_busy     (cmd_busy),
-      .cmd_wake     (cfg_doorbell | cfg_abort | cfg_resume | st_pending),
-      .job_active   (st_busy),
-      .idx_busy     (idx_busy),
-      .pool_busy    (pool_busy),
-      .gather_busy  (gather_busy),
-      .wr_busy      (wr_busy),
-      .dfb_busy     (dfb_busy),
-      .topk_busy    (topk_busy),
-      .pkt_busy     (pkt_busy),
-      .upq_busy     (upq_busy),
-      .bus_busy     (bus_busy),
-      .st_halted    (st_halted),
-      .st_pending   (st_pending),
-      .irq_pending  (irq_pending),
-      .slots_busy   (1'b0),
-      .qreq_n       (qreq_n),
-      .qaccept_n    (qaccept_n),
-      .qdeny        (qdeny),
-      .qactive      (qactive),
-      .q_stopped    (q_stopped),
-      .clk_regs     (clk_regs),
-      .clk_cmd      (clk_cmd),
-      .clk_idx      (clk_idx),
-      .clk_pool     (clk_pool),
-      .clk_gather   (clk_gather),
-      .clk_wr       (clk_wr),
-      .clk_bus      (clk_bus),
-      .clk_dfb      (clk_dfb),
-      .clk_topk     (clk_topk),
-      .clk_pkt      (clk_pkt),
-      .clk_upq      (clk_upq),
-      .gate_en      (core_gate_en)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rg_sel     (rg_sel),
+      .regs_busy  (regs_busy),
+      .cmd_busy   (cmd_busy),
+      .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | st_pending),
+      .job_active (st_busy),
+      .idx_busy   (idx_busy),
+      .pool_busy  (pool_busy),
+      .gather_busy(gather_busy),
+      .wr_busy    (wr_busy),
+      .dfb_busy   (dfb_busy),
+      .topk_busy  (topk_busy),
+      .pkt_busy   (pkt_busy),
+      .upq_busy   (upq_busy),
+      .gacc_busy  (gacc_busy),
+      .opt_busy   (opt_busy),
+      .bus_busy   (bus_busy),
+      .st_halted  (st_halted),
+      .st_pending (st_pending),
+      .irq_pending(irq_pending),
+      .slots_busy (dd_slots_busy),
+      .qreq_n     (qreq_n),
+      .qaccept_n  (qaccept_n),
+      .qdeny      (qdeny),
+      .qactive    (qactive),
+      .q_stopped  (q_stopped),
+      .clk_regs   (clk_regs),
+      .clk_cmd    (clk_cmd),
+      .clk_idx    (clk_idx),
+      .clk_pool   (clk_pool),
+      .clk_gather (clk_gather),
+      .clk_wr     (clk_wr),
+      .clk_bus    (clk_bus),
+      .clk_dfb    (clk_dfb),
+      .clk_topk   (clk_topk),
+      .clk_pkt    (clk_pkt),
+      .clk_upq    (clk_upq),
+      .clk_gacc   (clk_gacc),
+      .clk_opt    (clk_opt),
+      .gate_en    (core_gate_en)
   );
 
   // REGISTER BLOCK
@@ -342,47 +394,47 @@ module ldm_core #(
       .LANES    (LANES),
       .BUS_BYTES(BUS_BYTES)
   ) u_regs (
-      .clk            (clk_regs),
-      .rst_n          (rst_n),
-      .rg_valid       (rg_valid),
-      .rg_write       (rg_write),
-      .rg_addr        (rg_addr),
-      .rg_wdata       (rg_wdata),
-      .rg_wstrb       (rg_wstrb),
-      .rg_done        (rg_done),
-      .rg_rdata       (rg_rdata),
-      .rg_err         (rg_err),
-      .cfg_enable     (cfg_enable),
-      .cfg_cmd_base   (cfg_cmd_base),
-      .cfg_cmd_log    (cfg_cmd_log),
-      .cfg_cmd_prod   (cfg_cmd_prod),
-      .cfg_tdesc_base (cfg_tdesc_base),
-      .cfg_abort      (cfg_abort),
-      .cfg_resume     (cfg_resume),
-      .cfg_doorbell   (cfg_doorbell),
-      .cfg_upq_base   (cfg_upq_base),
-      .cfg_upq_slot   (cfg_upq_slot),
-      .cfg_upq_log    (cfg_upq_log),
-      .cfg_upq_cons   (cfg_upq_cons),
-      .cfg_upq_paddr  (cfg_upq_paddr),
-      .st_busy        (st_busy),
-      .st_halted      (st_halted),
-      .st_qstop       (q_stopped),
-      .st_fence       (st_fence),
-      .st_slots       (1'b0),
-      .st_op          (st_op),
-      .st_cmd_cons    (st_cmd_cons),
-      .st_upq_prod    (st_upq_prod),
-      .st_err_code    (st_err_code),
-      .st_err_tag     (st_err_tag),
-      .st_err_addr    (st_err_addr),
-      .st_err_count   (st_err_count),
-      .irq_set_done   (irq_set_done),
-      .irq_set_error  (irq_set_error),
-      .irq_done       (irq_done),
-      .irq_error      (irq_error),
-      .irq_pending    (irq_pending),
-      .regs_busy      (regs_busy)
+      .clk           (clk_regs),
+      .rst_n         (rst_n),
+      .rg_valid      (rg_valid),
+      .rg_write      (rg_write),
+      .rg_addr       (rg_addr),
+      .rg_wdata      (rg_wdata),
+      .rg_wstrb      (rg_wstrb),
+      .rg_done       (rg_done),
+      .rg_rdata      (rg_rdata),
+      .rg_err        (rg_err),
+      .cfg_enable    (cfg_enable),
+      .cfg_cmd_base  (cfg_cmd_base),
+      .cfg_cmd_log   (cfg_cmd_log),
+      .cfg_cmd_prod  (cfg_cmd_prod),
+      .cfg_tdesc_base(cfg_tdesc_base),
+      .cfg_abort     (cfg_abort),
+      .cfg_resume    (cfg_resume),
+      .cfg_doorbell  (cfg_doorbell),
+      .cfg_upq_base  (cfg_upq_base),
+      .cfg_upq_slot  (cfg_upq_slot),
+      .cfg_upq_log   (cfg_upq_log),
+      .cfg_upq_cons  (cfg_upq_cons),
+      .cfg_upq_paddr (cfg_upq_paddr),
+      .st_busy       (st_busy),
+      .st_halted     (st_halted),
+      .st_qstop      (q_stopped),
+      .st_fence      (st_fence),
+      .st_slots      (dd_slots_busy),
+      .st_op         (st_op),
+      .st_cmd_cons   (st_cmd_cons),
+      .st_upq_prod   (st_upq_prod),
+      .st_err_code   (st_err_code),
+      .st_err_tag    (st_err_tag),
+      .st_err_addr   (st_err_addr),
+      .st_err_count  (st_err_count),
+      .irq_set_done  (irq_set_done),
+      .irq_set_error (irq_set_error),
+      .irq_done      (irq_done),
+      .irq_error     (irq_error),
+      .irq_pending   (irq_pending),
+      .regs_busy     (regs_busy)
   );
 
   // COMMAND PROCESSOR
@@ -390,145 +442,335 @@ module ldm_core #(
       .BUS_W(BUS_W),
       .NRC  (NRC)
   ) u_cmd (
-      .clk            (clk_cmd),
-      .rst_n          (rst_n),
-      .cfg_enable     (cfg_enable),
-      .cfg_cmd_base   (cfg_cmd_base),
-      .cfg_cmd_log    (cfg_cmd_log),
-      .cfg_cmd_prod   (cfg_cmd_prod),
-      .cfg_tdesc_base (cfg_tdesc_base),
-      .cfg_upq_slot   (cfg_upq_slot),
-      .cfg_abort      (cfg_abort),
-      .cfg_resume     (cfg_resume),
-      .q_stopped      (q_stopped),
-      .st_busy        (st_busy),
-      .st_halted      (st_halted),
-      .st_fence       (st_fence),
-      .st_op          (st_op),
-      .st_cmd_cons    (st_cmd_cons),
-      .st_pending     (st_pending),
-      .st_err_code    (st_err_code),
-      .st_err_tag     (st_err_tag),
-      .st_err_addr    (st_err_addr),
-      .st_err_count   (st_err_count),
-      .irq_set_done   (irq_set_done),
-      .irq_set_error  (irq_set_error),
-      .rc_req_valid   (rd_req_valid[LDM_RC_CMD]),
-      .rc_req_ready   (rd_req_ready[LDM_RC_CMD]),
-      .rc_req_addr    (rd_req_addr[LDM_RC_CMD*32+:32]),
-      .rc_req_bytes   (rd_req_bytes[LDM_RC_CMD*9+:9]),
-      .rc_rsp_valid   (rd_rsp_valid[LDM_RC_CMD]),
-      .rc_rsp_ready   (rd_rsp_ready[LDM_RC_CMD]),
-      .rc_rsp_data    (rd_rsp_data[LDM_RC_CMD*BUS_W+:BUS_W]),
-      .rc_rsp_last    (rd_rsp_last[LDM_RC_CMD]),
-      .rc_rsp_err     (rd_rsp_err[LDM_RC_CMD]),
-      .wc_req_valid   (wr_req_valid[LDM_WC_CMD]),
-      .wc_req_ready   (wr_req_ready[LDM_WC_CMD]),
-      .wc_req_addr    (wr_req_addr[LDM_WC_CMD*32+:32]),
-      .wc_req_bytes   (wr_req_bytes[LDM_WC_CMD*9+:9]),
-      .wc_req_item    (wr_req_item[LDM_WC_CMD*24+:24]),
-      .wc_req_more    (wr_req_more[LDM_WC_CMD]),
-      .wc_req_barrier (wr_req_barrier[LDM_WC_CMD]),
-      .wc_dat_valid   (wr_dat_valid[LDM_WC_CMD]),
-      .wc_dat_ready   (wr_dat_ready[LDM_WC_CMD]),
-      .wc_dat_data    (wr_dat_data[LDM_WC_CMD*BUS_W+:BUS_W]),
-      .wc_dat_last    (wr_dat_last[LDM_WC_CMD]),
-      .wc_ack_valid   (wr_ack_valid[LDM_WC_CMD]),
-      .wc_ack_err     (wr_ack_err[LDM_WC_CMD]),
-      .job_go         (job_go),
-      .job_op         (job_op),
-      .job_desc       (job_desc),
-      .job_tdesc      (job_tdesc),
-      .job_abort      (job_abort),
-      .job_stop       (job_stop),
-      .job_rd_active  (job_rd_active),
-      .idx_done       (idx_done),
-      .idx_fail       (idx_fail),
-      .idx_code       (idx_code),
-      .idx_item       (idx_item),
-      .idx_addr       (idx_addr),
-      .pool_done      (pool_done),
-      .pool_fail      (pool_fail),
-      .pool_code      (pool_code),
-      .pool_item      (pool_item),
-      .pool_addr      (pool_addr),
-      .pool_count     (pool_count),
-      .dfb_done       (dfb_done),
-      .dfb_fail       (dfb_fail),
-      .dfb_code       (dfb_code),
-      .dfb_item       (dfb_item),
-      .dfb_addr       (dfb_addr),
-      .dfb_client     (dfb_client),
-      .dfb_nan        (dfb_nan),
-      .topk_done      (topk_done),
-      .topk_fail      (topk_fail),
-      .topk_code      (topk_code),
-      .topk_item      (topk_item),
-      .topk_passes    (topk_passes),
-      .pkt_done       (pkt_done),
-      .pkt_fail       (pkt_fail),
-      .pkt_code       (pkt_code),
-      .pkt_item       (pkt_item),
-      .pkt_addr       (pkt_addr),
-      .upq_done       (upq_done),
-      .upq_fail       (upq_fail),
-      .upq_code       (upq_code),
-      .upq_item       (upq_item),
-      .upq_addr       (upq_addr),
-      .upq_count      (upq_count),
-      .wr_err_clear   (wr_err_clear),
-      .wr_err_valid   (wr_err_valid),
-      .wr_err_tag     (wr_err_tag),
-      .wr_err_addr    (wr_err_addr),
-      .wr_err_count   (wr_err_count),
-      .gather_busy    (gather_busy),
-      .wr_busy        (wr_busy),
-      .cmd_busy       (cmd_busy)
+      .clk           (clk_cmd),
+      .rst_n         (rst_n),
+      .cfg_enable    (cfg_enable),
+      .cfg_cmd_base  (cfg_cmd_base),
+      .cfg_cmd_log   (cfg_cmd_log),
+      .cfg_cmd_prod  (cfg_cmd_prod),
+      .cfg_tdesc_base(cfg_tdesc_base),
+      .cfg_upq_slot  (cfg_upq_slot),
+      .cfg_abort     (cfg_abort),
+      .cfg_resume    (cfg_resume),
+      .q_stopped     (q_stopped),
+      .st_busy       (st_busy),
+      .st_halted     (st_halted),
+      .st_fence      (st_fence),
+      .st_op         (st_op),
+      .st_cmd_cons   (st_cmd_cons),
+      .st_pending    (st_pending),
+      .st_err_code   (st_err_code),
+      .st_err_tag    (st_err_tag),
+      .st_err_addr   (st_err_addr),
+      .st_err_count  (st_err_count),
+      .irq_set_done  (irq_set_done),
+      .irq_set_error (irq_set_error),
+      .rc_req_valid  (rd_req_valid[LDM_RC_CMD]),
+      .rc_req_ready  (rd_req_ready[LDM_RC_CMD]),
+      .rc_req_addr   (rd_req_addr[LDM_RC_CMD*32+:32]),
+      .rc_req_bytes  (rd_req_bytes[LDM_RC_CMD*9+:9]),
+      .rc_rsp_valid  (rd_rsp_valid[LDM_RC_CMD]),
+      .rc_rsp_ready  (rd_rsp_ready[LDM_RC_CMD]),
+      .rc_rsp_data   (rd_rsp_data[LDM_RC_CMD*BUS_W+:BUS_W]),
+      .rc_rsp_last   (rd_rsp_last[LDM_RC_CMD]),
+      .rc_rsp_err    (rd_rsp_err[LDM_RC_CMD]),
+      .wc_req_valid  (wr_req_valid[LDM_WC_CMD]),
+      .wc_req_ready  (wr_req_ready[LDM_WC_CMD]),
+      .wc_req_addr   (wr_req_addr[LDM_WC_CMD*32+:32]),
+      .wc_req_bytes  (wr_req_bytes[LDM_WC_CMD*9+:9]),
+      .wc_req_item   (wr_req_item[LDM_WC_CMD*24+:24]),
+      .wc_req_more   (wr_req_more[LDM_WC_CMD]),
+      .wc_req_barrier(wr_req_barrier[LDM_WC_CMD]),
+      .wc_dat_valid  (wr_dat_valid[LDM_WC_CMD]),
+      .wc_dat_ready  (wr_dat_ready[LDM_WC_CMD]),
+      .wc_dat_data   (wr_dat_data[LDM_WC_CMD*BUS_W+:BUS_W]),
+      .wc_dat_last   (wr_dat_last[LDM_WC_CMD]),
+      .wc_ack_valid  (wr_ack_valid[LDM_WC_CMD]),
+      .wc_ack_err    (wr_ack_err[LDM_WC_CMD]),
+      .job_go        (job_go),
+      .job_op        (job_op),
+      .job_desc      (job_desc),
+      .job_tdesc     (job_tdesc),
+      .job_abort     (job_abort),
+      .job_stop      (job_stop),
+      .job_rd_active (job_rd_active),
+      .idx_done      (idx_done),
+      .idx_fail      (idx_fail),
+      .idx_code      (idx_code),
+      .idx_item      (idx_item),
+      .idx_addr      (idx_addr),
+      .dd_done       (dd_done),
+      .dd_fail       (dd_fail),
+      .dd_code       (dd_code),
+      .dd_item       (dd_item),
+      .gacc_done     (gacc_done),
+      .gacc_fail     (gacc_fail),
+      .gacc_item     (gacc_item),
+      .gacc_addr     (gacc_addr),
+      .gr_fail       (gr_valid && gr_err),
+      .opt_done      (opt_done),
+      .opt_fail      (opt_fail),
+      .opt_code      (opt_code),
+      .opt_item      (opt_item),
+      .opt_addr      (opt_addr),
+      .opt_client    (opt_client),
+      .pool_done     (pool_done),
+      .pool_fail     (pool_fail),
+      .pool_code     (pool_code),
+      .pool_item     (pool_item),
+      .pool_addr     (pool_addr),
+      .pool_count    (pool_count),
+      .dfb_done      (dfb_done),
+      .dfb_fail      (dfb_fail),
+      .dfb_code      (dfb_code),
+      .dfb_item      (dfb_item),
+      .dfb_addr      (dfb_addr),
+      .dfb_client    (dfb_client),
+      .dfb_nan       (dfb_nan),
+      .topk_done     (topk_done),
+      .topk_fail     (topk_fail),
+      .topk_code     (topk_code),
+      .topk_item     (topk_item),
+      .topk_passes   (topk_passes),
+      .pkt_done      (pkt_done),
+      .pkt_fail      (pkt_fail),
+      .pkt_code      (pkt_code),
+      .pkt_item      (pkt_item),
+      .pkt_addr      (pkt_addr),
+      .upq_done      (upq_done),
+      .upq_fail      (upq_fail),
+      .upq_code      (upq_code),
+      .upq_item      (upq_item),
+      .upq_addr      (upq_addr),
+      .upq_count     (upq_count),
+      .dd_count      (dd_count),
+      .dd_lookup     (dd_lookup),
+      .dd_table      (dd_table),
+      .dd_table_valid(dd_table_valid),
+      .wr_err_clear  (wr_err_clear),
+      .wr_err_valid  (wr_err_valid),
+      .wr_err_tag    (wr_err_tag),
+      .wr_err_addr   (wr_err_addr),
+      .wr_err_count  (wr_err_count),
+      .gather_busy   (gather_busy),
+      .wr_busy       (wr_busy),
+      .cmd_busy      (cmd_busy)
   );
 
-  // INDEX FETCHER
+  // INDEX FETCHER AND DEDUPLICATOR
   ldm_idx #(
       .BUS_W(BUS_W)
   ) u_idx (
-      .clk            (clk_idx),
-      .rst_n          (rst_n),
-      .job_go         (job_go),
-      .job_op         (job_op),
-      .job_desc       (job_desc),
-      .job_tdesc      (job_tdesc),
-      .job_abort      (job_abort),
-      .job_stop       (job_stop),
-      .bag_req_valid  (rd_req_valid[LDM_RC_BAG]),
-      .bag_req_ready  (rd_req_ready[LDM_RC_BAG]),
-      .bag_req_addr   (rd_req_addr[LDM_RC_BAG*32+:32]),
-      .bag_req_bytes  (rd_req_bytes[LDM_RC_BAG*9+:9]),
-      .bag_rsp_valid  (rd_rsp_valid[LDM_RC_BAG]),
-      .bag_rsp_ready  (rd_rsp_ready[LDM_RC_BAG]),
-      .bag_rsp_data   (rd_rsp_data[LDM_RC_BAG*BUS_W+:BUS_W]),
-      .bag_rsp_last   (rd_rsp_last[LDM_RC_BAG]),
-      .bag_rsp_err    (rd_rsp_err[LDM_RC_BAG]),
-      .row_req_valid  (rd_req_valid[LDM_RC_ROW]),
-      .row_req_ready  (rd_req_ready[LDM_RC_ROW]),
-      .row_req_addr   (rd_req_addr[LDM_RC_ROW*32+:32]),
-      .row_req_bytes  (rd_req_bytes[LDM_RC_ROW*9+:9]),
-      .lk_valid       (lk_valid),
-      .lk_ready       (lk_ready),
-      .lk_weight      (lk_weight),
-      .lk_count       (lk_count),
-      .lk_first       (lk_first),
-      .lk_last        (lk_last),
-      .lk_empty       (lk_empty),
-      .lk_end         (lk_end),
-      .lk_bag         (lk_bag),
-      .lk_pos         (lk_pos),
-      .lk_addr        (lk_addr),
-      .idx_done       (idx_done),
-      .idx_fail       (idx_fail),
-      .idx_code       (idx_code),
-      .idx_item       (idx_item),
-      .idx_addr       (idx_addr),
-      .idx_busy       (idx_busy),
-      .idx_ram_sel    (idx_ram_sel)
+      .clk           (clk_idx),
+      .rst_n         (rst_n),
+      .job_go        (job_go),
+      .job_op        (job_op),
+      .job_desc      (job_desc),
+      .job_tdesc     (job_tdesc),
+      .job_abort     (job_abort),
+      .job_stop      (job_stop),
+      .bag_req_valid (rd_req_valid[LDM_RC_BAG]),
+      .bag_req_ready (rd_req_ready[LDM_RC_BAG]),
+      .bag_req_addr  (rd_req_addr[LDM_RC_BAG*32+:32]),
+      .bag_req_bytes (rd_req_bytes[LDM_RC_BAG*9+:9]),
+      .bag_rsp_valid (rd_rsp_valid[LDM_RC_BAG]),
+      .bag_rsp_ready (rd_rsp_ready[LDM_RC_BAG]),
+      .bag_rsp_data  (rd_rsp_data[LDM_RC_BAG*BUS_W+:BUS_W]),
+      .bag_rsp_last  (rd_rsp_last[LDM_RC_BAG]),
+      .bag_rsp_err   (rd_rsp_err[LDM_RC_BAG]),
+      .row_req_valid (rd_req_valid[LDM_RC_ROW]),
+      .row_req_ready (rd_req_ready[LDM_RC_ROW]),
+      .row_req_addr  (rd_req_addr[LDM_RC_ROW*32+:32]),
+      .row_req_bytes (rd_req_bytes[LDM_RC_ROW*9+:9]),
+      .lk_valid      (lk_valid),
+      .lk_ready      (lk_ready),
+      .lk_weight     (lk_weight),
+      .lk_count      (lk_count),
+      .lk_first      (lk_first),
+      .lk_last       (lk_last),
+      .lk_empty      (lk_empty),
+      .lk_end        (lk_end),
+      .lk_bag        (lk_bag),
+      .lk_pos        (lk_pos),
+      .lk_addr       (lk_addr),
+      .gq_valid      (gq_valid),
+      .gq_ready      (gq_ready),
+      .gq_bag        (gq_bag),
+      .gr_valid      (gr_valid),
+      .gr_err        (gr_err),
+      .so_valid      (so_valid),
+      .so_ready      (so_ready),
+      .so_kind       (so_kind),
+      .so_slot       (so_slot),
+      .so_row        (so_row),
+      .so_first      (so_first),
+      .so_flush      (so_flush),
+      .so_weight     (so_weight),
+      .so_count      (so_count),
+      .so_bag        (so_bag),
+      .so_pos        (so_pos),
+      .so_last       (so_last),
+      .so_end        (so_end),
+      .sf_valid      (sf_valid),
+      .sf_slot       (sf_slot),
+      .sf_ok         (sf_ok),
+      .dd_count      (dd_count),
+      .dd_lookup     (dd_lookup),
+      .dd_slots_busy (dd_slots_busy),
+      .dd_table      (dd_table),
+      .dd_table_valid(dd_table_valid),
+      .idx_done      (idx_done),
+      .idx_fail      (idx_fail),
+      .idx_code      (idx_code),
+      .idx_item      (idx_item),
+      .idx_addr      (idx_addr),
+      .dd_done       (dd_done),
+      .dd_fail       (dd_fail),
+      .dd_code       (dd_code),
+      .dd_item       (dd_item),
+      .dd_addr       (dd_addr),
+      .idx_busy      (idx_busy),
+      .idx_ram_sel   (idx_ram_sel)
+  );
+
+  // GRADIENT ACCUMULATOR
+  ldm_gacc #(
+      .ELEM_FMT(ELEM_FMT),
+      .LANES   (LANES),
+      .BUS_W   (BUS_W)
+  ) u_gacc (
+      .clk           (clk_gacc),
+      .rst_n         (rst_n),
+      .job_go        (job_go),
+      .job_op        (job_op),
+      .job_desc      (job_desc),
+      .job_tdesc     (job_tdesc),
+      .job_abort     (job_abort),
+      .job_stop      (job_stop),
+      .grad_req_valid(rd_req_valid[LDM_RC_GRAD]),
+      .grad_req_ready(rd_req_ready[LDM_RC_GRAD]),
+      .grad_req_addr (rd_req_addr[LDM_RC_GRAD*32+:32]),
+      .grad_req_bytes(rd_req_bytes[LDM_RC_GRAD*9+:9]),
+      .grad_rsp_valid(rd_rsp_valid[LDM_RC_GRAD]),
+      .grad_rsp_ready(rd_rsp_ready[LDM_RC_GRAD]),
+      .grad_rsp_data (rd_rsp_data[LDM_RC_GRAD*BUS_W+:BUS_W]),
+      .grad_rsp_last (rd_rsp_last[LDM_RC_GRAD]),
+      .grad_rsp_err  (rd_rsp_err[LDM_RC_GRAD]),
+      .gq_valid      (gq_valid),
+      .gq_ready      (gq_ready),
+      .gq_bag        (gq_bag),
+      .gr_valid      (gr_valid),
+      .gr_err        (gr_err),
+      .so_valid      (so_valid),
+      .so_ready      (so_ready),
+      .so_kind       (so_kind),
+      .so_slot       (so_slot),
+      .so_row        (so_row),
+      .so_first      (so_first),
+      .so_flush      (so_flush),
+      .so_weight     (so_weight),
+      .so_count      (so_count),
+      .so_bag        (so_bag),
+      .so_pos        (so_pos),
+      .so_last       (so_last),
+      .so_end        (so_end),
+      .ro_valid      (ro_valid),
+      .ro_ready      (ro_ready),
+      .ro_row        (ro_row),
+      .ro_slot       (ro_slot),
+      .ro_data       (ro_data),
+      .ro_first      (ro_first),
+      .ro_last       (ro_last),
+      .ro_flush      (ro_flush),
+      .ro_end        (ro_end),
+      .gacc_done     (gacc_done),
+      .gacc_fail     (gacc_fail),
+      .gacc_code     (gacc_code),
+      .gacc_item     (gacc_item),
+      .gacc_addr     (gacc_addr),
+      .gacc_busy     (gacc_busy),
+      .gacc_ram_sel  (gacc_ram_sel)
+  );
+
+  // OPTIMIZER
+  ldm_opt #(
+      .ELEM_FMT(ELEM_FMT),
+      .LANES   (LANES),
+      .BUS_W   (BUS_W)
+  ) u_opt (
+      .clk                (clk_opt),
+      .rst_n              (rst_n),
+      .job_go             (job_go),
+      .job_op             (job_op),
+      .job_desc           (job_desc),
+      .job_tdesc          (job_tdesc),
+      .job_abort          (job_abort),
+      .job_stop           (job_stop),
+      .ro_valid           (ro_valid),
+      .ro_ready           (ro_ready),
+      .ro_row             (ro_row),
+      .ro_slot            (ro_slot),
+      .ro_data            (ro_data),
+      .ro_first           (ro_first),
+      .ro_last            (ro_last),
+      .ro_flush           (ro_flush),
+      .ro_end             (ro_end),
+      .sf_valid           (sf_valid),
+      .sf_slot            (sf_slot),
+      .sf_ok              (sf_ok),
+      .orow_req_valid     (rd_req_valid[LDM_RC_OROW]),
+      .orow_req_ready     (rd_req_ready[LDM_RC_OROW]),
+      .orow_req_addr      (rd_req_addr[LDM_RC_OROW*32+:32]),
+      .orow_req_bytes     (rd_req_bytes[LDM_RC_OROW*9+:9]),
+      .orow_rsp_valid     (rd_rsp_valid[LDM_RC_OROW]),
+      .orow_rsp_ready     (rd_rsp_ready[LDM_RC_OROW]),
+      .orow_rsp_data      (rd_rsp_data[LDM_RC_OROW*BUS_W+:BUS_W]),
+      .orow_rsp_last      (rd_rsp_last[LDM_RC_OROW]),
+      .orow_rsp_err       (rd_rsp_err[LDM_RC_OROW]),
+      .ostate_req_valid   (rd_req_valid[LDM_RC_OSTATE]),
+      .ostate_req_ready   (rd_req_ready[LDM_RC_OSTATE]),
+      .ostate_req_addr    (rd_req_addr[LDM_RC_OSTATE*32+:32]),
+      .ostate_req_bytes   (rd_req_bytes[LDM_RC_OSTATE*9+:9]),
+      .ostate_rsp_valid   (rd_rsp_valid[LDM_RC_OSTATE]),
+      .ostate_rsp_ready   (rd_rsp_ready[LDM_RC_OSTATE]),
+      .ostate_rsp_data    (rd_rsp_data[LDM_RC_OSTATE*BUS_W+:BUS_W]),
+      .ostate_rsp_last    (rd_rsp_last[LDM_RC_OSTATE]),
+      .ostate_rsp_err     (rd_rsp_err[LDM_RC_OSTATE]),
+      .orow_wreq_valid    (wr_req_valid[LDM_WC_OROW]),
+      .orow_wreq_ready    (wr_req_ready[LDM_WC_OROW]),
+      .orow_wreq_addr     (wr_req_addr[LDM_WC_OROW*32+:32]),
+      .orow_wreq_bytes    (wr_req_bytes[LDM_WC_OROW*9+:9]),
+      .orow_wreq_item     (wr_req_item[LDM_WC_OROW*24+:24]),
+      .orow_wreq_more     (wr_req_more[LDM_WC_OROW]),
+      .orow_wreq_barrier  (wr_req_barrier[LDM_WC_OROW]),
+      .orow_wdat_valid    (wr_dat_valid[LDM_WC_OROW]),
+      .orow_wdat_ready    (wr_dat_ready[LDM_WC_OROW]),
+      .orow_wdat_data     (wr_dat_data[LDM_WC_OROW*BUS_W+:BUS_W]),
+      .orow_wdat_last     (wr_dat_last[LDM_WC_OROW]),
+      .orow_wack_valid    (wr_ack_valid[LDM_WC_OROW]),
+      .orow_wack_err      (wr_ack_err[LDM_WC_OROW]),
+      .ostate_wreq_valid  (wr_req_valid[LDM_WC_OSTATE]),
+      .ostate_wreq_ready  (wr_req_ready[LDM_WC_OSTATE]),
+      .ostate_wreq_addr   (wr_req_addr[LDM_WC_OSTATE*32+:32]),
+      .ostate_wreq_bytes  (wr_req_bytes[LDM_WC_OSTATE*9+:9]),
+      .ostate_wreq_item   (wr_req_item[LDM_WC_OSTATE*24+:24]),
+      .ostate_wreq_more   (wr_req_more[LDM_WC_OSTATE]),
+      .ostate_wreq_barrier(wr_req_barrier[LDM_WC_OSTATE]),
+      .ostate_wdat_valid  (wr_dat_valid[LDM_WC_OSTATE]),
+      .ostate_wdat_ready  (wr_dat_ready[LDM_WC_OSTATE]),
+      .ostate_wdat_data   (wr_dat_data[LDM_WC_OSTATE*BUS_W+:BUS_W]),
+      .ostate_wdat_last   (wr_dat_last[LDM_WC_OSTATE]),
+      .ostate_wack_valid  (wr_ack_valid[LDM_WC_OSTATE]),
+      .ostate_wack_err    (wr_ack_err[LDM_WC_OSTATE]),
+      .opt_done           (opt_done),
+      .opt_fail           (opt_fail),
+      .opt_code           (opt_code),
+      .opt_item           (opt_item),
+      .opt_addr           (opt_addr),
+      .opt_client         (opt_client),
+      .opt_count          (opt_count),
+      .opt_busy           (opt_busy),
+      .opt_ram_sel        (opt_ram_sel)
   );
 
   // POOLING LANES
@@ -799,33 +1041,33 @@ module ldm_core #(
       .BURST_BOUND(BURST_BOUND),
       .NHAZ       (LDM_NHAZ)
   ) u_gather (
-      .clk          (clk_gather),
-      .rst_n        (rst_n),
-      .rd_active    (job_rd_active),
-      .rd_req_valid (rd_req_valid),
-      .rd_req_ready (rd_req_ready),
-      .rd_req_addr  (rd_req_addr),
-      .rd_req_bytes (rd_req_bytes),
-      .rd_rsp_valid (rd_rsp_valid),
-      .rd_rsp_ready (rd_rsp_ready),
-      .rd_rsp_data  (rd_rsp_data),
-      .rd_rsp_last  (rd_rsp_last),
-      .rd_rsp_err   (rd_rsp_err),
-      .haz_valid    (haz_valid),
-      .haz_lo       (haz_lo),
-      .haz_hi       (haz_hi),
-      .mem_ar_valid (mem_ar_valid),
-      .mem_ar_ready (mem_ar_ready),
-      .mem_ar_id    (mem_ar_id),
-      .mem_ar_addr  (mem_ar_addr),
-      .mem_ar_len   (mem_ar_len),
-      .mem_r_valid  (mem_r_valid),
-      .mem_r_ready  (mem_r_ready),
-      .mem_r_id     (mem_r_id),
-      .mem_r_data   (mem_r_data),
-      .mem_r_last   (mem_r_last),
-      .mem_r_err    (mem_r_err),
-      .gather_busy  (gather_busy),
+      .clk           (clk_gather),
+      .rst_n         (rst_n),
+      .rd_active     (job_rd_active),
+      .rd_req_valid  (rd_req_valid),
+      .rd_req_ready  (rd_req_ready),
+      .rd_req_addr   (rd_req_addr),
+      .rd_req_bytes  (rd_req_bytes),
+      .rd_rsp_valid  (rd_rsp_valid),
+      .rd_rsp_ready  (rd_rsp_ready),
+      .rd_rsp_data   (rd_rsp_data),
+      .rd_rsp_last   (rd_rsp_last),
+      .rd_rsp_err    (rd_rsp_err),
+      .haz_valid     (haz_valid),
+      .haz_lo        (haz_lo),
+      .haz_hi        (haz_hi),
+      .mem_ar_valid  (mem_ar_valid),
+      .mem_ar_ready  (mem_ar_ready),
+      .mem_ar_id     (mem_ar_id),
+      .mem_ar_addr   (mem_ar_addr),
+      .mem_ar_len    (mem_ar_len),
+      .mem_r_valid   (mem_r_valid),
+      .mem_r_ready   (mem_r_ready),
+      .mem_r_id      (mem_r_id),
+      .mem_r_data    (mem_r_data),
+      .mem_r_last    (mem_r_last),
+      .mem_r_err     (mem_r_err),
+      .gather_busy   (gather_busy),
       .gather_ram_sel(gather_ram_sel)
   );
 
@@ -836,45 +1078,45 @@ module ldm_core #(
       .BURST_BOUND(BURST_BOUND),
       .NHAZ       (LDM_NHAZ)
   ) u_wr (
-      .clk            (clk_wr),
-      .rst_n          (rst_n),
-      .wr_stop        (job_stop),
-      .wr_req_valid   (wr_req_valid),
-      .wr_req_ready   (wr_req_ready),
-      .wr_req_addr    (wr_req_addr),
-      .wr_req_bytes   (wr_req_bytes),
-      .wr_req_item    (wr_req_item),
-      .wr_req_more    (wr_req_more),
-      .wr_req_barrier (wr_req_barrier),
-      .wr_dat_valid   (wr_dat_valid),
-      .wr_dat_ready   (wr_dat_ready),
-      .wr_dat_data    (wr_dat_data),
-      .wr_dat_last    (wr_dat_last),
-      .wr_ack_valid   (wr_ack_valid),
-      .wr_ack_err     (wr_ack_err),
-      .haz_valid      (haz_valid),
-      .haz_lo         (haz_lo),
-      .haz_hi         (haz_hi),
-      .wr_err_clear   (wr_err_clear),
-      .wr_err_valid   (wr_err_valid),
-      .wr_err_tag     (wr_err_tag),
-      .wr_err_addr    (wr_err_addr),
-      .wr_err_count   (wr_err_count),
-      .mem_aw_valid   (mem_aw_valid),
-      .mem_aw_ready   (mem_aw_ready),
-      .mem_aw_id      (mem_aw_id),
-      .mem_aw_addr    (mem_aw_addr),
-      .mem_aw_len     (mem_aw_len),
-      .mem_w_valid    (mem_w_valid),
-      .mem_w_ready    (mem_w_ready),
-      .mem_w_data     (mem_w_data),
-      .mem_w_strb     (mem_w_strb),
-      .mem_w_last     (mem_w_last),
-      .mem_b_valid    (mem_b_valid),
-      .mem_b_ready    (mem_b_ready),
-      .mem_b_id       (mem_b_id),
-      .mem_b_err      (mem_b_err),
-      .wr_busy        (wr_busy)
+      .clk           (clk_wr),
+      .rst_n         (rst_n),
+      .wr_stop       (job_stop),
+      .wr_req_valid  (wr_req_valid),
+      .wr_req_ready  (wr_req_ready),
+      .wr_req_addr   (wr_req_addr),
+      .wr_req_bytes  (wr_req_bytes),
+      .wr_req_item   (wr_req_item),
+      .wr_req_more   (wr_req_more),
+      .wr_req_barrier(wr_req_barrier),
+      .wr_dat_valid  (wr_dat_valid),
+      .wr_dat_ready  (wr_dat_ready),
+      .wr_dat_data   (wr_dat_data),
+      .wr_dat_last   (wr_dat_last),
+      .wr_ack_valid  (wr_ack_valid),
+      .wr_ack_err    (wr_ack_err),
+      .haz_valid     (haz_valid),
+      .haz_lo        (haz_lo),
+      .haz_hi        (haz_hi),
+      .wr_err_clear  (wr_err_clear),
+      .wr_err_valid  (wr_err_valid),
+      .wr_err_tag    (wr_err_tag),
+      .wr_err_addr   (wr_err_addr),
+      .wr_err_count  (wr_err_count),
+      .mem_aw_valid  (mem_aw_valid),
+      .mem_aw_ready  (mem_aw_ready),
+      .mem_aw_id     (mem_aw_id),
+      .mem_aw_addr   (mem_aw_addr),
+      .mem_aw_len    (mem_aw_len),
+      .mem_w_valid   (mem_w_valid),
+      .mem_w_ready   (mem_w_ready),
+      .mem_w_data    (mem_w_data),
+      .mem_w_strb    (mem_w_strb),
+      .mem_w_last    (mem_w_last),
+      .mem_b_valid   (mem_b_valid),
+      .mem_b_ready   (mem_b_ready),
+      .mem_b_id      (mem_b_id),
+      .mem_b_err     (mem_b_err),
+      .wr_busy       (wr_busy)
   );
 
 endmodule

@@ -97,8 +97,8 @@ module ldm_gacc #(
   localparam integer LAT = 6 + ADD_STAGES;  // issue to write and read-out word
 
   localparam integer SO_DEPTH = 4;
-  localparam integer RO_DEPTH = 12;  // covers the credit loop from issue to pop
-  localparam integer ROCW = 4;
+  localparam integer RO_DEPTH = 16;  // covers the credit loop from issue to pop
+  localparam integer ROCW = 5;
 
   // OPERATION ENTRY
   localparam integer OP_ROW = 0;

@@ -1,4 +1,4 @@
-// GATHER bag-list fetch: offsets, indices and weights with per-bag checks.
+// Bag-list fetch of GATHER and BACKWARD: offsets, indices and weights with per-bag checks.
 module ldm_idx_fetch #(
     parameter integer BUS_W = 32
 ) (
@@ -45,6 +45,7 @@ module ldm_idx_fetch #(
     output wire [15:0] lk_bag,
     output wire [23:0] lk_pos,
     output wire [31:0] lk_addr,
+    output wire [15:0] lk_row,
 
     // REPORT
     output reg         idx_done,
@@ -85,13 +86,14 @@ module ldm_idx_fetch #(
   localparam [16:0] MAX_BAG = LDM_MAX_BAG[16:0];
 
   // JOB CONFIGURATION
-  wire        go = job_go && (job_op == LDM_OP_GATHER);
+  wire        go = job_go && ((job_op == LDM_OP_GATHER) || (job_op == LDM_OP_BACKWARD));
   reg         active;
   reg         stop_q;
   reg  [15:0] cfg_bags;
   reg  [31:0] cfg_idx_base;
   reg  [31:0] cfg_wgt_base;
   reg         cfg_weighted;
+  reg         cfg_fetch_rows;
   reg  [31:0] cfg_row_base;
   reg  [16:0] cfg_rows;
   reg  [ 7:0] cfg_dim;
@@ -103,23 +105,25 @@ module ldm_idx_fetch #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_bags     <= 16'd0;
-      cfg_idx_base <= 32'd0;
-      cfg_wgt_base <= 32'd0;
-      cfg_weighted <= 1'b0;
-      cfg_row_base <= 32'd0;
-      cfg_rows     <= 17'd0;
-      cfg_dim      <= 8'd0;
-      cfg_stride   <= 16'd0;
+      cfg_bags       <= 16'd0;
+      cfg_idx_base   <= 32'd0;
+      cfg_wgt_base   <= 32'd0;
+      cfg_weighted   <= 1'b0;
+      cfg_fetch_rows <= 1'b0;
+      cfg_row_base   <= 32'd0;
+      cfg_rows       <= 17'd0;
+      cfg_dim        <= 8'd0;
+      cfg_stride     <= 16'd0;
     end else if (go) begin
-      cfg_bags     <= desc_bags;
-      cfg_idx_base <= job_desc[LDM_JD_INDICES*32+:32];
-      cfg_wgt_base <= job_desc[LDM_JD_WEIGHTS*32+:32];
-      cfg_weighted <= desc_pool == LDM_POOL_WEIGHTED;
-      cfg_row_base <= job_tdesc[LDM_TD_BASE*32+:32];
-      cfg_rows     <= job_tdesc[LDM_TD_ROWS*32+:17];
-      cfg_dim      <= job_tdesc[LDM_TD_SHAPE*32+LDM_TD_DIM_LSB+:LDM_TD_DIM_W];
-      cfg_stride   <= job_tdesc[LDM_TD_STRIDE*32+:16];
+      cfg_bags       <= desc_bags;
+      cfg_idx_base   <= job_desc[LDM_JD_INDICES*32+:32];
+      cfg_wgt_base   <= job_desc[LDM_JD_WEIGHTS*32+:32];
+      cfg_weighted   <= desc_pool == LDM_POOL_WEIGHTED;
+      cfg_fetch_rows <= job_op == LDM_OP_GATHER;
+      cfg_row_base   <= job_tdesc[LDM_TD_BASE*32+:32];
+      cfg_rows       <= job_tdesc[LDM_TD_ROWS*32+:17];
+      cfg_dim        <= job_tdesc[LDM_TD_SHAPE*32+LDM_TD_DIM_LSB+:LDM_TD_DIM_W];
+      cfg_stride     <= job_tdesc[LDM_TD_STRIDE*32+:16];
     end
   end
 
@@ -561,56 +565,58 @@ module ldm_idx_fetch #(
 
   // RELEASE AND ROW ISSUE
   ldm_idx_rows u_rows (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .go           (go),
-      .active       (active),
-      .stop         (stop_q),
-      .job_abort    (job_abort),
-      .cfg_bags     (cfg_bags),
-      .cfg_start    (desc_start),
-      .cfg_weighted (cfg_weighted),
-      .cfg_row_base (cfg_row_base),
-      .cfg_stride   (cfg_stride),
-      .cfg_dim      (cfg_dim),
-      .bag_valid    (!bag_empty),
-      .bag_err      (bag_head[31]),
-      .bag_long     (bag_head[30]),
-      .bag_n        (bag_head[29:24]),
-      .bag_pos      (bag_head[23:0]),
-      .bag_pop      (bag_pop),
-      .bag_err_addr (off_err_addr),
-      .vd_valid     (!vd_empty),
-      .vd_err       (vd_head[57]),
-      .vd_addr      (vd_head[56:25]),
-      .vd_bad       (vd_head[24]),
-      .vd_pos       (vd_head[23:0]),
-      .vd_pop       (vd_pop),
-      .idx_row      (idx_head),
-      .idx_pop      (idx_pop),
-      .wgt_value    (wgt_head),
-      .wgt_pop      (wgt_pop),
-      .row_req_valid(row_req_valid),
-      .row_req_ready(row_req_ready),
-      .row_req_addr (row_req_addr),
-      .row_req_bytes(row_req_bytes),
-      .lk_valid     (lk_valid),
-      .lk_ready     (lk_ready),
-      .lk_weight    (lk_weight),
-      .lk_count     (lk_count),
-      .lk_first     (lk_first),
-      .lk_last      (lk_last),
-      .lk_empty     (lk_empty),
-      .lk_end       (lk_end),
-      .lk_bag       (lk_bag),
-      .lk_pos       (lk_pos),
-      .lk_addr      (lk_addr),
-      .fail         (idx_fail),
-      .fail_code    (idx_code),
-      .fail_item    (idx_item),
-      .fail_addr    (idx_addr),
-      .rows_stop    (rows_stop),
-      .rows_idle    (rows_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .go            (go),
+      .active        (active),
+      .stop          (stop_q),
+      .job_abort     (job_abort),
+      .cfg_bags      (cfg_bags),
+      .cfg_start     (desc_start),
+      .cfg_weighted  (cfg_weighted),
+      .cfg_fetch_rows(cfg_fetch_rows),
+      .cfg_row_base  (cfg_row_base),
+      .cfg_stride    (cfg_stride),
+      .cfg_dim       (cfg_dim),
+      .bag_valid     (!bag_empty),
+      .bag_err       (bag_head[31]),
+      .bag_long      (bag_head[30]),
+      .bag_n         (bag_head[29:24]),
+      .bag_pos       (bag_head[23:0]),
+      .bag_pop       (bag_pop),
+      .bag_err_addr  (off_err_addr),
+      .vd_valid      (!vd_empty),
+      .vd_err        (vd_head[57]),
+      .vd_addr       (vd_head[56:25]),
+      .vd_bad        (vd_head[24]),
+      .vd_pos        (vd_head[23:0]),
+      .vd_pop        (vd_pop),
+      .idx_row       (idx_head),
+      .idx_pop       (idx_pop),
+      .wgt_value     (wgt_head),
+      .wgt_pop       (wgt_pop),
+      .row_req_valid (row_req_valid),
+      .row_req_ready (row_req_ready),
+      .row_req_addr  (row_req_addr),
+      .row_req_bytes (row_req_bytes),
+      .lk_valid      (lk_valid),
+      .lk_ready      (lk_ready),
+      .lk_weight     (lk_weight),
+      .lk_count      (lk_count),
+      .lk_first      (lk_first),
+      .lk_last       (lk_last),
+      .lk_empty      (lk_empty),
+      .lk_end        (lk_end),
+      .lk_bag        (lk_bag),
+      .lk_pos        (lk_pos),
+      .lk_addr       (lk_addr),
+      .lk_row        (lk_row),
+      .fail          (idx_fail),
+      .fail_code     (idx_code),
+      .fail_item     (idx_item),
+      .fail_addr     (idx_addr),
+      .rows_stop     (rows_stop),
+      .rows_idle     (rows_idle)
   );
 
   // JOB STATE

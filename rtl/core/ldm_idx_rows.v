@@ -11,6 +11,7 @@ module ldm_idx_rows (
     input wire [15:0] cfg_bags,
     input wire [15:0] cfg_start,
     input wire        cfg_weighted,
+    input wire        cfg_fetch_rows,  // GATHER reads rows, BACKWARD only streams lookups
     input wire [31:0] cfg_row_base,
     input wire [15:0] cfg_stride,
     input wire [ 7:0] cfg_dim,
@@ -52,6 +53,7 @@ module ldm_idx_rows (
     output wire [15:0] lk_bag,
     output wire [23:0] lk_pos,
     output wire [31:0] lk_addr,
+    output wire [15:0] lk_row,
 
     // REPORT
     output reg         fail,
@@ -65,7 +67,7 @@ module ldm_idx_rows (
   `include "ldm_defs.vh"
 
   localparam integer LK_DEPTH = 8;
-  localparam integer LK_W = 98;
+  localparam integer LK_W = 114;
 
   // TOKEN KINDS
   localparam [1:0] TK_LOOKUP = 2'd0;
@@ -94,6 +96,7 @@ module ldm_idx_rows (
   reg [23:0] tk_pos_s0;
   reg tk_valid_s1;
   reg [1:0] tk_kind_s1;
+  reg [15:0] tk_row_s1;
   reg [15:0] tk_weight_s1;
   reg [5:0] tk_count_s1;
   reg tk_first_s1;
@@ -102,6 +105,7 @@ module ldm_idx_rows (
   reg [23:0] tk_pos_s1;
   reg tk_valid_s2;
   reg [1:0] tk_kind_s2;
+  reg [15:0] tk_row_s2;
   reg [15:0] tk_weight_s2;
   reg [5:0] tk_count_s2;
   reg tk_first_s2;
@@ -268,8 +272,8 @@ module ldm_idx_rows (
       .B_SIGNED(0)
   ) u_row_mul (
       .clk   (clk),
-      .in_en (adv && tk_valid_s0 && (tk_kind_s0 == TK_LOOKUP)),
-      .mid_en(adv && tk_valid_s1 && (tk_kind_s1 == TK_LOOKUP)),
+      .in_en (adv && cfg_fetch_rows && tk_valid_s0 && (tk_kind_s0 == TK_LOOKUP)),
+      .mid_en(adv && cfg_fetch_rows && tk_valid_s1 && (tk_kind_s1 == TK_LOOKUP)),
       .a     (tk_row_s0),
       .b     (cfg_stride),
       .p     (row_offset_s2)
@@ -294,6 +298,8 @@ module ldm_idx_rows (
 
   always @(posedge clk) begin
     if (adv) begin
+      tk_row_s1    <= tk_row_s0;
+      tk_row_s2    <= tk_row_s1;
       tk_weight_s1 <= tk_weight_s0;
       tk_count_s1  <= tk_count_s0;
       tk_first_s1  <= tk_first_s0;
@@ -311,10 +317,12 @@ module ldm_idx_rows (
 
   // STAGE 3, ROW REQUEST AND LOOKUP ENTRY
   wire        out_lookup = adv && tk_valid_s2 && (tk_kind_s2 == TK_LOOKUP);
-  wire [31:0] out_addr = (tk_kind_s2 == TK_LOOKUP) ? cfg_row_base + row_offset_s2 : 32'd0;
+  wire        out_fetch = cfg_fetch_rows && (tk_kind_s2 == TK_LOOKUP);
+  wire [31:0] out_addr = out_fetch ? cfg_row_base + row_offset_s2 : 32'd0;
 
   assign lk_push = adv && tk_valid_s2;
   assign lk_push_data = {
+    tk_row_s2,
     tk_weight_s2,
     tk_count_s2,
     tk_first_s2,
@@ -333,7 +341,7 @@ module ldm_idx_rows (
       row_req_bytes <= 9'd0;
     end else begin
       if (row_req_ready) row_req_valid <= 1'b0;
-      if (out_lookup) begin
+      if (out_lookup && cfg_fetch_rows) begin
         row_req_valid <= 1'b1;
         row_req_addr  <= out_addr;
         row_req_bytes <= {cfg_dim, 1'b0};
@@ -358,6 +366,7 @@ module ldm_idx_rows (
   );
 
   assign lk_valid = !lk_fifo_empty;
+  assign lk_row = lk_head[113:98];
   assign lk_weight = lk_head[97:82];
   assign lk_count = lk_head[81:76];
   assign lk_first = lk_head[75];

@@ -1,6 +1,6 @@
 // Power controller with a clock gate per unit and the Q-channel handshake.
 module ldm_pwr #(
-    parameter integer NGATE = 11
+    parameter integer NGATE = 13
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +19,8 @@ module ldm_pwr #(
     input wire topk_busy,
     input wire pkt_busy,
     input wire upq_busy,
+    input wire gacc_busy,
+    input wire opt_busy,
     input wire bus_busy,
     input wire st_halted,
     input wire st_pending,
@@ -44,6 +46,8 @@ module ldm_pwr #(
     output wire             clk_topk,
     output wire             clk_pkt,
     output wire             clk_upq,
+    output wire             clk_gacc,
+    output wire             clk_opt,
     output wire [NGATE-1:0] gate_en
 );
 
@@ -59,7 +63,9 @@ module ldm_pwr #(
   localparam integer G_TOPK = 8;
   localparam integer G_PKT = 9;
   localparam integer G_UPQ = 10;
-  localparam integer NUNIT = 11;
+  localparam integer G_GACC = 11;
+  localparam integer G_OPT = 12;
+  localparam integer NUNIT = 13;
 
   // GATE ENABLES
   // A unit's clock runs in the cycle its first input arrives, so every
@@ -80,6 +86,8 @@ module ldm_pwr #(
   assign enable[G_TOPK]   = topk_busy | job_active;
   assign enable[G_PKT]    = pkt_busy | job_active;
   assign enable[G_UPQ]    = upq_busy | job_active;
+  assign enable[G_GACC]   = gacc_busy | job_active;
+  assign enable[G_OPT]    = opt_busy | job_active;
 
   assign gate_en          = enable[NGATE-1:0];
 
@@ -109,6 +117,8 @@ module ldm_pwr #(
   assign clk_topk   = gclk[G_TOPK];
   assign clk_pkt    = gclk[G_PKT];
   assign clk_upq    = gclk[G_UPQ];
+  assign clk_gacc   = gclk[G_GACC];
+  assign clk_opt    = gclk[G_OPT];
 
   // ENGINE BUSY
   wire busy = job_active | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |

@@ -431,7 +431,6 @@ module ldm_wr #(
       ent_issued_q <= {NHAZ{1'b0}};
       ent_drop_q   <= {NHAZ{1'b0}};
       ent_err_q    <= {NHAZ{1'b0}};
-      ent_more_q   <= {NHAZ{1'b0}};
       for (e = 0; e < NHAZ; e = e + 1) begin
         ent_wait_q[e] <= {NHAZ{1'b0}};
         ent_bout_q[e] <= {BOW{1'b0}};
@@ -447,7 +446,6 @@ module ldm_wr #(
         if (acc_fire && acc_entry_q == e[EW-1:0]) begin
           ent_err_q[e]  <= 1'b0;
           ent_drop_q[e] <= 1'b0;
-          ent_more_q[e] <= acc_more;
           ent_wait_q[e] <= acc_barrier ? (ent_inuse_q & ~ack_free) : {NHAZ{1'b0}};
         end
         if (sel_valid && sel_entry == e[EW-1:0]) ent_drop_q[e] <= sel_drop;
@@ -462,6 +460,7 @@ module ldm_wr #(
       ent_hi_q[acc_entry_q]     <= acc_hi;
       ent_item_q[acc_entry_q]   <= acc_item;
       ent_client_q[acc_entry_q] <= acc_client;
+      ent_more_q[acc_entry_q]   <= acc_more;
       ent_words_q[acc_entry_q]  <= acc_words;
       ent_beats_q[acc_entry_q]  <= acc_beats;
     end
