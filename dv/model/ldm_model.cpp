@@ -167,7 +167,7 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
 }
 
 uint32_t Model::status_idle(bool qstop) const {
-  return (regs.halted ? kStatusHalted : 0) | (qstop ? kStatusQstop : 0);
+  return (regs.halted ? kStatusHalted : 0) | (qstop ? kStatusQstop : 0) | (slots_held() ? kStatusSlots : 0);
 }
 
 void Model::check_error_registers(uint32_t code, uint32_t tag, uint32_t addr, uint32_t count,
@@ -282,7 +282,35 @@ void Model::reset(bool job_running) {
       uint32_t bags = desc[2] & 0xFFFF;
       set_undefined(desc[7], bags * dim * 4);
     }
+
+    // A lost BACKWARD or UPDATE may have written back any row of the slot
+    // buffer, and a BACKWARD also any row that its bags look up.
+    uint32_t op = desc[0] & 0xF;
+    if (op == kOpBackward || op == kOpUpdate) {
+      uint32_t tdesc[16];
+      uint32_t table = (desc[0] >> 4) & 7;
+      for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(regs.tdesc_base + table * kDescBytes + 4 * i);
+      train::Table shape = train::table_from_descriptor(tdesc);
+      std::set<uint32_t> rows;
+      if (trainer.slots.owner == table)
+        for (uint32_t slot : trainer.slots.occupied()) rows.insert(trainer.slots.tag[slot]);
+      if (op == kOpBackward) {
+        uint32_t bags = desc[2] & 0xFFFF;
+        for (uint32_t b = desc[3] & 0xFFFF; b < bags; b++) {
+          uint32_t first = mem.read32(desc[4] + 4 * b);
+          uint32_t lookups = mem.read32(desc[4] + 4 * b + 4) - first;
+          for (uint32_t i = 0; i < lookups && i < kMaxBag; i++) rows.insert(mem.read32(desc[5] + 4 * (first + i)));
+        }
+      }
+      for (uint32_t row : rows) {
+        if (row >= shape.rows) continue;
+        set_undefined(shape.row_address(row), 2 * shape.dim);
+        if (shape.adagrad()) set_undefined(shape.state_address(row), 4);
+      }
+    }
   }
+  trainer.reset();
+  write_log_.clear();
   Registers fresh;
   regs = fresh;
 }
@@ -301,6 +329,20 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
   uint32_t desc[16];
   for (int i = 0; i < 16; i++) desc[i] = mem.read32(result.entry + 4 * i);
   result.op = desc[0] & 0xF;
+
+  // Write beats of this job, up to its status block
+  job_writes_.clear();
+  size_t taken = 0;
+  while (taken < write_log_.size() &&
+         (write_log_[taken].addr < status_addr || write_log_[taken].addr >= status_addr + 16))
+    taken++;
+  if (taken < write_log_.size()) {
+    job_writes_.assign(write_log_.begin(), write_log_.begin() + taken);
+    size_t end = taken;
+    while (end < write_log_.size() && write_log_[end].addr >= status_addr && write_log_[end].addr < status_addr + 16)
+      end++;
+    write_log_.erase(write_log_.begin(), write_log_.begin() + end);
+  }
 
   uint32_t fault_at = 0;
   if (read_fault(result.entry, kDescBytes, &fault_at)) {
@@ -323,6 +365,10 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     run_fence(desc, seen, expect);
   } else if (result.op == kOpSelectPack && implemented_ops.count(kOpSelectPack)) {
     run_select(desc, seen, expect, errors);
+  } else if (result.op == kOpBackward && implemented_ops.count(kOpBackward)) {
+    run_backward(desc, seen, expect, errors);
+  } else if (result.op == kOpUpdate && implemented_ops.count(kOpUpdate)) {
+    run_update(desc, seen, expect, errors);
   } else if (implemented_ops.count(result.op) == 0) {
     result.code = kUnsupported;
     expect.count_open = true;
@@ -863,6 +909,260 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
     define(ring.paddr, 4);
   for (const auto& range : undefined) set_undefined(range.first, range.second);
   regs.upq_prod = ring.prod;
+}
+
+// BACKWARD AND UPDATE
+bool Model::train_tdesc(const uint32_t* desc, Expect& expect, uint32_t* tdesc) {
+  JobResult& result = expect.result;
+  if (((desc[0] >> 8) & 3) == 3) {
+    result.code = kBadField;
+    return false;
+  }
+  uint32_t at = regs.tdesc_base + ((desc[0] >> 4) & 7) * kDescBytes;
+  uint32_t fault_at = 0;
+  if (read_fault(at, kDescBytes, &fault_at)) {
+    result.code = kReadError;
+    expect.tag_high = 0x80;
+    expect.err_addr_low = at;
+    expect.err_addr_high = fault_at & ~3u;
+    return false;
+  }
+  for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(at + 4 * i);
+  return true;
+}
+
+void Model::train_faults() {
+  trainer.faults.clear();
+  for (const BusFault& fault : faults) trainer.faults.push_back({fault.addr, fault.bytes, fault.write});
+}
+
+// Rows of the table that the job wrote, with whether any of their beats failed.
+std::map<uint32_t, bool> Model::rows_written(const train::Table& table) const {
+  std::map<uint32_t, bool> rows;
+  uint64_t end = static_cast<uint64_t>(table.base) + static_cast<uint64_t>(table.rows) * table.stride;
+  for (const WriteSeen& write : job_writes_) {
+    uint32_t first = write.addr & ~(write.bytes - 1);
+    for (uint32_t byte = first; byte < first + write.bytes; byte++) {
+      if (byte < table.base || byte >= end) continue;
+      uint32_t offset = byte - table.base;
+      if (offset % table.stride >= 2 * table.dim) continue;
+      uint32_t row = offset / table.stride;
+      rows[row] = rows[row] || write.error;
+    }
+  }
+  return rows;
+}
+
+void Model::train_outcome(const train::Table& table, const train::Outcome& out, Expect& expect) {
+  JobResult& result = expect.result;
+  result.code = out.code;
+  result.item = out.item;
+  result.count = out.count;
+  result.lookup = out.lookup;
+  expect.tag_high = out.tag;
+  expect.err_addr_low = out.addr;
+  expect.err_addr_high = out.addr;
+  if (out.tag == train::kTagReadBags) {
+    // The failing word lies in a bag-list request of at most 256 bytes.
+    expect.err_addr_low = out.addr >= 252 ? (out.addr & ~3u) - 252 : 0;
+    expect.err_addr_high = out.addr & ~3u;
+  } else if (out.tag == train::kTagReadGradient) {
+    expect.err_addr_high = out.addr + 4 * table.dim - 4;
+  } else if (out.tag == train::kTagReadRow || out.tag == train::kTagWriteRow) {
+    expect.err_addr_high = out.addr + 2 * table.dim - 2;
+  }
+  if (out.code == kWriteError) expect.err_count = 1;
+
+  for (const train::WriteBack& wb : out.writebacks) {
+    if (wb.after.empty()) continue;
+    if (wb.ok) {
+      define(table.row_address(wb.row), 2 * table.dim);
+      if (table.adagrad()) define(table.state_address(wb.row), 4);
+    } else {
+      set_undefined(table.row_address(wb.row), 2 * table.dim);
+      if (table.adagrad()) set_undefined(table.state_address(wb.row), 4);
+    }
+  }
+}
+
+// After a failure the design may complete write-backs that it had issued
+// before it saw the failure. candidates lists, in write-back order, the slots
+// whose rows may follow. Each one seen written on the bus is computed with the
+// job's LFSR and freed, the first one not seen ends the list, and a row seen
+// but not on the list is an error. Returns the slots freed.
+uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
+                                  const std::vector<uint32_t>& candidates, bool flush,
+                                  std::vector<std::string>& errors) {
+  const char* job = flush ? "UPDATE" : "BACKWARD";
+  std::map<uint32_t, bool> written = rows_written(table);
+  for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
+  if (written.empty()) return 0;
+
+  train::Lfsr lfsr(desc[8]);
+  for (const train::WriteBack& wb : out.writebacks)
+    if (!wb.after.empty())
+      for (uint32_t e = 0; e < table.dim; e++) lfsr.step();
+
+  uint32_t freed = 0;
+  train::Slots& slots = trainer.slots;
+  for (uint32_t slot : candidates) {
+    uint32_t row = slots.tag[slot];
+    auto seen = written.find(row);
+    if (seen == written.end()) break;
+    if (seen->second) {
+      errors.push_back(format("%s: the write-back of row %u issued after the failure also failed", job, row));
+      written.erase(seen);
+      break;
+    }
+    std::vector<int16_t> values(table.dim);
+    uint32_t row_addr = table.row_address(row);
+    for (uint32_t e = 0; e < table.dim; e++) values[e] = static_cast<int16_t>(mem.read16(row_addr + 2 * e));
+    uint32_t state = table.adagrad() ? mem.read32(table.state_address(row)) : 0;
+    train::RowStep step = train::optimize_row(table, slots.data[slot].data(), values.data(), state, lfsr);
+    for (uint32_t e = 0; e < table.dim; e++) mem.write16(row_addr + 2 * e, static_cast<uint16_t>(values[e]));
+    define(row_addr, 2 * table.dim);
+    if (table.adagrad()) {
+      mem.write32(table.state_address(row), step.state);
+      define(table.state_address(row), 4);
+    }
+    written.erase(seen);
+    freed++;
+    if (flush)
+      slots.release(slot);
+    else
+      slots.release_victim(slot);
+  }
+  for (const auto& row : written)
+    errors.push_back(format("%s: row %u written back, which the model cannot explain after the failure", job,
+                            row.first));
+  if (slots.empty()) slots.owner = train::kNoTable;
+  return freed;
+}
+
+void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expect& expect,
+                         std::vector<std::string>& errors) {
+  JobResult& result = expect.result;
+  uint32_t tdesc[16];
+  if (!train_tdesc(desc, expect, tdesc)) return;
+  uint32_t table_number = (desc[0] >> 4) & 7;
+  train::Table table = train::table_from_descriptor(tdesc);
+  train_faults();
+
+  uint32_t code = trainer.check_backward(desc, tdesc, table_number);
+  if (code != kOk) {
+    result.code = code;
+    return;
+  }
+  uint32_t bags = desc[2] & 0xFFFF;
+  uint32_t start = desc[3] & 0xFFFF;
+  uint32_t seen_code = seen.status[3] & 0xFF;
+  uint32_t abort_bag = 0xFFFFFFFF;
+  uint32_t cut = 0xFFFFFFFF;
+
+  // A failure or abort can stop the job earlier than the model meets it, so
+  // the model first runs on copies.
+  train::Outcome natural;
+  if (seen_code != kOk) {
+    train::Trainer copy = trainer;
+    SparseMem scratch = mem;
+    natural = copy.backward(scratch, desc, tdesc, table_number);
+  }
+  if (seen.abort_requested && seen_code == kAborted) {
+    uint32_t high = natural.code == kOk ? (bags > start ? bags - 1 : start) : natural.count;
+    abort_bag = seen.status[1];
+    if (abort_bag < start || abort_bag > high) {
+      errors.push_back(format("job %u: aborted BACKWARD stopped at bag %u, outside %u to %u", result.ring_index,
+                              abort_bag, start, high));
+      abort_bag = start;
+    }
+  } else if ((seen_code == kReadError || seen_code == kWriteError) && natural.code == seen_code) {
+    uint32_t at = (seen.status[1] << 8) | (seen.status[2] & 0xFF);
+    uint32_t natural_at = (natural.count << 8) | natural.lookup;
+    if (at < natural_at && seen.status[1] >= start) cut = at;
+  }
+
+  train::Outcome out = trainer.backward(mem, desc, tdesc, table_number, abort_bag, cut);
+  if (out.code == train::kCut) {
+    out.code = natural.code;
+    out.item = natural.item;
+    out.tag = natural.tag;
+    out.addr = natural.addr;
+  }
+  train_outcome(table, out, expect);
+
+  // Victims of the lookups after a failing one, in lookup order
+  if (out.code == kReadError || out.code == kWriteError) {
+    std::vector<uint32_t> candidates;
+    train::Slots shadow = trainer.slots;
+    uint32_t b = out.count;
+    uint32_t position = out.lookup + 1;
+    for (uint32_t scanned = 0; b < bags && scanned < 64; b++, position = 0) {
+      uint32_t first = mem.read32(desc[4] + 4 * b);
+      uint32_t lookups = mem.read32(desc[4] + 4 * b + 4) - first;
+      if (lookups > kMaxBag) break;
+      bool range = false;
+      for (uint32_t i = 0; i < lookups; i++) range = range || mem.read32(desc[5] + 4 * (first + i)) >= table.rows;
+      if (range) break;
+      for (; position < lookups && scanned < 64; position++, scanned++) {
+        train::Find find = shadow.find(mem.read32(desc[5] + 4 * (first + position)));
+        if (find.kind != train::Find::kEvict) continue;
+        candidates.push_back(find.slot);
+        shadow.release_victim(find.slot);
+      }
+    }
+    finish_writebacks(table, desc, out, candidates, false, errors);
+  } else {
+    std::map<uint32_t, bool> written = rows_written(table);
+    for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
+    for (const auto& row : written)
+      errors.push_back(format("job %u: BACKWARD wrote row %u, which the model did not evict", result.ring_index,
+                              row.first));
+  }
+}
+
+void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect& expect,
+                       std::vector<std::string>& errors) {
+  JobResult& result = expect.result;
+  uint32_t tdesc[16];
+  if (!train_tdesc(desc, expect, tdesc)) return;
+  uint32_t table_number = (desc[0] >> 4) & 7;
+  train::Table table = train::table_from_descriptor(tdesc);
+  train_faults();
+
+  uint32_t code = trainer.check_update(tdesc, table_number);
+  if (code != kOk) {
+    result.code = code;
+    return;
+  }
+  std::vector<uint32_t> occupied = trainer.slots.occupied();
+  uint32_t seen_code = seen.status[3] & 0xFF;
+  uint32_t abort_row = 0xFFFFFFFF;
+  if (seen.abort_requested && seen_code == kAborted) {
+    abort_row = seen.status[1];
+    if (abort_row > occupied.size()) {
+      errors.push_back(format("job %u: aborted UPDATE freed %u slots of %zu", result.ring_index, abort_row,
+                              occupied.size()));
+      abort_row = 0;
+    }
+  }
+
+  train::Outcome out = trainer.update(mem, desc, tdesc, table_number, abort_row);
+  train_outcome(table, out, expect);
+  if (out.code == kReadError || out.code == kWriteError) {
+    std::vector<uint32_t> candidates;
+    uint32_t failed = out.writebacks.empty() ? 0xFFFFFFFF : out.writebacks.back().slot;
+    bool after = false;
+    for (uint32_t slot : occupied) {
+      if (after) candidates.push_back(slot);
+      if (slot == failed) after = true;
+    }
+    result.count += finish_writebacks(table, desc, out, candidates, true, errors);
+  } else {
+    std::map<uint32_t, bool> written = rows_written(table);
+    for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
+    for (const auto& row : written)
+      errors.push_back(format("job %u: UPDATE wrote row %u, which holds no slot", result.ring_index, row.first));
+  }
 }
 
 }  // namespace ldm

@@ -1,11 +1,13 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <set>
 #include <string>
 #include <unordered_set>
 #include <vector>
 
+#include "ldm_train.h"
 #include "sparse_mem.h"
 
 namespace ldm {
@@ -70,6 +72,7 @@ constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusHalted = 1u << 1;
 constexpr uint32_t kStatusQstop = 1u << 2;
 constexpr uint32_t kStatusFence = 1u << 3;
+constexpr uint32_t kStatusSlots = 1u << 4;
 
 constexpr uint32_t kDescBytes = 64;
 constexpr uint32_t kStatusOffset = 48;
@@ -131,6 +134,15 @@ struct JobObservation {
   uint32_t fence_read_errors = 0;
 };
 
+// One write data phase seen on the bus, fed by a testbench that wants the
+// model to account for optimizer write-backs that the specification leaves
+// open after a failure.
+struct WriteSeen {
+  uint32_t addr = 0;
+  uint32_t bytes = 4;
+  bool error = false;
+};
+
 // The expected end of one job.
 struct JobResult {
   uint32_t ring_index = 0;
@@ -149,7 +161,8 @@ class Model {
   SparseMem mem;
   Registers regs;
   std::vector<BusFault> faults;
-  std::set<uint32_t> implemented_ops{kOpGather, kOpSelectPack, kOpFence};
+  std::set<uint32_t> implemented_ops{kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence};
+  train::Trainer trainer;  // tag store and slot buffer, carried from job to job
 
   // REGISTERS
   // Returns the PSLVERR the write must see. engine_busy is STATUS.BUSY at the
@@ -173,8 +186,16 @@ class Model {
   // Backdoor write that keeps the model's image in step with the design's.
   void write32(uint32_t addr, uint32_t value) { mem.write32(addr, value); }
 
+  // WRITE OBSERVATION
+  // Write beats in bus order. Each job takes the beats that precede its own
+  // status block and leaves the rest for the next one.
+  void observe_write(uint32_t addr, uint32_t bytes, bool error) { write_log_.push_back({addr, bytes, error}); }
+  bool slots_held() const { return !trainer.slots.empty(); }
+
   // MEMORY
   void set_undefined(uint32_t addr, uint32_t bytes);
+  // Marks bytes as known again, after the testbench has rewritten them in both images.
+  void define(uint32_t addr, uint32_t bytes);
   bool undefined(uint32_t addr) const { return undefined_.count(addr) != 0; }
   // Compares every defined byte of the two images.
   size_t compare(const SparseMem& design, std::vector<std::string>& errors, size_t max_reports) const;
@@ -191,13 +212,23 @@ class Model {
 
   bool read_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
   bool write_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
-  void define(uint32_t addr, uint32_t bytes);
   void store32(uint32_t addr, uint32_t value);
 
   void run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect);
   void run_fence(const uint32_t* desc, const JobObservation& seen, Expect& expect);
   void run_select(const uint32_t* desc, const JobObservation& seen, Expect& expect,
                   std::vector<std::string>& errors);
+  void run_backward(const uint32_t* desc, const JobObservation& seen, Expect& expect,
+                    std::vector<std::string>& errors);
+  void run_update(const uint32_t* desc, const JobObservation& seen, Expect& expect,
+                  std::vector<std::string>& errors);
+  bool train_tdesc(const uint32_t* desc, Expect& expect, uint32_t* tdesc);
+  void train_faults();
+  void train_outcome(const train::Table& table, const train::Outcome& out, Expect& expect);
+  std::map<uint32_t, bool> rows_written(const train::Table& table) const;
+  uint32_t finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
+                             const std::vector<uint32_t>& candidates, bool flush,
+                             std::vector<std::string>& errors);
 
   // Freedom left in the ERR registers by the last failure
   uint32_t err_addr_low_ = 0;
@@ -205,6 +236,8 @@ class Model {
   bool err_item_open_ = false;
   bool err_op_open_ = false;
 
+  std::vector<WriteSeen> write_log_;
+  std::vector<WriteSeen> job_writes_;
   std::unordered_set<uint32_t> undefined_;
   std::vector<JobResult> history_;
 };

@@ -821,6 +821,27 @@ void test_write_backpressure(Bench& bench) {
   for (int n = 0; n < 4 && bench.ok(); n++) run_and_check(bench, random_job(bench, 800));
 }
 
+// The same load with a bound on every job. A packetizer that keeps writing
+// without end fails here within seconds, where the default bound of
+// 3,000,000 cycles takes minutes.
+void test_write_backpressure_bound(Bench& bench) {
+  constexpr uint64_t kJobCycles = 50000;
+  bench.se_valid_percent = 30;
+  for (tb::WriteClient* w : {&bench.pkt_w, &bench.upq_w}) {
+    w->ready_percent = 20;
+    w->ack_delay_min = 5;
+    w->ack_delay_max = 80;
+  }
+  for (int n = 0; n < 4 && bench.ok(); n++) {
+    Job job = random_job(bench, 800);
+    Outcome got = bench.run(job, 0, kJobCycles);
+    bench.consume_to(bench.prod());
+    check_success(bench, job, got);
+    bench.pkt_w.clear();
+    bench.upq_w.clear();
+  }
+}
+
 void test_fast(Bench& bench) {
   bench.se_valid_percent = 100;
   for (tb::WriteClient* w : {&bench.pkt_w, &bench.upq_w}) {
@@ -1014,6 +1035,7 @@ const std::vector<Test>& tests() {
       {"ring_full_late_consumer", test_ring_full_late_consumer},
       {"ring_preoccupied", test_ring_preoccupied},
       {"write_backpressure", test_write_backpressure},
+      {"write_backpressure_bound", test_write_backpressure_bound},
       {"fast", test_fast},
       {"back_to_back", test_back_to_back},
       {"write_error_packet", test_write_error_packet},

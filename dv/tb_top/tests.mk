@@ -8,7 +8,7 @@ TOP_PARALLEL ?= $(JOBS)
 TOP_KNOWN   := dv/tb_top/known_issues.txt
 TOP_CHECKERS_F ?= $(CHECKERS_F)
 TOP_CPP     := $(wildcard dv/tb_top/*.cpp) dv/model/ldm_model.cpp dv/model/ldm_select.cpp \
-               dv/model/ldm_unpack.cpp dv/common/ahb_slave.cpp
+               dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp dv/common/ahb_slave.cpp
 TOP_HDR     := $(wildcard dv/tb_top/*.h dv/model/*.h dv/common/*.h)
 TOP_RTL     := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(TOP_CHECKERS_F) 2>/dev/null)) \
                $(wildcard $(INCLUDE)/*.vh)
@@ -16,7 +16,7 @@ TOP_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CUR
 
 TOP_LDFLAGS := -lz
 
-.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq top-build top-trace
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds top-build top-trace
 
 top-build: $(TOP_BIN)
 
@@ -55,6 +55,15 @@ cost-lq: $(TOP_BIN)
 	  grep -q '^LQ SELECT_PACK cost: worst ratio' $(TOP_DIR)/logs/cost_lq.log || \
 	    { echo "LQ SELECT_PACK cost: not measured (see $(TOP_DIR)/logs/cost_lq.log)"; status=1; }; \
 	  tail -1 $(TOP_DIR)/logs/cost_lq.log; \
+	  exit $$status
+
+# The seeded round regression, 200 rounds of rounds_short (LDM_ROUNDS sets the count)
+ROUNDS ?= 200
+rounds: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_ROUNDS=$(ROUNDS) $(TOP_BIN) +test=rounds_short > $(TOP_DIR)/logs/rounds.log 2>&1; status=$$?; \
+	  grep -h -E '^(round |[0-9]+ passed)' $(TOP_DIR)/logs/rounds.log; \
+	  tail -1 $(TOP_DIR)/logs/rounds.log; \
 	  exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)

@@ -508,8 +508,7 @@ LDM_TEST(reset_mid_gather, 331) {
   bench.finish();
 }
 
-// UNIMPLEMENTED JOBS
-// SELECT_PACK runs for real on a small region, the others answer UNSUPPORTED.
+// EMPTY JOBS OF EVERY KIND
 LDM_TEST(unsupported_ops, 341) {
   bench.reg_write(ldm::kRegUpqBase, 0x02800000);
   bench.reg_write(ldm::kRegUpqSlot, 88);
@@ -517,13 +516,15 @@ LDM_TEST(unsupported_ops, 341) {
   bench.reg_write(ldm::kRegUpqPaddr, 0x02F00000);
   standard_setup(bench, 4);
   write_table(bench, make_table(0, 16, 50));
+  // BACKWARD of no bag and UPDATE of an empty slot buffer complete with COUNT zero
   uint32_t ops[] = {ldm::kOpBackward, ldm::kOpUpdate};
   for (uint32_t op : ops) {
-    if (bench.model.implemented_ops.count(op)) continue;
     uint32_t index = bench.producer();
     write_raw(bench, index, ldm::control_word(op, 0, true));
     bench.doorbell(1);
     bench.wait_jobs(bench.status_count() + 1);
+    uint32_t code = bench.status_writes().back().words[3] & 0xFF;
+    bench.check(code == ldm::kOk, "opcode %u: status 0x%08x, expected OK", op, bench.status_writes().back().words[3]);
     clear_error_and_resume(bench);
   }
 

@@ -1,0 +1,385 @@
+#include <algorithm>
+#include <set>
+
+#include "train_jobs.h"
+
+namespace {
+
+// Runs BACKWARD over the lists, then UPDATE, and compares both images.
+void backward_update(Bench& bench, const TrainTable& table, Gather& lists, const char* what) {
+  write_gradients(bench, lists, table.dim);
+  uint32_t index = bench.producer();
+  write_backward(bench, index, lists, bench.rng());
+  write_update(bench, index + 1, table.number, bench.rng());
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
+  bench.check(!bench.model.slots_held(), "%s: the model kept slots after UPDATE", what);
+  compare_images(bench, what);
+}
+
+void clear_and_resume(Bench& bench) {
+  bench.sync_model();
+  bench.clear_errors();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.resume();
+}
+
+void expect_failure(Bench& bench, uint32_t code, const char* what) {
+  bench.check(last_code(bench) == code, "%s: status 0x%08x, expected code 0x%02x", what, last_word(bench, 3), code);
+  bench.tick(4);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusHalted) != 0, "%s: STATUS 0x%08x without HALTED", what, status);
+  bench.check(bench.irq_error(), "%s: irq_error low", what);
+  bench.check_error_registers();
+}
+
+Gather lists_in(uint32_t slot, const TrainTable& table, uint32_t pool) {
+  Gather lists = gather_slot(slot);
+  lists.table = table.number;
+  lists.pool = pool;
+  return lists;
+}
+
+}  // namespace
+
+// BASIC
+LDM_TEST(train_basic, 601) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  TrainTable table = train_table(bench.rng, 0, 8, 64, 0);
+  write_train_table(bench, table);
+  fill_train_table(bench, table);
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
+  bags_from_lengths(bench, lists, {3, 5, 2, 4}, table.rows);
+  write_lists(bench, lists);
+  write_gradients(bench, lists, table.dim);
+
+  write_backward(bench, 0, lists, 0x1234);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusSlots) != 0, "STATUS 0x%08x: SLOTS low after BACKWARD", status);
+  compare_images(bench, "after BACKWARD");
+
+  std::set<uint32_t> distinct(lists.idx.begin(), lists.idx.end());
+  write_update(bench, 1, table.number, 0x1234);
+  run_jobs(bench, 1);
+  bench.check(last_word(bench, 1) == distinct.size(), "UPDATE COUNT %u, expected %zu rows", last_word(bench, 1),
+              distinct.size());
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusSlots) == 0, "STATUS 0x%08x: SLOTS high after UPDATE", status);
+  bench.finish();
+}
+
+// POOLING MODES, DIMS AND OPTIMIZERS
+LDM_TEST(train_modes, 602) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  bench.ahb.set_waits(20, 3);
+  const uint32_t dims[] = {8, 16, 32, 64, 128};
+  uint32_t number = 0;
+  for (uint32_t dim : dims)
+    for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        TrainTable table = train_table(bench.rng, number % 8, dim, 120, optimizer, 2 * (number % 2));
+        write_train_table(bench, table);
+        fill_train_table(bench, table);
+        Gather lists = lists_in(number % 4, table, pool);
+        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
+        write_lists(bench, lists);
+        char what[64];
+        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
+        backward_update(bench, table, lists, what);
+        number++;
+      }
+  bench.finish();
+}
+
+// REPEATED ROWS AND EVICTION
+LDM_TEST(train_repeat_evict, 603) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  bench.ahb.set_waits(25, 4);
+  const uint32_t dims[] = {8, 16, 32, 128};
+  for (uint32_t n = 0; n < 4; n++) {
+    uint32_t dim = dims[n];
+    TrainTable table = train_table(bench.rng, n, dim, 2048, n % 2);
+    write_train_table(bench, table);
+    fill_train_table(bench, table);
+    std::vector<uint32_t> set = rows_in_set(table, 3, 9);
+    uint32_t a = set[0];
+
+    // A 32 times, the set filled, A evicted, A 32 times again, then A hit and
+    // evicted by the next lookups of the same bag
+    std::vector<std::vector<uint32_t>> bags;
+    bags.push_back(std::vector<uint32_t>(32, a));
+    bags.push_back({set[1], set[2], set[3]});
+    bags.push_back({set[4]});
+    bags.push_back(std::vector<uint32_t>(32, a));
+    bags.push_back({a, set[5], set[6], set[7], set[8], a});
+    std::vector<uint32_t> mixed;
+    for (uint32_t i = 0; i < 32; i++) mixed.push_back(i % 2 ? a : set[1 + bench.rng() % 8]);
+    bags.push_back(mixed);
+
+    // The whole window, so A leaves it whatever the set
+    std::vector<uint32_t> sweep;
+    uint32_t window = ldm::train::window(dim);
+    for (uint32_t row = 0; row < table.rows && bags.size() < 40; row++) {
+      sweep.push_back(row);
+      if (sweep.size() == 32) {
+        bags.push_back(sweep);
+        sweep.clear();
+      }
+      if (row > 2 * window) break;
+    }
+    bags.push_back(std::vector<uint32_t>(32, a));
+
+    uint32_t pool = n % 3;
+    Gather lists = lists_in(pool, table, pool);
+    bags_of_rows(bench, lists, bags);
+    char what[64];
+    std::snprintf(what, sizeof what, "dim %u pool %u", dim, pool);
+    backward_update(bench, table, lists, what);
+  }
+
+  // One set thrashed by twelve rows at dim 8
+  TrainTable table = train_table(bench.rng, 5, 8, 4096, 1);
+  write_train_table(bench, table);
+  fill_train_table(bench, table);
+  std::vector<uint32_t> set = rows_in_set(table, 17, 12);
+  std::vector<std::vector<uint32_t>> bags;
+  for (uint32_t b = 0; b < 12; b++) {
+    std::vector<uint32_t> bag;
+    uint32_t lookups = 1 + bench.rng() % 32;
+    for (uint32_t i = 0; i < lookups; i++) bag.push_back(set[bench.rng() % set.size()]);
+    bags.push_back(bag);
+  }
+  Gather lists = lists_in(3, table, ldm::kPoolWeighted);
+  bags_of_rows(bench, lists, bags);
+  backward_update(bench, table, lists, "thrashed set");
+  bench.finish();
+}
+
+// FIRST JOB AFTER RESET
+LDM_TEST(train_first_after_reset, 604) {
+  // The bench leaves reset from a random initial state, so this BACKWARD is
+  // the first job the tag store sees.
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  TrainTable table = train_table(bench.rng, 0, 16, 1024, 0);
+  write_train_table(bench, table);
+  fill_train_table(bench, table);
+  Gather lists = lists_in(0, table, ldm::kPoolMean);
+  random_bags(bench, lists, 8, 1, 32, 300, 0);
+  write_lists(bench, lists);
+  backward_update(bench, table, lists, "first job");
+
+  // Reset in the middle of a BACKWARD with evictions
+  bench.ahb.set_waits(30, 3);
+  Gather busy = lists_in(1, table, ldm::kPoolSum);
+  std::vector<uint32_t> set = rows_in_set(table, 9, 10);
+  std::vector<std::vector<uint32_t>> bags;
+  for (uint32_t b = 0; b < 40; b++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t i = 0; i < 16; i++) bag.push_back(set[bench.rng() % set.size()]);
+    bags.push_back(bag);
+  }
+  bags_of_rows(bench, busy, bags);
+  write_gradients(bench, busy, table.dim);
+  write_backward(bench, bench.producer(), busy, 77);
+  bench.doorbell(1);
+  bench.tick(2500 + bench.rng() % 2000);
+  bench.wait_until([&] { return bench.ahb.data_phase_pending(); }, 1000, "data phase to reset in");
+  bench.assert_reset();
+  bench.tick(3);
+  bench.release_reset();
+  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
+
+  // Software restores the table and starts again
+  fill_train_table(bench, table);
+  bench.reg_write(ldm::kRegCtrl, 0);
+  standard_setup(bench, 4);
+  Gather again = lists_in(2, table, ldm::kPoolWeighted);
+  random_bags(bench, again, 6, 1, 32, table.rows, 0);
+  write_lists(bench, again);
+  backward_update(bench, table, again, "after a mid-job reset");
+  bench.finish();
+}
+
+// FAILURES
+LDM_TEST(train_errors, 605) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  bench.ahb.set_waits(15, 2);
+
+  // Bus error in the middle of a row write-back of UPDATE
+  TrainTable sgd = train_table(bench.rng, 0, 8, 256, 0);
+  write_train_table(bench, sgd);
+  fill_train_table(bench, sgd);
+  std::vector<uint32_t> rows;
+  for (uint32_t row = 0; row < 40; row++) rows.push_back(row);
+  std::shuffle(rows.begin(), rows.end(), bench.rng);
+  Gather lists = lists_in(0, sgd, ldm::kPoolSum);
+  bags_of_rows(bench, lists, {std::vector<uint32_t>(rows.begin(), rows.begin() + 20),
+                              std::vector<uint32_t>(rows.begin() + 20, rows.end())});
+  write_gradients(bench, lists, sgd.dim);
+  write_backward(bench, bench.producer(), lists, 5);
+  run_jobs(bench, 1);
+  // Rows below 64 take way 0 of their own set at dim 8, so UPDATE visits them in row order
+  uint32_t victim = 15;
+  bench.inject_write_error(sgd.row_address(victim) + 4, 4);
+  write_update(bench, bench.producer(), sgd.number, 6);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
+  bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0), victim);
+  compare_images(bench, "after the row write error");
+  restore_row(bench, sgd, victim);
+  clear_and_resume(bench);
+  write_update(bench, bench.producer(), sgd.number, 7);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write error: status 0x%08x", last_word(bench, 3));
+  compare_images(bench, "after the second UPDATE");
+
+  // Adagrad state word write error
+  TrainTable ada = train_table(bench.rng, 1, 16, 128, 1);
+  write_train_table(bench, ada);
+  fill_train_table(bench, ada);
+  Gather ada_lists = lists_in(1, ada, ldm::kPoolMean);
+  bags_of_rows(bench, ada_lists, {{3, 9, 27, 40}, {41, 3, 100, 101, 102}, {7}});
+  write_gradients(bench, ada_lists, ada.dim);
+  write_backward(bench, bench.producer(), ada_lists, 11);
+  run_jobs(bench, 1);
+  bench.inject_write_error(ada.state_address(40), 4);
+  write_update(bench, bench.producer(), ada.number, 12);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kWriteError, "state write error");
+  restore_row(bench, ada, 40);
+  clear_and_resume(bench);
+  write_update(bench, bench.producer(), ada.number, 13);
+  run_jobs(bench, 1);
+  compare_images(bench, "after the state write error");
+
+  // Write error on an eviction in mid-BACKWARD, then the job continued from
+  // the reported bag and lookup
+  TrainTable evict = train_table(bench.rng, 2, 8, 4096, 0);
+  write_train_table(bench, evict);
+  fill_train_table(bench, evict);
+  std::vector<uint32_t> set = rows_in_set(evict, 21, 8);
+  Gather first = lists_in(2, evict, ldm::kPoolWeighted);
+  bags_of_rows(bench, first, {{set[0], set[1], set[2], set[3]}, {7, set[4], set[5], 8, set[6]}, {set[1], 9}});
+  write_gradients(bench, first, evict.dim);
+  bench.inject_write_error(evict.row_address(set[1]), 4);
+  write_backward(bench, bench.producer(), first, 21);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kWriteError, "eviction write error");
+  bench.check(last_word(bench, 0) == set[1], "eviction write error: ITEM %u, expected row %u", last_word(bench, 0),
+              set[1]);
+  uint32_t count = last_word(bench, 1);
+  uint32_t lookup = last_word(bench, 2);
+  bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,
+              lookup);
+  restore_row(bench, evict, set[1]);
+  clear_and_resume(bench);
+  first.start = count | (lookup << 16);
+  write_backward(bench, bench.producer(), first, 22);
+  write_update(bench, bench.producer() + 1, evict.number, 23);
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the continued BACKWARD: status 0x%08x",
+              last_word(bench, 3));
+  compare_images(bench, "after the continued BACKWARD");
+
+  // Table mismatch, then UPDATE with an empty slot buffer
+  Gather other = lists_in(3, sgd, ldm::kPoolSum);
+  random_bags(bench, other, 3, 1, 6, sgd.rows, 0);
+  write_lists(bench, other);
+  write_gradients(bench, other, sgd.dim);
+  write_backward(bench, bench.producer(), other, 31);
+  run_jobs(bench, 1);
+  Gather wrong = lists_in(4, ada, ldm::kPoolSum);
+  random_bags(bench, wrong, 2, 1, 4, ada.rows, 0);
+  write_lists(bench, wrong);
+  write_backward(bench, bench.producer(), wrong, 32);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kTableMismatch, "BACKWARD of another table");
+  clear_and_resume(bench);
+  write_update(bench, bench.producer(), ada.number, 33);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kTableMismatch, "UPDATE of another table");
+  clear_and_resume(bench);
+  write_update(bench, bench.producer(), sgd.number, 34);
+  write_update(bench, bench.producer() + 1, sgd.number, 35);
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 0,
+              "UPDATE of an empty slot buffer: status 0x%08x COUNT %u", last_word(bench, 3), last_word(bench, 1));
+
+  // Abort at a bag boundary, then the rest of the job and UPDATE
+  TrainTable wide = train_table(bench.rng, 3, 32, 3000, 1, 2, 70);
+  write_train_table(bench, wide);
+  fill_train_table(bench, wide);
+  Gather long_job = lists_in(5, wide, ldm::kPoolMean);
+  random_bags(bench, long_job, 60, 8, 32, wide.rows, 5);
+  write_lists(bench, long_job);
+  write_gradients(bench, long_job, wide.dim);
+  write_backward(bench, bench.producer(), long_job, 41);
+  size_t before = bench.status_count();
+  bench.doorbell(1);
+  bench.tick(3000 + bench.rng() % 3000);
+  bench.abort_job();
+  bench.wait_jobs(before + 1);
+  uint32_t code = last_code(bench);
+  bench.check(code == ldm::kAborted, "abort: status 0x%08x", last_word(bench, 3));
+  if (code == ldm::kAborted) {
+    expect_failure(bench, ldm::kAborted, "abort");
+    clear_and_resume(bench);
+    long_job.start = last_word(bench, 1) | (last_word(bench, 2) << 16);
+    write_backward(bench, bench.producer(), long_job, 42);
+    run_jobs(bench, 1);
+  }
+  write_update(bench, bench.producer(), wide.number, 43);
+  run_jobs(bench, 1);
+  compare_images(bench, "after the aborted BACKWARD");
+  bench.finish();
+}
+
+// Q-CHANNEL WHILE THE SLOT BUFFER HOLDS GRADIENTS
+LDM_TEST(train_q_slots, 606) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  TrainTable table = train_table(bench.rng, 0, 24, 200, 1);
+  write_train_table(bench, table);
+  fill_train_table(bench, table);
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
+  random_bags(bench, lists, 4, 1, 8, table.rows, 0);
+  write_lists(bench, lists);
+  write_gradients(bench, lists, table.dim);
+  write_backward(bench, 0, lists, 3);
+  run_jobs(bench, 1);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.tick(20);
+
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == ldm::kStatusSlots, "STATUS 0x%08x with gradients held, expected SLOTS alone", status);
+  bench.check(bench.qactive(), "QACTIVE low while the slot buffer holds gradients");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kDenied, "Q-channel request accepted with gradients held");
+  bench.tick(40);
+  bench.check(bench.qdeny(), "QDENY dropped with QREQn low");
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
+
+  write_update(bench, 1, table.number, 4);
+  run_jobs(bench, 1);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.tick(20);
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == 0, "STATUS 0x%08x after UPDATE, expected 0", status);
+  bench.check(!bench.qactive(), "QACTIVE high with the slot buffer empty");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kAccepted, "Q-channel request denied after UPDATE");
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn(); }, 100, "Q-channel return to run");
+  compare_images(bench, "end");
+  bench.finish();
+}
