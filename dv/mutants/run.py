@@ -4,10 +4,14 @@ import os
 import shutil
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 BUILD_TIMEOUT_S = 900
 TEST_TIMEOUT_S = 300
+MOVE_LINES = 40
+ADDED = "killed by "
 
 
 # BENCHES
@@ -22,8 +26,28 @@ def gather_command(copy, name):
     return [os.path.join(copy, "build", "gather_tb", config, "Vtb_gather"), f"+test={test}", "+seed=1"]
 
 
+def top_build(name):
+    return ["build/top/obj/Vtb_lq"]
+
+
+def top_command(copy, name):
+    return [os.path.join(copy, "build", "top", "obj", "Vtb_lq"), f"+test={name}"]
+
+
+def select_build(bench):
+    return lambda name: [f"build/select_tb/{bench}/obj/Vtb_{bench}"]
+
+
+def select_command(bench):
+    return lambda copy, name: [os.path.join(copy, "build", "select_tb", bench, "obj", f"Vtb_{bench}"),
+                               f"+test={name}", "+seed=1"]
+
+
 BENCHES = {
     "gather": {"build": gather_build, "command": gather_command},
+    "top": {"build": top_build, "command": top_command},
+    "topk": {"build": select_build("topk"), "command": select_command("topk")},
+    "pkt": {"build": select_build("pkt"), "command": select_command("pkt")},
 }
 
 
@@ -50,14 +74,24 @@ def copy_tree(root, copy):
     shutil.copytree(root, copy, ignore=ignore, symlinks=True)
 
 
+def find_line(lines, row):
+    """Returns the index of the row's line, following it where edits above have moved it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    moved = [i for i in range(max(0, index - MOVE_LINES), min(len(lines), index + MOVE_LINES + 1))
+             if lines[i].strip() == row["old"]]
+    return min(moved, key=lambda i: abs(i - index)) if moved else None
+
+
 def apply_row(copy, row):
     path = os.path.join(copy, row["file"])
     if not os.path.exists(path):
         return "file gone"
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(lines, row)
+    if index is None:
         return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -66,20 +100,64 @@ def apply_row(copy, row):
     return None
 
 
-def run(command, cwd, timeout, log):
+def read_settled(path):
+    """Maps a surviving row to how it was settled: proved equivalent or waived."""
+    settled = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle.read().splitlines()[1:]:
+                if line.strip():
+                    fields = line.split("\t")
+                    settled[fields[0]] = fields[1]
+    return settled
+
+
+def run(command, cwd, timeout, log, env=None):
     try:
-        result = subprocess.run(command, cwd=cwd, capture_output=True, text=True, timeout=timeout, check=False)
+        result = subprocess.run(command, cwd=cwd, capture_output=True, text=True, timeout=timeout, check=False,
+                                env=env)
     except subprocess.TimeoutExpired:
         with open(log, "a") as handle:
             handle.write(f"$ {' '.join(command)}\nwall-clock time-out after {timeout} s\n")
-        return None, ""
+        return None, "", ""
     with open(log, "a") as handle:
         handle.write(f"$ {' '.join(command)}\n{result.stdout}{result.stderr}\n")
-    return result.returncode, result.stdout
+    return result.returncode, result.stdout, result.stderr
 
 
-def check(root, work, row, make):
-    """Returns the verdict of one row, or of the unmutated tree when row has no id."""
+def make_env():
+    """Keeps the caller's make variables (BUILD above all) out of the copy's build."""
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
+def build(copy, bench, test, make, jobs, log):
+    command = [make, "-C", copy, "--no-print-directory", "BUILD=build", f"JOBS={jobs}"] + bench["build"](test)
+    code, _, _ = run(command, copy, BUILD_TIMEOUT_S, log, make_env())
+    if code is None:
+        return "build time-out"
+    return None if code == 0 else "does not build"
+
+
+def verdict_of(bench, copy, test, log):
+    code, output, errors = run(bench["command"](copy, test), copy, TEST_TIMEOUT_S, log)
+    lines = output.strip().splitlines()
+    last = lines[-1] if lines else ""
+    stops = [line for line in lines + errors.splitlines() if line.startswith("FAIL") or "Assertion failed" in line]
+    if code is None:
+        return "time-out", ""
+    if code == 0 and last.startswith("PASS"):
+        return "survived", last
+    # A failed assertion stops the simulator before the bench prints its result.
+    if code != 0 and (stops or code < 0):
+        return "killed", stops[-1] if stops else f"signal {-code}"
+    return "no verdict", last
+
+
+def check_row(root, work, row, make, jobs):
+    """Applies one row to its own copy, builds the bench of its catching test and runs that test."""
     bench_name, _, test = row["test"].partition(":")
     bench = BENCHES.get(bench_name)
     if bench is None:
@@ -89,24 +167,33 @@ def check(root, work, row, make):
     if os.path.exists(log):
         os.remove(log)
     copy_tree(root, copy)
-    if row.get("file"):
-        problem = apply_row(copy, row)
+    problem = apply_row(copy, row)
+    if problem:
+        return problem, ""
+    problem = build(copy, bench, test, make, jobs, log)
+    if problem:
+        return problem, ""
+    return verdict_of(bench, copy, test, log)
+
+
+def check_baseline(root, work, key, tests, make, jobs):
+    """Builds one unmutated bench and runs every catching test that it serves."""
+    bench_name, target = key
+    bench = BENCHES[bench_name]
+    label = "base." + "_".join(part.replace("/", "_") for part in target)
+    copy = os.path.join(work, label)
+    log = os.path.join(work, label + ".log")
+    if os.path.exists(log):
+        os.remove(log)
+    copy_tree(root, copy)
+    problem = build(copy, bench, tests[0].partition(":")[2], make, jobs, log)
+    results = {}
+    for test in tests:
         if problem:
-            return problem, ""
-    code, _ = run([make, "-C", copy, "--no-print-directory"] + bench["build"](test), root, BUILD_TIMEOUT_S, log)
-    if code is None:
-        return "build time-out", ""
-    if code != 0:
-        return "does not build", ""
-    code, output = run(bench["command"](copy, test), copy, TEST_TIMEOUT_S, log)
-    last = output.strip().splitlines()[-1] if output.strip() else ""
-    if code is None:
-        return "time-out", ""
-    if code == 0 and last.startswith("PASS"):
-        return "survived", last
-    if last.startswith("FAIL") or code < 0:
-        return "killed", last or f"signal {-code}"
-    return "no verdict", last
+            results[test] = (problem, "")
+        else:
+            results[test] = verdict_of(bench, copy, test.partition(":")[2], log)
+    return copy, results
 
 
 def main():
@@ -115,6 +202,8 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--work", required=True, help="folder for the copies and logs")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--jobs", type=int, default=0, help="rows run at once, default half the CPUs")
+    parser.add_argument("--settled", default="", help="survivors proved equivalent or waived")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("ids", nargs="*", help="rows to run, default all")
     args = parser.parse_args()
@@ -123,33 +212,70 @@ def main():
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     rows = [row for row in read_table(args.table) if not args.ids or row["id"] in args.ids]
+    cpus = os.cpu_count() or 2
+    parallel = args.jobs or max(1, cpus // 2)
+    build_jobs = max(1, cpus // parallel)
+    begin = time.time()
 
-    # Every catching test must pass on the unmutated tree first.
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        verdict, detail = check(root, work, {"id": "base." + test.replace(":", "."), "test": test, "file": ""},
-                                args.make)
-        baseline[test] = verdict
-        print(f"baseline {test}: {'passes' if verdict == 'survived' else verdict} {detail}")
-
-    counts = {}
+    # A row that survived its own test may name a test added to kill it, which
+    # then runs in place of its own test.
+    settled = read_settled(args.settled)
+    added = {row["id"]: settled[row["id"]][len(ADDED):] for row in rows
+             if settled.get(row["id"], "").startswith(ADDED)}
     for row in rows:
-        if baseline[row["test"]] != "survived":
-            verdict, detail = "test fails unmutated", ""
-        else:
-            verdict, detail = check(root, work, row, args.make)
-        counts[verdict] = counts.get(verdict, 0) + 1
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']} {verdict} "
-              f"({row['test']}) {detail}")
-        sys.stdout.flush()
+        if row["id"] in added:
+            row["test"] = added[row["id"]]
+
+    # Every catching test must pass on the unmutated tree first, one build per bench.
+    groups = {}
+    for row in rows:
+        bench_name, _, test = row["test"].partition(":")
+        if bench_name not in BENCHES:
+            continue
+        key = (bench_name, tuple(BENCHES[bench_name]["build"](test)))
+        groups.setdefault(key, [])
+        if row["test"] not in groups[key]:
+            groups[key].append(row["test"])
+    baseline = {}
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        futures = [pool.submit(check_baseline, root, work, key, tests, args.make, build_jobs)
+                   for key, tests in sorted(groups.items())]
+        for future in futures:
+            copy, results = future.result()
+            for test, (verdict, detail) in sorted(results.items()):
+                baseline[test] = verdict
+                print(f"baseline {test}: {'passes' if verdict == 'survived' else verdict} {detail}")
+            if not args.keep:
+                shutil.rmtree(copy, ignore_errors=True)
+    sys.stdout.flush()
+
+    def one(row):
+        if baseline.get(row["test"]) != "survived":
+            verdict = "unknown bench" if row["test"] not in baseline else "test fails unmutated"
+            return verdict, ""
+        verdict, detail = check_row(root, work, row, args.make, build_jobs)
         if not args.keep:
             shutil.rmtree(os.path.join(work, row["id"]), ignore_errors=True)
-    if not args.keep:
-        for test in baseline:
-            shutil.rmtree(os.path.join(work, "base." + test.replace(":", ".")), ignore_errors=True)
+        return verdict, detail
+
+    counts = {}
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        futures = {pool.submit(one, row): row for row in rows}
+        for future in as_completed(futures):
+            row = futures[future]
+            verdict, detail = future.result()
+            if verdict == "killed" and row["id"] in added:
+                verdict = "killed by an added test"
+            elif verdict == "survived" and row["id"] in settled:
+                verdict = f"survived, {settled[row['id']]}"
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']} {verdict} "
+                  f"({row['test']}) {detail}")
+            sys.stdout.flush()
 
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) or "no rows")
-    return 0 if all(verdict == "killed" for verdict in counts) else 1
+    print(f"{len(rows)} rows in {time.time() - begin:.0f} s, {parallel} at once")
+    return 0 if all(verdict.startswith(("killed", "survived, ")) for verdict in counts) else 1
 
 
 if __name__ == "__main__":

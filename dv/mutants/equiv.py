@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run import apply_row, read_table  # noqa: E402
+
+TIMEOUT_S = 600
+
+
+def file_list(root, path):
+    """Returns the Verilog files of a .f list, as absolute paths."""
+    files = []
+    with open(os.path.join(root, path)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line and not line.startswith(("+", "-")):
+                files.append(os.path.join(root, line))
+    return files
+
+
+def top_module(path):
+    with open(path) as handle:
+        match = re.search(r"^\s*module\s+(\w+)", handle.read(), re.MULTILINE)
+    return match.group(1)
+
+
+def script(files, include, top):
+    return "\n".join([f"read_verilog -sv -I{include} {name}" for name in files] + [f"prep -top {top}", ""])
+
+
+def prove(root, work, row, files, include):
+    """Proves the mutated unit equal to the original with eqy and returns the verdict."""
+    folder = os.path.join(work, row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    original = os.path.join(root, row["file"])
+    mutated = os.path.join(folder, os.path.basename(row["file"]))
+    shutil.copy(original, mutated)
+    problem = apply_row(folder, dict(row, file=os.path.basename(row["file"])))
+    if problem:
+        return problem
+    top = top_module(original)
+    gate_files = [mutated if name == original else name for name in files]
+    config = os.path.join(folder, "mutant.eqy")
+    with open(config, "w") as handle:
+        handle.write("[gold]\n" + script(files, include, top) + "\n")
+        handle.write("[gate]\n" + script(gate_files, include, top) + "\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+    log = os.path.join(folder, "eqy.log")
+    try:
+        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(folder, "eqy")], cwd=folder,
+                                capture_output=True, text=True, timeout=TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    with open(log, "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent"
+    return f"not proved (exit {result.returncode}, log {log})"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--files", default="rtl/ldm_lq.f")
+    parser.add_argument("--include", default="rtl/include")
+    parser.add_argument("ids", nargs="+")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+    files = file_list(root, args.files)
+    include = os.path.join(root, args.include)
+    verdicts = []
+    for row in read_table(args.table):
+        if row["id"] in args.ids:
+            verdict = prove(root, work, row, files, include)
+            verdicts.append(verdict)
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+            sys.stdout.flush()
+    return 0 if verdicts and all(verdict == "equivalent" for verdict in verdicts) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
