@@ -22,7 +22,7 @@ MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
 
 SDC := syn/ldm_lq.sdc
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments model synth mutants clean
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments model synth mutants coverage formal clean
 
 all: lint elab test
 
@@ -33,9 +33,13 @@ help:
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
+	@echo "make coverage line and branch coverage over every bench"
+	@echo "make formal   bounded proofs of the read engine and the slot pipeline"
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
+include formal/formal.mk
 
 # LINT
 lint: lint-verilator lint-slang

@@ -1,0 +1,49 @@
+# Formal proofs of the read engine and the slot pipeline. Each task runs in
+# its own work folder, and the tasks run in parallel.
+
+ifndef FORMAL_MK
+FORMAL_MK := 1
+
+SBY ?= sby
+
+FORMAL_DIR    := $(BUILD)/formal
+FORMAL_GATHER := ids hazard beats order slots words
+FORMAL_GACC   := interlock order
+
+GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv rtl/wrap/ldm_ram_2p.v \
+  rtl/core/ldm_gather.v rtl/core/ldm_gather_req.v rtl/core/ldm_gather_align.v
+GACC_FV_SRC   := formal/ldm_gacc.sby formal/ldm_gacc_fv.sv formal/ldm_macro_2p_1024x32.v \
+  rtl/wrap/ldm_fifo.v rtl/wrap/ldm_ram_2p.v rtl/core/ldm_mul16.v rtl/core/ldm_idx_fifo.v \
+  rtl/core/ldm_gacc.v rtl/core/ldm_gacc_fetch.v rtl/core/ldm_gacc_lane_i16.v
+
+FORMAL_RESULTS := $(FORMAL_GATHER:%=$(FORMAL_DIR)/gather_%.result) \
+  $(FORMAL_GACC:%=$(FORMAL_DIR)/gacc_%.result)
+
+.PHONY: formal formal-runs
+
+formal:
+	$(MAKE) --no-print-directory -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) -f formal/formal.mk \
+	  formal-runs
+	@cat $(FORMAL_RESULTS)
+
+formal-runs: $(FORMAL_RESULTS)
+
+# sby leaves a file named after the outcome in the work folder, and only
+# PASS counts.
+$(FORMAL_DIR)/gather_%.result: $(GATHER_FV_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/gather_$* ldm_gather.sby $* \
+	  >$(abspath $(FORMAL_DIR))/gather_$*.log 2>&1 || true
+	@test -f $(FORMAL_DIR)/gather_$*/PASS || { tail -n 20 $(FORMAL_DIR)/gather_$*.log; \
+	  echo "gather $*: FAIL"; exit 1; }
+	@echo "gather $*: PASS" >$@
+
+$(FORMAL_DIR)/gacc_%.result: $(GACC_FV_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/gacc_$* ldm_gacc.sby $* \
+	  >$(abspath $(FORMAL_DIR))/gacc_$*.log 2>&1 || true
+	@test -f $(FORMAL_DIR)/gacc_$*/PASS || { tail -n 20 $(FORMAL_DIR)/gacc_$*.log; \
+	  echo "gacc $*: FAIL"; exit 1; }
+	@echo "gacc $*: PASS" >$@
+
+endif

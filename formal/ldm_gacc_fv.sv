@@ -1,0 +1,324 @@
+// Formal environment and properties of the slot pipeline, bound into ldm_gacc and its lanes.
+module ldm_gacc_fv #(
+    parameter int LANES = 2,
+    parameter int LAT   = 7,
+    parameter int GGW   = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       job_go,
+    input logic [3:0] job_op,
+    input logic [7:0] desc_dim,
+    input logic [7:0] cfg_dim,
+    input logic       active,
+    input logic       gacc_busy,
+
+    input logic        so_valid,
+    input logic        so_ready,
+    input logic        so_kind,
+    input logic [ 7:0] so_slot,
+    input logic [15:0] so_row,
+    input logic        so_first,
+    input logic        so_flush,
+    input logic [15:0] so_weight,
+    input logic [ 5:0] so_count,
+    input logic        so_last,
+    input logic        so_end,
+
+    input logic        ro_valid,
+    input logic        ro_ready,
+    input logic [15:0] ro_row,
+    input logic [ 7:0] ro_slot,
+    input logic        ro_first,
+    input logic        ro_last,
+    input logic        ro_flush,
+    input logic        ro_end,
+
+    input logic [     LAT:1] x_valid,
+    input logic [LANES+28:0] ctl4,
+    input logic [LANES+28:0] ctl5,
+    input logic [LANES+28:0] ctl6,
+    input logic [LANES+28:0] out_ctl,
+    input logic              ro_push,
+    input logic              ro_in_ready,
+    input logic [  GGW-1:0] cfg_groups_m1
+);
+
+  // CONTROL VECTOR FIELDS
+  localparam int C_ROW = 0;
+  localparam int C_SLOT = 16;
+  localparam int C_GFIRST = 24 + LANES;
+  localparam int C_GLAST = C_GFIRST + 1;
+  localparam int C_FLUSH = C_GLAST + 1;
+  localparam int C_KIND = C_FLUSH + 1;
+  localparam logic [1:0] K_READOUT = 2'd1;
+  localparam logic [1:0] K_END = 2'd2;
+
+  // RESET
+  logic start = 1'b1;
+  logic checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    start    <= 1'b0;
+    checking <= !start;
+  end
+
+  always_comb begin
+    if (start) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // JOBS
+  // A job starts only on an idle unit, with a legal row size.
+  always_comb begin
+    if (job_go) begin
+      assume (!gacc_busy);
+      assume (desc_dim >= 8'd8 && desc_dim <= 8'd128);
+    end
+  end
+
+  // SLOT OPERATIONS
+  // The deduplicator sends operations only inside a job and up to its end
+  // entry, and only slots of the window the row size allows.
+  logic       so_wait_q;
+  logic [50:0] so_payload_q;
+  logic       end_sent;
+  wire [50:0] so_payload = {
+    so_kind, so_slot, so_row, so_first, so_flush, so_weight, so_count, so_last, so_end
+  };
+  wire so_take = so_valid && so_ready;
+  wire [7:0] window = (cfg_dim <= 8'd32) ? 8'd255 : (cfg_dim <= 8'd64) ? 8'd127 : 8'd63;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      so_wait_q <= 1'b0;
+      end_sent  <= 1'b0;
+    end else begin
+      so_wait_q <= so_valid && !so_ready;
+      if (job_go) end_sent <= 1'b0;
+      else if (so_take && so_end) end_sent <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) so_payload_q <= so_payload;
+
+  always_comb begin
+    if (so_valid) begin
+      assume (active && !job_go && !end_sent);
+      assume (so_end || so_slot <= window);
+    end
+    if (so_wait_q) assume (so_valid && so_payload == so_payload_q);
+  end
+
+`ifdef FV_INTERLOCK
+  // SLOT INTERLOCK
+  // Two groups of different operations on one slot never sit together
+  // between the slot read (stage 4) and the adder output (stage 6).
+  wire live4 = x_valid[4] && ctl4[C_KIND+:2] != K_END;
+  wire live5 = x_valid[5] && ctl5[C_KIND+:2] != K_END;
+  wire live6 = x_valid[6] && ctl6[C_KIND+:2] != K_END;
+  wire new5 = x_valid[5] && ctl5[C_GFIRST];
+  wire new4 = x_valid[4] && ctl4[C_GFIRST];
+  wire clash45 = live4 && live5 && ctl4[C_SLOT+:8] == ctl5[C_SLOT+:8] && new4;
+  wire clash56 = live5 && live6 && ctl5[C_SLOT+:8] == ctl6[C_SLOT+:8] && new5;
+  wire clash46 = live4 && live6 && ctl4[C_SLOT+:8] == ctl6[C_SLOT+:8] && (new4 || new5);
+
+  always_comb begin
+    if (checking) begin
+      ap_slot_interlock : assert (!clash45 && !clash56 && !clash46);
+    end
+  end
+`endif
+
+`ifdef FV_ORDER
+  // OPERATION ORDER
+  // An operation chosen at acceptance leaves the pipeline after every
+  // operation taken before it, with its own kind, slot and row. A chosen
+  // read-out leaves on the read-out channel after every earlier read-out row
+  // has ended, as one row of the job's group count.
+  logic        pick;  // left undriven, so any acceptance may be chosen
+  logic        marked;
+  logic        mark_done;
+  logic        mark_ro_done;
+  logic [ 4:0] ops_open;
+  logic [ 4:0] ros_open;
+  logic [ 4:0] ahead;
+  logic [ 4:0] ro_ahead;
+  logic        mark_kind;
+  logic [ 7:0] mark_slot;
+  logic [15:0] mark_row;
+  logic        mark_flush;
+  logic [ 7:0] ro_groups;
+  logic        ro_inside;
+
+  wire out_done = x_valid[LAT] && out_ctl[C_GLAST] && out_ctl[C_KIND+:2] != K_END;
+  wire op_in = so_take && !so_end;
+  wire ro_in = op_in && so_kind;
+  wire ro_row_end = ro_valid && ro_ready && ro_last && !ro_end;
+  wire ro_take = ro_valid && ro_ready && !ro_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked       <= 1'b0;
+      mark_done    <= 1'b0;
+      mark_ro_done <= 1'b0;
+      ops_open     <= '0;
+      ros_open     <= '0;
+      ahead        <= '0;
+      ro_ahead     <= '0;
+      mark_kind    <= 1'b0;
+      mark_slot    <= '0;
+      mark_row     <= '0;
+      mark_flush   <= 1'b0;
+      ro_groups    <= '0;
+      ro_inside    <= 1'b0;
+    end else begin
+      ops_open <= ops_open + 5'(op_in) - 5'(out_done);
+      ros_open <= ros_open + 5'(ro_in) - 5'(ro_row_end);
+      if (marked && !mark_done && out_done) begin
+        if (ahead != 0) ahead <= ahead - 5'd1;
+        else mark_done <= 1'b1;
+      end
+      if (marked && mark_kind && !mark_ro_done) begin
+        if (ro_ahead != 0) begin
+          if (ro_row_end) ro_ahead <= ro_ahead - 5'd1;
+        end else if (ro_take) begin
+          ro_inside <= !ro_last;
+          ro_groups <= ro_groups + 8'd1;
+          if (ro_last) mark_ro_done <= 1'b1;
+        end
+      end
+      if (!marked && op_in && pick) begin
+        marked     <= 1'b1;
+        ahead      <= ops_open - 5'(out_done);
+        ro_ahead   <= ros_open - 5'(ro_row_end);
+        mark_kind  <= so_kind;
+        mark_slot  <= so_slot;
+        mark_row   <= so_row;
+        mark_flush <= so_flush;
+      end
+    end
+  end
+
+  wire mark_out = marked && !mark_done && ahead == 0 && out_done;
+  wire mark_ro = marked && mark_kind && !mark_ro_done && ro_ahead == 0 && ro_take;
+
+  always_comb begin
+    if (checking) begin
+      if (out_done) ap_leave_taken : assert (ops_open != 0);
+      if (ro_row_end) ap_readout_taken : assert (ros_open != 0);
+      if (mark_out) begin
+        ap_leave_in_order : assert (out_ctl[C_KIND] == mark_kind &&
+            out_ctl[C_SLOT+:8] == mark_slot && out_ctl[C_ROW+:16] == mark_row);
+      end
+      if (mark_ro) begin
+        ap_readout_in_order : assert (ro_slot == mark_slot && ro_row == mark_row &&
+            ro_flush == mark_flush && ro_first == !ro_inside);
+        ap_readout_length : assert (ro_last == (ro_groups == 8'(cfg_groups_m1)));
+      end
+      if (ro_push) ap_ro_queue_room : assert (ro_in_ready);
+    end
+  end
+`endif
+
+endmodule
+
+// Word-level interlock of one lane.
+module ldm_gacc_lane_fv #(
+    parameter int BANKW = 2,
+    parameter int ADDRW = 10
+) (
+    input logic             rst_n,
+    input logic             read_s2,
+    input logic [BANKW-1:0] bank_s2,
+    input logic [ADDRW-1:0] addr_s2,
+    input logic             valid_s3,
+    input logic             readout_s3,
+    input logic [BANKW-1:0] bank_s3,
+    input logic [ADDRW-1:0] addr_s3,
+    input logic             valid_s4,
+    input logic             readout_s4,
+    input logic [BANKW-1:0] bank_s4,
+    input logic [ADDRW-1:0] addr_s4,
+    input logic             write_s5,
+    input logic [BANKW-1:0] bank_s5,
+    input logic [ADDRW-1:0] addr_s5
+);
+
+  // A read of a word never meets a write of it that is still on its way,
+  // including the write of the same cycle, which the macro returns as unknown.
+  wire hit3 = valid_s3 && !readout_s3 && bank_s3 == bank_s2 && addr_s3 == addr_s2;
+  wire hit4 = valid_s4 && !readout_s4 && bank_s4 == bank_s2 && addr_s4 == addr_s2;
+  wire hit5 = write_s5 && bank_s5 == bank_s2 && addr_s5 == addr_s2;
+
+`ifdef FV_INTERLOCK
+  always_comb begin
+    if (rst_n && read_s2) ap_read_after_write : assert (!hit3 && !hit4 && !hit5);
+  end
+`endif
+
+endmodule
+
+bind ldm_gacc ldm_gacc_fv #(
+    .LANES(LANES),
+    .LAT  (LAT),
+    .GGW  (GGW)
+) u_gacc_fv (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_go       (job_go),
+    .job_op       (job_op),
+    .desc_dim     (desc_dim),
+    .cfg_dim      (cfg_dim),
+    .active       (active),
+    .gacc_busy    (gacc_busy),
+    .so_valid     (so_valid),
+    .so_ready     (so_ready),
+    .so_kind      (so_kind),
+    .so_slot      (so_slot),
+    .so_row       (so_row),
+    .so_first     (so_first),
+    .so_flush     (so_flush),
+    .so_weight    (so_weight),
+    .so_count     (so_count),
+    .so_last      (so_last),
+    .so_end       (so_end),
+    .ro_valid     (ro_valid),
+    .ro_ready     (ro_ready),
+    .ro_row       (ro_row),
+    .ro_slot      (ro_slot),
+    .ro_first     (ro_first),
+    .ro_last      (ro_last),
+    .ro_flush     (ro_flush),
+    .ro_end       (ro_end),
+    .x_valid      (x_valid),
+    .ctl4         (x_ctl[4]),
+    .ctl5         (x_ctl[5]),
+    .ctl6         (x_ctl[6]),
+    .out_ctl      (out_ctl),
+    .ro_push      (ro_push),
+    .ro_in_ready  (ro_in_ready),
+    .cfg_groups_m1(cfg_groups_m1)
+);
+
+bind ldm_gacc_lane_i16 ldm_gacc_lane_fv #(
+    .BANKW(BANKW),
+    .ADDRW(ADDRW)
+) u_lane_fv (
+    .rst_n     (rst_n),
+    .read_s2   (read_s2),
+    .bank_s2   (bank_s2),
+    .addr_s2   (addr_s2),
+    .valid_s3  (valid_s3),
+    .readout_s3(readout_s3),
+    .bank_s3   (bank_s3),
+    .addr_s3   (addr_s3),
+    .valid_s4  (valid_s4),
+    .readout_s4(readout_s4),
+    .bank_s4   (bank_s4),
+    .addr_s4   (addr_s4),
+    .write_s5  (write_s5),
+    .bank_s5   (bank_s5),
+    .addr_s5   (addr_s5)
+);

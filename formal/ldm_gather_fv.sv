@@ -1,0 +1,451 @@
+// Formal environment and properties of the read engine, bound into ldm_gather.
+module ldm_gather_fv #(
+    parameter int NRC         = 3,
+    parameter int BUS_BYTES   = 4,
+    parameter int BURST_BOUND = 1024,
+    parameter int NHAZ        = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NRC-1:0] rd_active,
+
+    input logic [            NRC-1:0] rd_req_valid,
+    input logic [            NRC-1:0] rd_req_ready,
+    input logic [         NRC*32-1:0] rd_req_addr,
+    input logic [          NRC*9-1:0] rd_req_bytes,
+    input logic [            NRC-1:0] rd_rsp_valid,
+    input logic [            NRC-1:0] rd_rsp_ready,
+    input logic [            NRC-1:0] rd_rsp_last,
+
+    input logic [   NHAZ-1:0] haz_valid,
+    input logic [NHAZ*32-1:0] haz_lo,
+    input logic [NHAZ*32-1:0] haz_hi,
+
+    input logic        mem_ar_valid,
+    input logic        mem_ar_ready,
+    input logic [ 2:0] mem_ar_id,
+    input logic [ 3:0] mem_ar_len,
+    input logic        mem_r_valid,
+    input logic        mem_r_ready,
+    input logic [ 2:0] mem_r_id,
+    input logic        mem_r_last,
+
+    input logic                            issue_fire,
+    input logic [                 NRC-1:0] issue_grant,
+    input logic [32-$clog2(BUS_BYTES)-1:0] issue_word,
+    input logic [                     3:0] issue_len,
+    input logic                            issue_last,
+    input logic [                     2:0] free_slot,
+    input logic [                     7:0] slot_busy,
+    input logic [                 NRC-1:0] lacking,
+    input logic [                 NRC-1:0] slot_ok,
+    input logic                            sched_fire,
+    input logic [                 NRC-1:0] sched_grant,
+    input logic [                     2:0] sched_slot,
+    input logic [                     3:0] sched_beat,
+    input logic                            sched_end,
+    input logic                            beat_in,
+    input logic                            op2_valid,
+    input logic [ (NRC > 1 ? $clog2(NRC) : 1)-1:0] op2_client
+);
+
+  localparam int BOFF = $clog2(BUS_BYTES);
+  localparam int WORDW = 32 - BOFF;
+  localparam int NSLOT = 8;
+  localparam int CLIW = (NRC > 1) ? $clog2(NRC) : 1;
+  localparam int BOUND_WORDS = BURST_BOUND / BUS_BYTES;
+  localparam int BOUNDW = $clog2(BOUND_WORDS);
+  localparam int ADDR_LIMIT = 1 << 16;  // client addresses stay below 64 KB
+
+  function automatic logic [CLIW-1:0] client_of(input logic [NRC-1:0] onehot);
+    client_of = '0;
+    for (int k = 0; k < NRC; k++) if (onehot[k]) client_of = client_of | CLIW'(k);
+  endfunction
+
+  // RESET
+  // The first cycle is in reset and the engine runs from the second on.
+  logic start = 1'b1;
+  logic checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    start    <= 1'b0;
+    checking <= !start;
+  end
+
+  always_comb begin
+    if (start) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // JOB SCOPE
+  // The set of active clients is one job's and holds still.
+  logic [NRC-1:0] active_q;
+
+  always_ff @(posedge clk) active_q <= rd_active;
+
+  always_comb if (!start) assume (rd_active == active_q);
+
+  // CLIENT REQUESTS
+  logic [NRC-1:0] req_wait_q;
+  logic [NRC*32-1:0] req_addr_q;
+  logic [NRC*9-1:0] req_bytes_q;
+
+  always_ff @(posedge clk) begin
+    req_wait_q  <= rd_req_valid & ~rd_req_ready;
+    req_addr_q  <= rd_req_addr;
+    req_bytes_q <= rd_req_bytes;
+  end
+
+  for (genvar c = 0; c < NRC; c++) begin : g_req_env
+    wire [31:0] addr = rd_req_addr[32*c+:32];
+    wire [ 8:0] bytes = rd_req_bytes[9*c+:9];
+
+    always_comb begin
+      if (rst_n && rd_req_valid[c]) begin
+        assume (!addr[0] && !bytes[0] && bytes >= 9'd2 && bytes <= 9'd256);
+        assume ({1'b0, addr} + 33'(bytes) <= 33'(ADDR_LIMIT));
+      end
+      if (!start && req_wait_q[c]) begin
+        assume (rd_req_valid[c]);
+        assume (addr == req_addr_q[32*c+:32] && bytes == req_bytes_q[9*c+:9]);
+      end
+    end
+  end
+
+  // HAZARD ENTRIES
+  // The write engine changes an entry's bounds only while it is invalid.
+  logic [NHAZ-1:0] haz_valid_q;
+  logic [NHAZ*32-1:0] haz_lo_q;
+  logic [NHAZ*32-1:0] haz_hi_q;
+
+  always_ff @(posedge clk) begin
+    haz_valid_q <= haz_valid;
+    haz_lo_q    <= haz_lo;
+    haz_hi_q    <= haz_hi;
+  end
+
+  for (genvar e = 0; e < NHAZ; e++) begin : g_haz_env
+    always_comb begin
+      if (!start && haz_valid_q[e] && haz_valid[e]) begin
+        assume (haz_lo[32*e+:32] == haz_lo_q[32*e+:32]);
+        assume (haz_hi[32*e+:32] == haz_hi_q[32*e+:32]);
+      end
+    end
+  end
+
+  // MEMORY MODEL
+  // Responses come only for open IDs, len + 1 beats each, in any order and
+  // interleaving.
+  logic [NSLOT-1:0] id_open;
+  logic [      4:0] id_beats[NSLOT];
+  logic [      4:0] id_len  [NSLOT];
+  wire ar_take = mem_ar_valid && mem_ar_ready;
+  wire r_take = mem_r_valid && mem_r_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_open <= '0;
+      for (int s = 0; s < NSLOT; s++) begin
+        id_beats[s] <= '0;
+        id_len[s]   <= '0;
+      end
+    end else begin
+      if (r_take) begin
+        id_beats[mem_r_id] <= id_beats[mem_r_id] + 5'd1;
+        if (mem_r_last) id_open[mem_r_id] <= 1'b0;
+      end
+      if (ar_take) begin
+        id_open[mem_ar_id]  <= 1'b1;
+        id_beats[mem_ar_id] <= '0;
+        id_len[mem_ar_id]   <= {1'b0, mem_ar_len} + 5'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (mem_r_valid) begin
+      assume (mem_r_ready);
+      assume (id_open[mem_r_id]);
+      assume (mem_r_last == (id_beats[mem_r_id] + 5'd1 == id_len[mem_r_id]));
+    end
+  end
+
+  // SLOT SHADOW
+  logic [CLIW-1:0] slot_owner[NSLOT];
+  logic [     4:0] slot_len  [NSLOT];
+  logic [     4:0] slot_in   [NSLOT];
+  logic [     4:0] slot_out  [NSLOT];
+  logic [     3:0] slot_seq  [NSLOT];
+  logic [     3:0] seq_take  [NRC];
+  logic [     3:0] seq_done  [NRC];
+  logic [     7:0] pending   [NRC];
+  logic [CLIW-1:0] op1_owner;
+  logic [CLIW-1:0] op2_owner;
+  logic            op1_live;
+  logic            op2_live;
+  wire  [CLIW-1:0] issue_client = client_of(issue_grant);
+  wire  [CLIW-1:0] sched_client = client_of(sched_grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NSLOT; s++) begin
+        slot_owner[s] <= '0;
+        slot_len[s]   <= '0;
+        slot_in[s]    <= '0;
+        slot_out[s]   <= '0;
+        slot_seq[s]   <= '0;
+      end
+      for (int k = 0; k < NRC; k++) begin
+        seq_take[k] <= '0;
+        seq_done[k] <= '0;
+        pending[k]  <= '0;
+      end
+      op1_live  <= 1'b0;
+      op2_live  <= 1'b0;
+      op1_owner <= '0;
+      op2_owner <= '0;
+    end else begin
+      if (beat_in) slot_in[mem_r_id] <= slot_in[mem_r_id] + 5'd1;
+      if (sched_fire) slot_out[sched_slot] <= slot_out[sched_slot] + 5'd1;
+      if (sched_fire && sched_end) seq_done[sched_client] <= seq_done[sched_client] + 4'd1;
+      if (issue_fire) begin
+        slot_owner[free_slot] <= issue_client;
+        slot_len[free_slot]   <= {1'b0, issue_len} + 5'd1;
+        slot_in[free_slot]    <= '0;
+        slot_out[free_slot]   <= '0;
+        slot_seq[free_slot]   <= seq_take[issue_client];
+        seq_take[issue_client] <= seq_take[issue_client] + 4'd1;
+      end
+      for (int k = 0; k < NRC; k++) begin
+        pending[k] <= pending[k] + 8'(beat_in && (slot_owner[mem_r_id] == CLIW'(k))) -
+            8'(op2_valid && (op2_client == CLIW'(k)));
+      end
+      op1_live  <= sched_fire;
+      op1_owner <= sched_client;
+      op2_live  <= op1_live;
+      op2_owner <= op1_owner;
+    end
+  end
+
+`ifdef FV_IDS
+  // ID LIFETIME
+  always_comb begin
+    if (checking && ar_take) begin
+      ap_id_not_reused : assert (!id_open[mem_ar_id]);
+      ap_id_reserved : assert (slot_busy[mem_ar_id] &&
+          slot_len[mem_ar_id] == {1'b0, mem_ar_len} + 5'd1);
+    end
+  end
+`endif
+
+`ifdef FV_HAZARD
+  // HAZARD RULE
+  wire [31:0] issue_lo = {issue_word, {BOFF{1'b0}}};
+  wire [31:0] issue_hi = issue_lo + ((32'(issue_len) + 32'd1) << BOFF);
+  logic [NHAZ-1:0] issue_overlap;
+
+  always_comb begin
+    for (int e = 0; e < NHAZ; e++) begin
+      issue_overlap[e] = haz_valid[e] && (issue_lo < haz_hi[32*e+:32]) &&
+          (haz_lo[32*e+:32] < issue_hi);
+    end
+  end
+
+  always_comb begin
+    if (checking && issue_fire) begin
+      ap_no_issue_over_hazard : assert (issue_overlap == '0);
+      ap_inside_bound : assert (32'(issue_word[BOUNDW-1:0]) + 32'(issue_len) < BOUND_WORDS);
+    end
+  end
+`endif
+
+`ifdef FV_BEATS
+  // BEAT ACCOUNTING
+  // Every beat lands in a reserved slot of its burst, is read out once in
+  // beat order, for the slot's owner, and the slot is freed only after its
+  // last beat.
+  always_comb begin
+    if (checking && beat_in) begin
+      ap_beat_to_busy_slot : assert (slot_busy[mem_r_id]);
+      ap_beat_within_len : assert (slot_in[mem_r_id] < slot_len[mem_r_id]);
+    end
+    if (checking && sched_fire) begin
+      ap_read_busy_slot : assert (slot_busy[sched_slot]);
+      ap_read_owner : assert (slot_owner[sched_slot] == sched_client);
+      ap_read_once_in_order : assert ({1'b0, sched_beat} == slot_out[sched_slot]);
+      ap_read_arrived : assert (slot_out[sched_slot] < slot_in[sched_slot]);
+      ap_free_after_last : assert (sched_end == (slot_out[sched_slot] + 5'd1 == slot_len[sched_slot]));
+    end
+    if (checking && op2_valid) begin
+      ap_handed_to_reader : assert (op2_live && op2_client == op2_owner);
+    end
+  end
+
+  // Per client, beats in the engine equal beats owned in slots plus beats in
+  // the read pipeline.
+  logic [7:0] held[NRC];
+
+  always_comb begin
+    for (int k = 0; k < NRC; k++) begin
+      held[k] = 8'(op1_live && op1_owner == CLIW'(k)) + 8'(op2_valid && op2_client == CLIW'(k));
+      for (int s = 0; s < NSLOT; s++) begin
+        if (slot_busy[s] && slot_owner[s] == CLIW'(k))
+          held[k] = held[k] + 8'(slot_in[s]) - 8'(slot_out[s]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NRC; c++) begin : g_count
+    always_comb if (checking) ap_client_beats : assert (pending[c] == held[c]);
+  end
+`endif
+
+`ifdef FV_ORDER
+  // BURST ORDER
+  // A client's bursts cover its requests word by word in request order, and
+  // its slots are read in the order they were reserved.
+  logic [WORDW-1:0] req_start[NRC][2];
+  logic [WORDW-1:0] req_end  [NRC][2];
+  logic [      1:0] req_count[NRC];
+  logic [WORDW-1:0] cursor   [NRC];
+  logic             started  [NRC];
+
+  for (genvar c = 0; c < NRC; c++) begin : g_order
+    wire [31:0] addr = rd_req_addr[32*c+:32];
+    wire [ 8:0] bytes = rd_req_bytes[9*c+:9];
+    wire [31:0] last_byte = addr + 32'(bytes) - 32'd1;
+    wire push = rd_req_valid[c] && rd_req_ready[c];
+    wire taken = issue_fire && issue_grant[c];
+    wire pop = taken && issue_last;
+    wire [WORDW-1:0] head = started[c] ? cursor[c] : req_start[c][0];
+    wire [WORDW-1:0] left = req_end[c][0] - head;
+    wire [WORDW-1:0] to_bound = WORDW'(BOUND_WORDS) - WORDW'(head[BOUNDW-1:0]);
+    wire [WORDW-1:0] expect_beats = (left < 16 && left <= to_bound) ? left :
+        (to_bound < 16) ? to_bound : WORDW'(16);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_count[c] <= '0;
+        started[c]   <= 1'b0;
+      end else begin
+        if (pop) begin
+          req_start[c][0] <= req_start[c][1];
+          req_end[c][0]   <= req_end[c][1];
+        end
+        if (push) begin
+          req_start[c][(pop && req_count[c] != 0) ? req_count[c] - 1 : req_count[c]] <=
+              addr[31:BOFF];
+          req_end[c][(pop && req_count[c] != 0) ? req_count[c] - 1 : req_count[c]] <=
+              last_byte[31:BOFF] + 1'b1;
+        end
+        req_count[c] <= req_count[c] + 2'(push) - 2'(pop);
+        if (taken) begin
+          started[c] <= !issue_last;
+          cursor[c]  <= head + WORDW'(issue_len) + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (checking && push) ap_request_room : assert (req_count[c] < 2 || pop);
+      if (checking && taken) begin
+        ap_burst_has_request : assert (req_count[c] != 0);
+        ap_burst_word : assert (issue_word == head);
+        ap_burst_len : assert (WORDW'(issue_len) + 1'b1 == expect_beats);
+        ap_burst_last : assert (issue_last == (expect_beats == left));
+      end
+      if (checking && sched_fire && sched_grant[c]) begin
+        ap_slot_order : assert (slot_seq[sched_slot] == seq_done[c]);
+      end
+    end
+  end
+`endif
+
+`ifdef FV_SLOTS
+  // SLOT RESERVATION
+  // A client of the job that holds no slot always finds one it may take.
+  for (genvar c = 0; c < NRC; c++) begin : g_reserve
+    always_comb if (checking && lacking[c]) ap_lacking_may_take : assert (slot_ok[c]);
+  end
+
+  int free_after;
+  int lacking_others;
+
+  always_comb begin
+    free_after = 0;
+    for (int s = 0; s < NSLOT; s++) if (!slot_busy[s]) free_after++;
+    free_after = free_after - 1;
+    lacking_others = $countones(lacking & ~issue_grant);
+  end
+
+  always_comb begin
+    if (checking && issue_fire) begin
+      ap_slot_rule : assert (free_after >= lacking_others);
+      ap_take_free_slot : assert (!slot_busy[free_slot]);
+    end
+  end
+`endif
+
+`ifdef FV_WORDS
+  // RESPONSE WORDS
+  // A request chosen at acceptance returns exactly ceil(bytes / BUS_BYTES)
+  // words, after every earlier request of its client has ended.
+  for (genvar c = 0; c < NRC; c++) begin : g_words
+    logic       pick;  // left undriven, so any acceptance may be chosen
+    logic       marked;
+    logic       mark_done;
+    logic [5:0] ahead;
+    logic [5:0] open_requests;
+    logic [6:0] mark_words;
+    logic [6:0] words_seen;
+    wire  [8:0] bytes = rd_req_bytes[9*c+:9];
+    wire        push = rd_req_valid[c] && rd_req_ready[c];
+    wire        rsp = rd_rsp_valid[c] && rd_rsp_ready[c];
+    wire        rsp_end = rsp && rd_rsp_last[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        marked        <= 1'b0;
+        mark_done     <= 1'b0;
+        ahead         <= '0;
+        open_requests <= '0;
+        words_seen    <= '0;
+        mark_words    <= '0;
+      end else begin
+        open_requests <= open_requests + 6'(push) - 6'(rsp_end);
+        if (marked && !mark_done) begin
+          if (ahead != 0) begin
+            if (rsp_end) ahead <= ahead - 6'd1;
+          end else if (rsp) begin
+            words_seen <= words_seen + 7'd1;
+            if (rd_rsp_last[c]) mark_done <= 1'b1;
+          end
+        end
+        if (!marked && push && pick) begin
+          marked     <= 1'b1;
+          ahead      <= open_requests - 6'(rsp_end);
+          mark_words <= 7'((bytes + 9'(BUS_BYTES - 1)) >> BOFF);
+        end
+      end
+    end
+
+    always_comb begin
+      if (checking) begin
+        ap_open_requests_bounded : assert (open_requests <= 6'd20);
+        if (rsp) ap_response_has_request : assert (open_requests != 0);
+        if (marked && !mark_done && ahead == 0 && rsp)
+          ap_words_per_request : assert (rd_rsp_last[c] == (words_seen + 7'd1 == mark_words));
+      end
+    end
+  end
+`endif
+
+endmodule
+
+bind ldm_gather ldm_gather_fv #(
+    .NRC        (NRC),
+    .BUS_BYTES  (BUS_BYTES),
+    .BURST_BOUND(BURST_BOUND),
+    .NHAZ       (NHAZ)
+) u_gather_fv (.*);
