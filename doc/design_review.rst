@@ -2,8 +2,7 @@ Design review
 =============
 
 The plan was reviewed twice before design work by reviewers who had no part
-in it. Each row below
-is a fault shown with a concrete case. The fix is now part of the Loudi-EMB
+in it. Each row below is a fault shown with a concrete case. The fix is now part of the Loudi-EMB
 interface specification, Loudi-EMB arithmetic or the Microarchitecture, and
 the last column names the test or run that has to show it. A row reading "not
 yet written" has no test yet and stays on the known-issues list until it has
@@ -28,23 +27,24 @@ First review
        writes were still queued in the write engine.
      - high
      - The hazard table covers a write from its acceptance by the write
-       engine to its response, and a row from the optimizer's read to its
-       acknowledged write-back. The optimizer never holds one row twice.
+       engine to its response. The optimizer holds a row from its read to
+       its acknowledged write-back and never holds one row twice.
        (Microarchitecture, Write engine and hazard table.)
-     - Read-engine Murphi model (``model/ldm_rob.m``) and read-engine bench
-       (``dv/tb_gather``). Top-level BACKWARD with one thrashed set at dim 8
-       and SELECT_PACK at N = 8, 32 and 64: not yet written. Formal property
-       on the hazard check: not yet written.
+     - Read-engine bench hazard tests and Murphi model; top-level
+       ``train_repeat_evict`` (one set thrashed at dim 8 with wait
+       states) and ``select_basic``, ``select_equal``,
+       ``select_invariants`` (small regions); bounded formal check
+       ``gather hazard`` (``make formal``). LB cases: not yet written.
    * - R2
      - The first BACKWARD after power-up reads a tag-store set that was never
        written. A random valid bit evicts a phantom row or adds into stale
        slot data.
      - high
-     - Valid, first-touch and pointer bits are reset flops. Only row tags sit
+     - Valid and pointer bits are reset flops. Only row tags sit
        in RAM, and a tag is used only under its valid bit.
-     - Slot-pipeline Murphi model (``model/ldm_slot.m``), which reads an
-       unwritten tag as undefined. Top-level BACKWARD as the first job from a
-       random initial state and after a mid-job reset: not yet written.
+     - Top-level ``train_first_after_reset`` (BACKWARD first after reset from
+       random initial state, and after a mid-job reset); slot bench
+       ``first_job_after_reset``.
    * - R3
      - LB dim 8, four lanes. Lookup A hits slot s and the next lookup evicts
        A within four cycles. The read-out of s overtakes A's last
@@ -53,10 +53,9 @@ First review
      - The slot interlock blocks read-outs and flushes as well as
        contributions while an earlier read-modify-write of the slot is in
        flight.
-     - Slot-pipeline Murphi model (``model/ldm_slot.m``). Top-level case of
-       one row repeated 32 times in a bag and across an eviction at dims 8,
-       16 and 128: not yet written. Formal slot-overlap property: not yet
-       written.
+     - Top-level ``train_repeat_evict`` at dims 8, 16, 32 and 128; slot bench
+       repeat and thrash tests; bounded formal check ``gacc interlock``
+       at depth 24 (``make formal``).
    * - R4
      - Keys alternating between bins 5 and 9. The histogram forwarded only
        from the adjacent increment, and with the registered macro output
@@ -64,8 +63,8 @@ First review
      - high
      - Each increment forwards from every older increment still between the
        bin's read and its write.
-     - Top-k unit test with two and three alternating bins and with all keys
-       equal, and the top-level all-equal case: not yet written.
+     - Top-k bench tests with keys over two and three alternating bins and all
+       equal; top-level ``select_equal``.
    * - R5
      - The pointer left at way 1 by one round made the next round evict
        another row than the model's oldest-first rule.
@@ -73,7 +72,8 @@ First review
      - One rule for both: lowest free way on a miss, the pointer's way in a
        full set, pointers cleared by UPDATE (Loudi-EMB interface specification,
        Deduplication).
-     - 200-round seeded regression against the model: not yet written.
+     - Slot bench against the training model; top-level ``rounds_short`` and
+       ``make rounds`` (200 seeded rounds).
    * - R6
      - A BACKWARD failing in bag 50 threw away slots that held an earlier
        job's gradients. A SELECT_PACK aborted after its delta pass had
@@ -83,9 +83,9 @@ First review
      - BACKWARD keeps its slots and reports how far it got. SELECT_PACK reads
        residual-in and writes residual-out, and its packets are numbered so
        that a receiver drops repeats.
-     - Top-level bus error and abort in mid-BACKWARD and mid-SELECT_PACK,
-       then a continuation or rerun checked against the model: not yet
-       written.
+     - Top-level ``train_errors`` (bus error and abort in mid-BACKWARD,
+       continued from the reported bag and lookup), ``select_abort`` and
+       ``select_bus_error`` (rerun checked bit-exact).
    * - R7
      - An LB row of 33 beats in three bursts gets SLVERR on its first burst
        while the next row is half issued. The second row is left torn and
@@ -94,8 +94,8 @@ First review
      - A row and its state word issue as one unit, no row starts after an
        error or abort, the first failing row is reported with a failure
        count, and only that row is undefined.
-     - Bus error in the middle of a row write-back on LQ and LB, every other
-       row checked: not yet written.
+     - Top-level ``train_errors`` (row write-back error on LQ, every other row
+       exact). LB: not yet written.
    * - R8
      - A reset with eight reads and two writes outstanding left the memory
        model owing responses, which later landed on reused IDs.
@@ -103,8 +103,10 @@ First review
      - One reset for the engine and its bus partners, as AMBA requires, and
        the testbench resets the bus models with the engine (Loudi-EMB interface
        specification, Clock and reset).
-     - Top-level tests (``dv/tb_top``) with reset in mid-GATHER traffic and
-       an access in the first cycle after reset. LB ports: not yet written.
+     - Top-level ``reset_mid_gather`` and ``train_first_after_reset`` with the
+       bus model reset too, then an access in the first cycle after
+       reset; read-engine bench ``reset_mid_traffic``. LB ports: not yet
+       written.
    * - R9
      - A failed LB BACKWARD left the rest of its gradients at the
        accelerator, and the next BACKWARD took them as its own. An aborted
@@ -113,16 +115,16 @@ First review
      - A started vector is finished, with TUSER INVALID on its last beat
        after a failure. Gradient input is flushed after a failed BACKWARD
        (see S4).
-     - LB abort and index error in mid-GATHER and mid-BACKWARD, then a clean
-       job: not yet written.
+     - LB abort and index error in mid-GATHER and mid-BACKWARD: not yet written
+       (LB not built).
    * - R10
      - After a failed last job the Q-channel accepted, and the power-off lost
        the halt, the captured error and the pending interrupt.
      - medium
      - Deny, and keep QACTIVE high, while the ring is halted or an enabled
        interrupt status bit is set.
-     - Top-level Q-channel tests (``dv/tb_top``): halted, interrupt pending,
-       bursts in flight and during a FENCE wait.
+     - Top-level Q-channel tests: ``q_deny_halted``, ``q_deny_irq``,
+       ``q_deny_bursts``, ``q_deny_fence``, ``train_q_slots``.
    * - R11
      - 256 rows of 64 elements at 32 bits need 64 KB, and of 128 elements
        128 KB, against a 32 KB slot buffer.
@@ -130,8 +132,8 @@ First review
      - No fix possible within both figures. The 32 KB buffer stays and the
        window is ``min(256, 8192 / P)`` rows, stated as a deviation
        (Loudi-EMB interface specification, Deduplication).
-     - Eviction corner case at dim 32 (256 rows) and dim 128 (64 rows): not
-       yet written.
+     - Top-level ``train_repeat_evict`` at dim 32 (256-row window) and dim 128
+       (64-row window).
    * - R12
      - LB, N = 8, k = 2, all magnitudes equal, 40 cycles of latency. Nine
        round trips in sequence plus three boundary searches came to about
@@ -143,24 +145,23 @@ First review
        status follows the producer index's acknowledgement so that it can
        report a failure of that write. This costs one write round trip,
        which the LB cost sweep must show it can afford.
-     - LQ selection-cost sweep (``make cost-lq``), being written. LB sweep:
-       not yet written.
+     - LQ selection-cost sweep ``make cost-lq`` and its small points in
+       ``select_cost``. LB sweep: not yet written.
    * - R13
      - With two row buffers each row held a buffer for about 66 cycles
        behind 40 cycles of latency, so the read channel was 30% busy on
        32-element rows.
      - medium
      - 512-word row buffers, four to eight rows in flight.
-     - UPDATE of 256 slots on LB behind 40 cycles with its read-channel
-       occupancy: not yet written.
+     - UPDATE of 256 slots on LB behind 40 cycles: not yet written (LB not
+       built).
    * - R14
      - A misaligned 64-element bfloat16 row takes two bursts. With six IDs
        for rows the LB R channel was 77 to 82% busy, short of 85%.
      - medium
      - Reorder slots are shared, so the row client can hold seven or eight.
-     - Read-engine Murphi model and bench (``model/ldm_rob.m``,
-       ``dv/tb_gather``). LB bandwidth test on aligned and misaligned tables:
-       not yet written.
+     - Read-engine Murphi model and bench (reservation tests). LB bandwidth
+       test: not yet written (LB not built).
 
 Second review
 -------------
@@ -186,9 +187,9 @@ Second review
        continued job starts there through START[20:16] (Loudi-EMB interface
        specification, BACKWARD). Every contribution reaches its row exactly
        once.
-     - Not yet written: bus error and abort on an eviction write-back, then a
-       continued BACKWARD and an UPDATE against the model. The slot-pipeline
-       Murphi model has to take this rule.
+     - Slot-pipeline Murphi model (victim freed only on an acknowledged write-
+       back); slot bench write-error and abort tests; top-level
+       ``train_errors``.
    * - S2
      - LB Adagrad BACKWARD under heavy eviction. The bag-list client holds
        slots that it cannot retire while its lookup waits on an eviction.
@@ -200,8 +201,10 @@ Second review
      - A client takes a free slot only while the slots left would still
        cover every other active client of the job that holds none
        (Microarchitecture, Internal channels, Read client port).
-     - Read-engine Murphi model (``model/ldm_rob.m``), old and new rule, and
-       the read-engine bench (``dv/tb_gather``).
+     - Read-engine Murphi model, old and new rule; read-engine bench
+       ``reservation``, ``reservation_join`` and
+       ``model_reservation_deadlock``; bounded formal check ``gather
+       slots``.
    * - S3
      - An LB packet whose largest value is 1e10 needs a scale of 2^27, and
        one of 1e-12 a scale of 2^-47. Neither is an FP16 power of two, and
@@ -211,8 +214,9 @@ Second review
        to +/-127, and the residual is formed from the scale and value
        actually sent, so the error-feedback invariant still holds exactly in
        LQ (Loudi-EMB arithmetic, Quantization).
-     - Not yet written: packetizer unit test at both clamps, and LQ rounds
-       with residuals near the int32 limits.
+     - Packetizer bench dense payload with the scale clamped at 15 and acc at
+       the int32 limits; top-level ``select_invariants`` and
+       ``rounds_short``. LB clamp at -24: not yet written.
    * - S4
      - An LB BACKWARD is aborted after the accelerator has stopped sending.
        The abort waited for the rest of the job's gradient packets and never
@@ -222,8 +226,7 @@ Second review
        waiting for the stream. STATUS.FLUSH (reset 0) is then set and every
        gradient beat is dropped until software writes CTRL.FLUSH_END
        (Loudi-EMB interface specification, Gradient stream flush).
-     - Not yet written: LB abort with a silent accelerator, then a clean
-       BACKWARD after the flush.
+     - LB abort with a silent accelerator: not yet written (LB not built).
    * - S5
      - Two SELECT_PACK jobs of one round cover two regions of a large table.
        Their packets share (table, round, sequence), so a receiver drops the
@@ -233,8 +236,8 @@ Second review
      - The header carries the region's first flat index, and a packet's
        identity is (table, round, region, sequence) (Loudi-EMB interface
        specification, Packets).
-     - Not yet written: two regions in one round decoded by the model's
-       unpacker.
+     - Top-level ``select_invariants`` (random FIRST, REGION checked by the
+       unpacker). Two regions in one round: not yet written.
    * - S6
      - Job i fails while entry i + 1 has been read ahead. Software rewrites
        entry i + 1 to continue from the reported bag and resumes, and the
@@ -242,5 +245,5 @@ Second review
      - high
      - A copy read ahead is discarded when the ring halts and read again
        after the resume (Loudi-EMB interface specification, Command ring).
-     - Top-level command tests (``dv/tb_top``): rewrite of a pending entry
-       while halted, then resume.
+     - Top-level ``ring_prefetch_rewrite`` (a pending entry rewritten while the
+       ring is halted).
