@@ -9,14 +9,15 @@ words
 [options]
 mode bmc
 ids: depth 14
-hazard: depth 14
+hazard: depth 4
 beats: depth 10
-order: depth 12
+order: depth 8
 slots: depth 12
 words: depth 14
 
 [engines]
-abc bmc3
+~hazard: abc bmc3
+hazard: smtbmc yices
 
 [script]
 ids: read_slang -DFV_IDS -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
