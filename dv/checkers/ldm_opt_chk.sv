@@ -91,6 +91,7 @@ module ldm_opt_chk #(
     input wire             wb_state_room,
     input wire [LANES-1:0] lane_valid,
     input wire             wb_dat_room,
+    input wire             launch,
 
     input wire opt_done,
     input wire opt_busy
@@ -316,6 +317,11 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) active |-> opt_busy);
   a_go_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !active);
+
+  // The RD register follows cfg_dim one cycle late, so no row may reach the
+  // parameter stage on the cycle after go.
+  a_rd_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |=> !launch);
 
 endmodule
 

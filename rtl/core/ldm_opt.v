@@ -187,12 +187,21 @@ module ldm_opt #(
     end
   end
 
-  wire [15:0] cfg_rd;
+  // RD lookup
+  // The table output is registered to keep the lookup out of the first
+  // multiplier stage. A row reaches that stage many cycles after go.
+  wire [15:0] rd_lookup;
+  reg  [15:0] cfg_rd;
 
   ldm_opt_rd_table u_rd (
       .dim(cfg_dim),
-      .rd (cfg_rd)
+      .rd (rd_lookup)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cfg_rd <= 16'd0;
+    else cfg_rd <= rd_lookup;
+  end
 
   function automatic [GA_W-1:0] span_base;
     input [SPAN_W-1:0] span;
@@ -925,11 +934,23 @@ module ldm_opt #(
 
   // FAILURE CAPTURE
   // The first bus error of the job is reported with its row and request address.
-  reg        err_now;
-  reg [ 7:0] err_code;
+  reg err_now;
+  reg [7:0] err_code;
   reg [23:0] err_item;
   reg [31:0] err_addr;
-  reg [ 3:0] err_client;
+  reg [3:0] err_client;
+
+  // State error address
+  // A read error of the state row outranks a write ack error, so its row is
+  // chosen first. The upper address bits are picked by the carry of the 16-bit
+  // row sum to keep the adder off the end of the ack FIFO read.
+  wire state_rsp_bad = state_rsp_end && ostate_rsp_err;
+  wire [15:0] err_state_row = state_rsp_bad ? ent_row[rsp_state_ptr] : ent_row[state_ack_ent];
+  wire [16:0] err_state_sum = {1'b0, cfg_state[17:2]} + {1'b0, err_state_row};
+  wire [13:0] cfg_state_next = cfg_state[31:18] + 14'd1;
+  wire [31:0] err_state_addr = {
+    err_state_sum[16] ? cfg_state_next : cfg_state[31:18], err_state_sum[15:0], cfg_state[1:0]
+  };
 
   always @* begin
     err_now    = 1'b0;
@@ -941,7 +962,7 @@ module ldm_opt #(
       err_now    = 1'b1;
       err_code   = LDM_ST_WRITE_ERROR;
       err_item   = {8'd0, ent_row[state_ack_ent]};
-      err_addr   = cfg_state + {14'd0, ent_row[state_ack_ent], 2'b00};
+      err_addr   = err_state_addr;
       err_client = LDM_WC_OSTATE[3:0];
     end
     if (orow_wack_valid && orow_wack_err) begin
@@ -951,11 +972,11 @@ module ldm_opt #(
       err_addr   = ent_addr[row_ack_ent];
       err_client = LDM_WC_OROW[3:0];
     end
-    if (state_rsp_end && ostate_rsp_err) begin
+    if (state_rsp_bad) begin
       err_now    = 1'b1;
       err_code   = LDM_ST_READ_ERROR;
       err_item   = {8'd0, ent_row[rsp_state_ptr]};
-      err_addr   = cfg_state + {14'd0, ent_row[rsp_state_ptr], 2'b00};
+      err_addr   = err_state_addr;
       err_client = LDM_RC_OSTATE[3:0];
     end
     if (row_rsp_bad) begin

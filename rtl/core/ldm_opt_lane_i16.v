@@ -106,18 +106,29 @@ module ldm_opt_lane_i16 (
     end
   end
 
-  // STAGE 4, SHIFT
+  // STAGE 4, SHIFT AND ROUNDING DECISION
   // The product is extended by 16 zero bits before the shift, so the low 16
   // bits of the result are the top of the discarded fraction.
+  localparam integer NEAR_W = 17;
+
   wire signed [WIDE_W-1:0] wide = {s3_prod, 16'd0};
-  wire        [       5:0] shift_clamped = s3_shift[6] ? 6'd63 : s3_shift[5:0];
+  wire [5:0] shift_clamped = s3_shift[6] ? 6'd63 : s3_shift[5:0];
   wire signed [WIDE_W-1:0] shifted = wide >>> shift_clamped;
-  reg                      s4_valid;
-  reg                      s4_last;
-  reg         [      15:0] s4_weight;
-  reg         [      15:0] s4_random;
-  reg         [PROD_W-1:0] s4_quot;
-  reg         [      15:0] s4_frac;
+  wire [PROD_W-1:0] quot = shifted[WIDE_W-1:16];
+  wire [15:0] frac = shifted[15:0];
+
+  // Only the low 17 bits of the quotient reach the subtract. A quotient outside
+  // the signed 17-bit range saturates the result whatever the weight or rounding.
+  wire quot_above = !quot[PROD_W-1] && (quot[PROD_W-2:NEAR_W-1] != {(PROD_W - NEAR_W) {1'b0}});
+  wire quot_below = quot[PROD_W-1] && (quot[PROD_W-2:NEAR_W-1] != {(PROD_W - NEAR_W) {1'b1}});
+
+  reg s4_valid;
+  reg s4_last;
+  reg [15:0] s4_weight;
+  reg [NEAR_W-1:0] s4_quot;
+  reg s4_round_up;
+  reg s4_sat_high;  // quotient below -2^16
+  reg s4_sat_low;  // quotient above 2^16 - 1
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) s4_valid <= 1'b0;
@@ -126,25 +137,27 @@ module ldm_opt_lane_i16 (
 
   always @(posedge clk) begin
     if (s3_valid) begin
-      s4_last   <= s3_last;
-      s4_weight <= s3_weight;
-      s4_random <= s3_random;
-      s4_quot   <= shifted[WIDE_W-1:16];
-      s4_frac   <= shifted[15:0];
+      s4_last     <= s3_last;
+      s4_weight   <= s3_weight;
+      s4_quot     <= quot[NEAR_W-1:0];
+      s4_round_up <= frac > s3_random;
+      s4_sat_high <= quot_below;
+      s4_sat_low  <= quot_above;
     end
   end
 
   // STAGE 5, ROUND AND SUBTRACT
-  localparam integer DIFF_W = PROD_W + 2;
+  localparam integer DIFF_W = NEAR_W + 2;
 
-  wire signed [DIFF_W-1:0] step = $signed(
-      {{2{s4_quot[PROD_W-1]}}, s4_quot}
-  ) + $signed(
-      {{(DIFF_W - 1) {1'b0}}, (s4_frac > s4_random)}
-  );
-  wire signed [DIFF_W-1:0] diff = $signed({{(DIFF_W - 16) {s4_weight[15]}}, s4_weight}) - step;
-  wire over = !diff[DIFF_W-1] && (diff[DIFF_W-2:15] != {(DIFF_W - 16) {1'b0}});
-  wire under = diff[DIFF_W-1] && (diff[DIFF_W-2:15] != {(DIFF_W - 16) {1'b1}});
+  // The rounding bit enters as the carry of weight + ~quot, so there is one
+  // adder between the registers.
+  wire [DIFF_W-1:0] weight_wide = {{(DIFF_W - 16) {s4_weight[15]}}, s4_weight};
+  wire [DIFF_W-1:0] quot_inv = ~{{(DIFF_W - NEAR_W) {s4_quot[NEAR_W-1]}}, s4_quot};
+  wire [DIFF_W-1:0] diff = weight_wide + quot_inv + {{(DIFF_W - 1) {1'b0}}, !s4_round_up};
+  wire diff_high = !diff[DIFF_W-1] && (diff[DIFF_W-2:15] != {(DIFF_W - 16) {1'b0}});
+  wire diff_low = diff[DIFF_W-1] && (diff[DIFF_W-2:15] != {(DIFF_W - 16) {1'b1}});
+  wire over = s4_sat_high || (!s4_sat_low && diff_high);
+  wire under = s4_sat_low || diff_low;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_valid <= 1'b0;
