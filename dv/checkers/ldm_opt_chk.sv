@@ -94,7 +94,8 @@ module ldm_opt_chk #(
     input wire             launch,
 
     input wire opt_done,
-    input wire opt_busy
+    input wire opt_busy,
+    input wire [2:0] cfg_span_mask
 );
 
   // The unit's clock is gated and stops during reset, so samples taken before
@@ -322,6 +323,11 @@ module ldm_opt_chk #(
   // parameter stage on the cycle after go.
   a_rd_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |=> !launch);
+
+  // The span pointer wraps over four or eight spans, never fewer
+  a_span_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cfg_span_mask == 3'b011) || (cfg_span_mask == 3'b111));
 
 endmodule
 
