@@ -23,3 +23,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_ack_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_req_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_dat_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'rd_req_ready'*"
+
+// The high significand pieces are 8 bits wide, so the top bits of their 16 x 16 products are zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_fp32_mul.v" -match "*'prod_*_s2'*"
+
+// Linted alone, the binary32 units take the reset at their own port, where the bound checkers' disable iff reads as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_fp32_*.v" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_bf16_round.v" -match "*'rst_n'*"

@@ -1,0 +1,14 @@
+// Binary32 and bfloat16 unit latencies and constants
+
+// LATENCIES, IN_VALID TO OUT_VALID IN CYCLES
+localparam integer LDM_FP32_ADD_LAT = 3;  // align, add and count, normalize and round
+localparam integer LDM_FP32_MUL_LAT = 5;  // two 16 x 16 stages, adder level, normalize, round
+localparam integer LDM_BF16_ROUND_LAT = 1;  // registered, so a rounded element always leaves a flop
+
+// ENCODINGS
+localparam [31:0] LDM_FP32_QNAN = 32'h7FC0_0000;  // every NaN that an operation produces
+localparam [15:0] LDM_BF16_QNAN = 16'h7FC0;
+localparam integer LDM_FP32_EXP_W = 8;
+localparam integer LDM_FP32_FRAC_W = 23;
+localparam integer LDM_FP32_SIG_W = 24;  // fraction with the hidden bit
+localparam [7:0] LDM_FP32_BIAS = 8'd127;
