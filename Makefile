@@ -22,7 +22,7 @@ MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
 
 SDC := syn/ldm_lq.sdc
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments model synth mutants coverage formal clean
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth mutants coverage formal clean
 
 all: lint elab test
 
@@ -30,6 +30,7 @@ help:
 	@echo "make lint     Verilator -Wall and slang on the LQ build with checkers"
 	@echo "make elab     design-rule elaboration (latches, loops, drivers)"
 	@echo "make test     unit and top-level tests"
+	@echo "make pydeps   Python packages of the tests, under $(BUILD)/pydeps"
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
@@ -51,6 +52,22 @@ lint-verilator: $(VERILATOR_WAIVERS)
 lint-slang: $(SLANG_WAIVERS)
 	$(SLANG) --top $(LQ_TOP) -I $(INCLUDE) -Wextra -Werror \
 	  -f $(SLANG_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
+
+# PYTHON PACKAGES
+# Pinned in dv/requirements.txt and installed under the build tree with no
+# cache, so a test run needs nothing from HOME.
+PYDEPS_DIR   := $(BUILD)/pydeps
+PYDEPS_STAMP := $(PYDEPS_DIR)/installed.txt
+PYDEPS_ENV   := PYTHONPATH=$(abspath $(PYDEPS_DIR))
+
+pydeps: $(PYDEPS_STAMP)
+
+$(PYDEPS_STAMP): dv/requirements.txt
+	rm -rf $(PYDEPS_DIR)
+	$(PYTHON) -m pip install --no-cache-dir --disable-pip-version-check --no-input \
+	  --target $(PYDEPS_DIR) -r dv/requirements.txt
+	$(PYDEPS_ENV) $(PYTHON) -c "import numpy, ml_dtypes, softfloatpy"
+	cp dv/requirements.txt $@
 
 # TESTS
 -include $(TEST_FRAGMENTS)
