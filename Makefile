@@ -15,7 +15,7 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.args
 
 # TEST FRAGMENTS
-TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk
+TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk dv/tb_fp32/tests.mk
 
 # PROTOCOL MODELS
 MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
@@ -27,7 +27,7 @@ SDC := syn/ldm_lq.sdc
 all: lint elab test
 
 help:
-	@echo "make lint     Verilator -Wall and slang on the LQ build with checkers"
+	@echo "make lint     Verilator -Wall and slang on the LQ build and the binary32 units, with checkers"
 	@echo "make elab     design-rule elaboration (latches, loops, drivers)"
 	@echo "make test     unit and top-level tests"
 	@echo "make pydeps   Python packages of the tests, under $(BUILD)/pydeps"
@@ -43,7 +43,7 @@ include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-fp32
 
 lint-verilator: $(VERILATOR_WAIVERS)
 	$(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $(LQ_TOP) \
@@ -73,7 +73,7 @@ $(PYDEPS_STAMP): dv/requirements.txt
 -include $(TEST_FRAGMENTS)
 
 test: test-fragments
-	$(MAKE) --no-print-directory test-top test-gather test-topk test-pkt test-slot
+	$(MAKE) --no-print-directory test-top test-gather test-topk test-pkt test-slot test-fp32
 
 test-fragments:
 	@missing=0; for f in $(TEST_FRAGMENTS); do \

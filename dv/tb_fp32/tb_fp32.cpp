@@ -1,0 +1,387 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vtb_fp32.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
+namespace {
+
+enum class Unit { kAdd, kMul, kRound };
+
+struct Vector {
+  Unit unit;
+  bool subtract;
+  uint32_t a;
+  uint32_t b;
+  uint32_t expected;
+};
+
+struct Pending {
+  Vector vector;
+  uint64_t issued;
+};
+
+struct Outcome {
+  uint64_t checked = 0;
+  uint64_t mismatches = 0;
+  std::string first;
+};
+
+constexpr int kMaxReported = 8;
+constexpr uint64_t kDrainCycles = 16;
+
+const char* UnitName(const Vector& vector) {
+  switch (vector.unit) {
+    case Unit::kAdd:
+      return vector.subtract ? "sub" : "add";
+    case Unit::kMul:
+      return "mul";
+    default:
+      return "bf16";
+  }
+}
+
+bool ParseVector(const std::string& line, Vector* vector) {
+  std::istringstream fields(line);
+  std::string op;
+  std::string a;
+  std::string b;
+  std::string expected;
+  if (!(fields >> op >> a >> b >> expected)) return false;
+  if (op == "add" || op == "sub") {
+    vector->unit = Unit::kAdd;
+  } else if (op == "mul") {
+    vector->unit = Unit::kMul;
+  } else if (op == "bf16") {
+    vector->unit = Unit::kRound;
+  } else {
+    return false;
+  }
+  vector->subtract = op == "sub";
+  vector->a = static_cast<uint32_t>(std::stoul(a, nullptr, 16));
+  vector->b = static_cast<uint32_t>(std::stoul(b, nullptr, 16));
+  vector->expected = static_cast<uint32_t>(std::stoul(expected, nullptr, 16));
+  return true;
+}
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    top_ = std::make_unique<Vtb_fp32>();
+#if VM_TRACE
+    if (const char* path = std::getenv("TB_VCD")) {
+      Verilated::traceEverOn(true);
+      trace_ = std::make_unique<VerilatedVcdC>();
+      top_->trace(trace_.get(), 99);
+      trace_->open(path);
+    }
+#endif
+    Idle();
+    top_->rst_n = 0;
+    top_->clk = 0;
+    top_->eval();
+    for (int i = 0; i < 3; ++i) Tick();
+    top_->rst_n = 1;
+    Tick();
+  }
+
+  ~Bench() {
+    top_->final();
+#if VM_TRACE
+    if (trace_) trace_->close();
+#endif
+  }
+
+  uint32_t Latency(Unit unit) const {
+    switch (unit) {
+      case Unit::kAdd:
+        return top_->add_latency;
+      case Unit::kMul:
+        return top_->mul_latency;
+      default:
+        return top_->round_latency;
+    }
+  }
+
+  // Runs the vectors with random idle cycles and random operands on idle
+  // inputs, and checks every result and its latency.
+  Outcome Run(const std::vector<Vector>& vectors, double issue_rate) {
+    Outcome outcome;
+    std::deque<Pending> queues[3];
+    std::bernoulli_distribution issue(issue_rate);
+    size_t next = 0;
+    uint64_t quiet = 0;
+    while (next < vectors.size() || quiet < kDrainCycles) {
+      Idle();
+      bool busy = false;
+      if (next < vectors.size() && issue(rng_)) {
+        const Vector& vector = vectors[next++];
+        Drive(vector);
+        queues[static_cast<int>(vector.unit)].push_back({vector, cycle_});
+        busy = true;
+      }
+      Tick();
+      Collect(queues, &outcome);
+      bool pending = !queues[0].empty() || !queues[1].empty() || !queues[2].empty();
+      quiet = (busy || pending) ? 0 : quiet + 1;
+    }
+    return outcome;
+  }
+
+  // Resets with operations in flight, checks that none of them comes out,
+  // and issues one operation in the first cycle after the reset.
+  Outcome ResetFlush(const std::vector<Vector>& vectors) {
+    Outcome outcome;
+    std::deque<Pending> queues[3];
+    for (size_t index = 0; index < vectors.size(); ++index) {
+      const Vector& vector = vectors[index];
+      uint32_t in_flight = 1 + (index % Latency(vector.unit));
+      Idle();
+      Drive(vector);
+      Tick();
+      Idle();
+      for (uint32_t i = 1; i < in_flight; ++i) Tick();
+      top_->rst_n = 0;
+      top_->eval();
+      Expect(&outcome, !AnyValid(), "a result is valid during reset");
+      Tick();
+      Tick();
+      Expect(&outcome, !AnyValid(), "a result is valid during reset");
+      top_->rst_n = 1;
+      Drive(vector);
+      queues[static_cast<int>(vector.unit)].push_back({vector, cycle_});
+      Tick();
+      Idle();
+      for (uint64_t i = 0; i < kDrainCycles; ++i) {
+        Collect(queues, &outcome);
+        Tick();
+      }
+      Expect(&outcome, queues[static_cast<int>(vector.unit)].empty(), "the operation after reset never came out");
+      queues[static_cast<int>(vector.unit)].clear();
+    }
+    return outcome;
+  }
+
+ private:
+  void Idle() {
+    top_->add_in_valid = 0;
+    top_->mul_in_valid = 0;
+    top_->round_in_valid = 0;
+    top_->add_in_a = rng_();
+    top_->add_in_b = rng_();
+    top_->add_in_sub = rng_() & 1;
+    top_->mul_in_a = rng_();
+    top_->mul_in_b = rng_();
+    top_->round_in_value = rng_();
+  }
+
+  void Drive(const Vector& vector) {
+    switch (vector.unit) {
+      case Unit::kAdd:
+        top_->add_in_valid = 1;
+        top_->add_in_a = vector.a;
+        top_->add_in_b = vector.b;
+        top_->add_in_sub = vector.subtract;
+        break;
+      case Unit::kMul:
+        top_->mul_in_valid = 1;
+        top_->mul_in_a = vector.a;
+        top_->mul_in_b = vector.b;
+        break;
+      default:
+        top_->round_in_valid = 1;
+        top_->round_in_value = vector.a;
+        break;
+    }
+  }
+
+  bool AnyValid() const { return top_->add_out_valid || top_->mul_out_valid || top_->round_out_valid; }
+
+  void Tick() {
+    top_->clk = 1;
+    top_->eval();
+#if VM_TRACE
+    if (trace_) trace_->dump(2 * cycle_ + 1);
+#endif
+    top_->clk = 0;
+    top_->eval();
+#if VM_TRACE
+    if (trace_) trace_->dump(2 * cycle_ + 2);
+#endif
+    ++cycle_;
+  }
+
+  void Expect(Outcome* outcome, bool ok, const char* what) {
+    ++outcome->checked;
+    if (ok) return;
+    ++outcome->mismatches;
+    if (outcome->first.empty()) outcome->first = what;
+    if (outcome->mismatches <= kMaxReported) std::printf("  cycle %" PRIu64 ": %s\n", cycle_, what);
+  }
+
+  void Check(Outcome* outcome, std::deque<Pending>* queue, bool valid, uint32_t got, Unit unit) {
+    if (!valid) return;
+    if (queue->empty()) {
+      Expect(outcome, false, "a result came out with nothing in flight");
+      return;
+    }
+    Pending pending = queue->front();
+    queue->pop_front();
+    uint64_t latency = cycle_ - pending.issued;
+    bool ok = got == pending.vector.expected && latency == Latency(unit);
+    ++outcome->checked;
+    if (ok) return;
+    ++outcome->mismatches;
+    char text[160];
+    std::snprintf(text, sizeof(text), "%s a=%08x b=%08x got=%08x expected=%08x latency=%" PRIu64,
+                  UnitName(pending.vector), pending.vector.a, pending.vector.b, got, pending.vector.expected,
+                  latency);
+    if (outcome->first.empty()) outcome->first = text;
+    if (outcome->mismatches <= kMaxReported) std::printf("  %s\n", text);
+  }
+
+  void Collect(std::deque<Pending>* queues, Outcome* outcome) {
+    Check(outcome, &queues[0], top_->add_out_valid, top_->add_out_result, Unit::kAdd);
+    Check(outcome, &queues[1], top_->mul_out_valid, top_->mul_out_result, Unit::kMul);
+    Check(outcome, &queues[2], top_->round_out_valid, top_->round_out_value, Unit::kRound);
+    // Anything older than its latency is lost
+    for (int unit = 0; unit < 3; ++unit) {
+      std::deque<Pending>& queue = queues[unit];
+      if (!queue.empty() && cycle_ - queue.front().issued > Latency(queue.front().vector.unit)) {
+        Expect(outcome, false, "a result did not come out at its latency");
+        queue.pop_front();
+      }
+    }
+  }
+
+  std::unique_ptr<Vtb_fp32> top_;
+#if VM_TRACE
+  std::unique_ptr<VerilatedVcdC> trace_;
+#endif
+  std::mt19937 rng_;
+  uint64_t cycle_ = 0;
+};
+
+std::map<std::string, std::string> LoadKnown(const std::string& path) {
+  std::map<std::string, std::string> known;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    size_t space = line.find(' ');
+    known[line.substr(0, space)] = space == std::string::npos ? "" : line.substr(space + 1);
+  }
+  return known;
+}
+
+bool LoadGroup(const std::string& path, std::vector<Vector>* vectors) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty()) continue;
+    Vector vector;
+    if (!ParseVector(line, &vector)) {
+      std::printf("  unparsed line in %s: %s\n", path.c_str(), line.c_str());
+      return false;
+    }
+    vectors->push_back(vector);
+  }
+  return !vectors->empty();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const char* dir_arg = Verilated::commandArgsPlusMatch("vectors=");
+  const char* known_arg = Verilated::commandArgsPlusMatch("known=");
+  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  std::string dir = (dir_arg && *dir_arg) ? std::string(dir_arg).substr(std::strlen("+vectors=")) : "";
+  std::string known_path = (known_arg && *known_arg) ? std::string(known_arg).substr(std::strlen("+known=")) : "";
+  uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::atoi(seed_arg + std::strlen("+seed="))) : 1;
+  if (dir.empty()) {
+    std::printf("FAIL setup: no +vectors=DIR\n0 passed, 1 failed\n");
+    return 1;
+  }
+
+  std::map<std::string, std::string> known = LoadKnown(known_path);
+  std::vector<std::string> names;
+  {
+    std::ifstream list(dir + "/groups.txt");
+    std::string line;
+    while (std::getline(list, line)) {
+      std::istringstream fields(line);
+      std::string name;
+      if (fields >> name) names.push_back(name);
+    }
+  }
+  if (names.empty()) {
+    std::printf("FAIL setup: no groups in %s/groups.txt\n0 passed, 1 failed\n", dir.c_str());
+    return 1;
+  }
+
+  int passed = 0;
+  int failed = 0;
+  int unexpected = 0;
+  auto record = [&](const std::string& name, const Outcome& outcome, bool loaded) {
+    bool ok = loaded && outcome.checked > 0 && outcome.mismatches == 0;
+    if (ok) {
+      ++passed;
+      std::printf("PASS %s: %" PRIu64 " checks\n", name.c_str(), outcome.checked);
+      return;
+    }
+    ++failed;
+    std::string detail = loaded ? std::to_string(outcome.mismatches) + " of " + std::to_string(outcome.checked) +
+                                      " checks failed, first: " + outcome.first
+                                : "cannot read its vectors";
+    auto entry = known.find(name);
+    if (entry != known.end()) {
+      std::printf("FAIL %s: %s [known issue: %s]\n", name.c_str(), detail.c_str(), entry->second.c_str());
+    } else {
+      std::printf("FAIL %s: %s\n", name.c_str(), detail.c_str());
+      ++unexpected;
+    }
+  };
+
+  std::vector<Vector> directed;
+  for (const std::string& name : names) {
+    std::vector<Vector> vectors;
+    bool loaded = LoadGroup(dir + "/" + name + ".vec", &vectors);
+    Outcome outcome;
+    if (loaded) {
+      // Back-to-back issue for directed groups, gaps for random ones
+      bool random_group = name.find("random") != std::string::npos || name.find("mixed") != std::string::npos;
+      Bench bench(seed);
+      outcome = bench.Run(vectors, random_group ? 0.7 : 1.0);
+      if (name.find("directed") != std::string::npos) {
+        directed.insert(directed.end(), vectors.begin(), vectors.begin() + std::min<size_t>(vectors.size(), 40));
+      }
+    }
+    record(name, outcome, loaded);
+    std::fflush(stdout);
+  }
+
+  {
+    Bench bench(seed);
+    Outcome outcome = bench.ResetFlush(directed);
+    record("reset_flush", outcome, !directed.empty());
+  }
+
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return unexpected ? 1 : 0;
+}

@@ -1,0 +1,46 @@
+FP32_TB_DIR     := $(BUILD)/fp32_tb
+FP32_TB_BIN     := $(FP32_TB_DIR)/obj/Vtb_fp32
+FP32_TB_VECTORS := $(FP32_TB_DIR)/vectors
+FP32_TB_KNOWN   := dv/tb_fp32/known_issues.txt
+FP32_TB_SEED    ?= 1
+FP32_TB_COUNT   ?= 40000
+FP32_RTL_F      := rtl/ldm_fp32.f
+FP32_CHECKERS_F := dv/checkers/checkers_fp32.f
+FP32_TOPS       := ldm_fp32_add ldm_fp32_mul ldm_bf16_round
+FP32_TB_DEPS    := $(filter %.v %.sv %.vh,$(shell cat $(FP32_RTL_F) $(FP32_CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+
+.PHONY: test-fp32 fp32-tb fp32-vectors fp32-trace lint-fp32
+
+# Verilator and slang on each unit alone, with its bound checker
+lint-fp32: $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
+	@for top in $(FP32_TOPS); do \
+	  echo "lint $$top"; \
+	  $(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $$top \
+	    $(VERILATOR_WAIVERS) -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) || exit 1; \
+	  $(SLANG) --top $$top -I $(INCLUDE) -Wextra -Werror -q \
+	    -f $(SLANG_WAIVERS) -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) || exit 1; \
+	done
+
+$(FP32_TB_BIN): dv/tb_fp32/tb_fp32.sv dv/tb_fp32/tb_fp32.cpp $(FP32_TB_DEPS) $(FP32_RTL_F) $(FP32_CHECKERS_F)
+	@mkdir -p $(@D)
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_fp32 \
+	  -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) dv/tb_fp32/tb_fp32.sv $(abspath dv/tb_fp32/tb_fp32.cpp) \
+	  -CFLAGS "-O2 -std=c++17" \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# Expected results come from SoftFloat, see gen_vectors.py for the NaN rule
+$(FP32_TB_VECTORS)/groups.txt: dv/tb_fp32/gen_vectors.py $(PYDEPS_STAMP)
+	@mkdir -p $(@D)
+	$(PYDEPS_ENV) $(PYTHON) dv/tb_fp32/gen_vectors.py --out $(@D) --seed $(FP32_TB_SEED) --count $(FP32_TB_COUNT)
+
+fp32-vectors: $(FP32_TB_VECTORS)/groups.txt
+
+fp32-tb: $(FP32_TB_BIN)
+
+test-fp32: fp32-tb fp32-vectors
+	$(FP32_TB_BIN) +vectors=$(FP32_TB_VECTORS) +known=$(FP32_TB_KNOWN) +seed=$(FP32_TB_SEED)
+
+# Waveform build for debugging (TB_VCD=file.vcd)
+fp32-trace:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FP32_TB_DIR)/trace/Vtb_fp32 FP32_TB_BIN=$(FP32_TB_DIR)/trace/Vtb_fp32 \
+	  SIM_OPTS='$(SIM_OPTS) --trace'
