@@ -31,3 +31,25 @@ synth:
 	@test -n "$(PDK_ROOT)" || { echo "synth: PDK_ROOT is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	tools/synth.sh $(SYNTH_DIR) $(LQ_TOP) $(LQ_SYN_F) $(SDC) $(SG13G2)
+
+# SYNTHESIS OF THE BINARY32 UNITS
+# Each unit alone at the slow corner. The target fails on a missing report
+# or a negative worst slack.
+FP32_SYNTH_DIR  := $(BUILD)/synth_fp32
+FP32_SYNTH_TOPS := ldm_fp32_add ldm_fp32_mul ldm_bf16_round
+
+.PHONY: synth-fp32
+synth-fp32:
+	@test -n "$(PDK_ROOT)" || { echo "synth-fp32: PDK_ROOT is not set"; exit 1; }
+	@for top in $(FP32_SYNTH_TOPS); do \
+	  mkdir -p $(FP32_SYNTH_DIR)/$$top; \
+	  JOBS=$(JOBS) tools/synth.sh $(FP32_SYNTH_DIR)/$$top $$top rtl/ldm_fp32.f syn/ldm_fp32.sdc $(SG13G2) || exit 1; \
+	done
+	@status=0; for top in $(FP32_SYNTH_TOPS); do \
+	  report=$(FP32_SYNTH_DIR)/$$top/results.rpt; \
+	  slack=$$(sed -n 's/^worst slack //p' $$report 2>/dev/null); \
+	  cells=$$(sed -n 's/^cells //p' $$report 2>/dev/null); \
+	  if [ -z "$$slack" ]; then echo "$$top: no worst slack in $$report"; status=1; continue; fi; \
+	  echo "$$top: worst slack $$slack ns, $$cells cells"; \
+	  case $$slack in -*) status=1;; esac; \
+	done; exit $$status
