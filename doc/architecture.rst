@@ -281,6 +281,31 @@ Wider products are built from 16 x 16 pieces with one stage per adder level.
 No path runs from a bus input to a bus output without a register, and every
 internal channel output comes from a flop.
 
+Binary32 units
+~~~~~~~~~~~~~~
+
+Every LB datapath instantiates the same three units from ``rtl/core``. Their
+latencies are localparams in ``ldm_fp32.vh``, which the datapaths read
+instead of counting stages themselves.
+
+==================== ======= =====================================================
+Module               Latency Stages
+==================== ======= =====================================================
+``ldm_fp32_add``     3       swap and align with sticky, add and count leading
+                             zeros, normalize, round and pack
+``ldm_fp32_mul``     5       two stages of four ``ldm_mul16`` pieces, adder level,
+                             normalize, round and pack
+``ldm_bf16_round``   1       round to bfloat16, registered so that the element
+                             leaves a flop
+==================== ======= =====================================================
+
+A unit has no stall. ``in_valid`` travels down the pipeline beside the
+operands and raises ``out_valid`` exactly the latency later, and every stage
+register loads only when its own valid is high, so an idle lane does not
+toggle. The first stage works on the inputs before the first register, so
+the caller must drive the operands from flops through at most a mux or two.
+The valid bits are reset and the data registers are not.
+
 Internal channels
 -----------------
 
