@@ -1,4 +1,5 @@
-// Bound assertion checkers for the binary32 and bfloat16 units
+// Bound assertion checkers for the binary32 units and the bfloat16 pooling lane
 dv/checkers/ldm_fp32_add_chk.sv
 dv/checkers/ldm_fp32_mul_chk.sv
 dv/checkers/ldm_bf16_round_chk.sv
+dv/checkers/ldm_pool_lane_bf16_chk.sv

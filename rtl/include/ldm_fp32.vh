@@ -12,3 +12,8 @@ localparam integer LDM_FP32_EXP_W = 8;
 localparam integer LDM_FP32_FRAC_W = 23;
 localparam integer LDM_FP32_SIG_W = 24;  // fraction with the hidden bit
 localparam [7:0] LDM_FP32_BIAS = 8'd127;
+
+// LB POOLING LANE
+// An element is written to its bag buffer this many cycles after in_en, and
+// two elements of one address must be at least LDM_FP32_ADD_LAT cycles apart.
+localparam integer LDM_POOL_BF16_LAT = 1 + LDM_FP32_MUL_LAT + LDM_FP32_ADD_LAT;

@@ -30,3 +30,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_fp32_mul.v" -match "*'prod_*_s2
 // Linted alone, the binary32 units take the reset at their own port, where the bound checkers' disable iff reads as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_fp32_*.v" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_bf16_round.v" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_pool_lane_bf16.v" -match "*'rst_n'*"
