@@ -306,6 +306,18 @@ toggle. The first stage works on the inputs before the first register, so
 the caller must drive the operands from flops through at most a mux or two.
 The valid bits are reset and the data registers are not.
 
+The LB pooling lane (``ldm_pool_lane_bf16``) adds each element's term to
+its bag buffer in lookup order, as the arithmetic requires, rather than
+keeping interleaved partial sums. The term is the widened element, or its
+product with the weight (stage 0 converts the weight to binary32), and the
+sum is written back ``LDM_POOL_BF16_LAT`` (9) cycles after the element
+enters. The buffer is read two stages before the add, so an element that
+returns three to five cycles after the previous add of its address takes
+the sum from the adder output or from one of the two registers behind it.
+Two elements of one address must therefore enter at least three cycles
+apart. Rows of 8 elements on four lanes give each lane only two elements a
+row, so the feeder must leave one idle cycle after each such row.
+
 Internal channels
 -----------------
 

@@ -231,6 +231,59 @@ def round_random(rng, count):
     return vectors
 
 
+# POOLING LANE BAGS
+BF16_SPECIALS = [0x0000, 0x8000, 0x0001, 0x807F, 0x0080, 0x7F7F, 0xFF7F, 0x7F80, 0xFF80, 0x7FC0, 0x7F81, 0xFFC1]
+WEIGHT_SPECIALS = [0x0000, 0x0001, 0xFFFF, 0x4000, 0xC000, 0x7FFF, 0x8000]
+
+
+def rand_element(rng, special_rate):
+    draw = rng.random()
+    if draw < special_rate:
+        return rng.choice(BF16_SPECIALS)
+    if draw < 4 * special_rate:
+        return rng.getrandbits(16)
+    return (rng.getrandbits(1) << 15) | (rng.randint(118, 136) << 7) | rng.getrandbits(7)
+
+
+def rand_weight(rng):
+    if rng.random() < 0.1:
+        return rng.choice(WEIGHT_SPECIALS)
+    return rng.getrandbits(16)
+
+
+def pool_bag(rng, weighted):
+    # LB pooling as Loudi-EMB arithmetic, section LB pooling, states it: one
+    # add per lookup in lookup order, starting from +0.
+    dim = rng.choice((1, 2, 3, 4, 5, 6, 7, 8, 12, 16, 32))
+    count = rng.randint(1, 32)
+    special_rate = rng.choice((0.0, 0.0, 0.002, 0.01))
+    lookups = []
+    acc = [to_f32(0)] * dim
+    for _ in range(count):
+        weight = rand_weight(rng)
+        signed = weight - 0x10000 if weight & 0x8000 else weight
+        weight_f32 = sf.Float32.from_float(signed / 16384.0)
+        elements = [rand_element(rng, special_rate) for _ in range(dim)]
+        for index, element in enumerate(elements):
+            term = to_f32(element << 16)
+            if weighted:
+                term = sf.f32_mul(term, weight_f32)
+            acc[index] = sf.f32_add(acc[index], term)
+        lookups.append((weight, elements))
+    lines = [f"bag {'weighted' if weighted else 'sum'} {dim} {count}"]
+    for weight, elements in lookups:
+        lines.append("lookup %04x %s" % (weight, " ".join(f"{element:04x}" for element in elements)))
+    lines.append("expect " + " ".join(f"{from_f32(value):08x}" for value in acc))
+    return lines
+
+
+def write_bags(out_dir, name, weighted, rng, count):
+    with open(os.path.join(out_dir, name + ".vec"), "w") as handle:
+        for _ in range(count):
+            handle.write("\n".join(pool_bag(rng, weighted)) + "\n")
+    return count
+
+
 def write_group(out_dir, name, vectors):
     with open(os.path.join(out_dir, name + ".vec"), "w") as handle:
         for op, a, b in vectors:
@@ -242,6 +295,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=40000, help="random vectors per operation")
+    parser.add_argument("--bags", type=int, default=400, help="bags per pooling mode")
     args = parser.parse_args()
 
     sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
@@ -263,9 +317,15 @@ def main():
     groups["addsub_mixed"] = mixed
     for name, vectors in groups.items():
         write_group(args.out, name, vectors)
+    bags = {
+        "pool_sum": write_bags(args.out, "pool_sum", False, rng, args.bags),
+        "pool_weighted": write_bags(args.out, "pool_weighted", True, rng, args.bags),
+    }
     with open(os.path.join(args.out, "groups.txt"), "w") as handle:
         for name, vectors in groups.items():
             handle.write(f"{name} {len(vectors)}\n")
+        for name, count in bags.items():
+            handle.write(f"{name} {count}\n")
 
 
 if __name__ == "__main__":

@@ -35,6 +35,13 @@ struct Pending {
   uint64_t issued;
 };
 
+struct Bag {
+  int dim = 0;
+  std::vector<uint16_t> weights;
+  std::vector<std::vector<uint16_t>> elements;  // per lookup
+  std::vector<uint32_t> expected;
+};
+
 struct Outcome {
   uint64_t checked = 0;
   uint64_t mismatches = 0;
@@ -43,6 +50,7 @@ struct Outcome {
 
 constexpr int kMaxReported = 8;
 constexpr uint64_t kDrainCycles = 16;
+constexpr int kPoolDepth = 32;
 
 const char* UnitName(const Vector& vector) {
   switch (vector.unit) {
@@ -142,6 +150,94 @@ class Bench {
     return outcome;
   }
 
+  // Feeds bags to the pooling lane with random gaps, alternating its two
+  // buffers, and reads each finished bag out while the next one accumulates.
+  // Two elements of one address are kept at least an add latency apart.
+  Outcome RunPool(const std::vector<Bag>& bags, bool weighted) {
+    Outcome outcome;
+    const uint64_t spacing = top_->add_latency;
+    const uint64_t write_latency = top_->pool_latency;
+    std::bernoulli_distribution feed(0.8);
+    std::bernoulli_distribution read(0.7);
+    std::vector<uint64_t> last_issue(2 * kPoolDepth, 0);
+    std::vector<bool> issued_once(2 * kPoolDepth, false);
+    std::vector<uint64_t> bag_done(bags.size(), 0);
+    struct Read {
+      uint64_t cycle;
+      size_t bag;
+      int addr;
+    };
+    std::deque<Read> reads;
+    size_t feed_bag = 0;
+    size_t lookup = 0;
+    int element = 0;
+    size_t read_bag = 0;
+    int read_addr = 0;
+    uint64_t limit = cycle_ + 100000 + 64 * bags.size() * kPoolDepth * 32;
+    top_->pool_cfg_weighted = weighted;
+    while ((read_bag < bags.size() || !reads.empty()) && cycle_ < limit) {
+      Idle();
+
+      // FEEDER
+      // Bag k shares its buffer with bag k - 2, which must be read out first.
+      bool buffer_free = feed_bag < 2 || read_bag > feed_bag - 2;
+      if (feed_bag < bags.size() && buffer_free && feed(rng_)) {
+        const Bag& bag = bags[feed_bag];
+        int buffer = static_cast<int>(feed_bag & 1);
+        size_t slot = static_cast<size_t>(buffer * kPoolDepth + element);
+        if (!issued_once[slot] || cycle_ - last_issue[slot] >= spacing) {
+          top_->pool_in_en = 1;
+          top_->pool_in_x = bag.elements[lookup][element];
+          top_->pool_in_weight = bag.weights[lookup];
+          top_->pool_in_addr = element;
+          top_->pool_in_buf = buffer;
+          top_->pool_in_first = lookup == 0;
+          issued_once[slot] = true;
+          last_issue[slot] = cycle_;
+          if (++element == bag.dim) {
+            element = 0;
+            if (++lookup == bag.weights.size()) {
+              lookup = 0;
+              bag_done[feed_bag++] = cycle_;
+            }
+          }
+        }
+      }
+
+      // READER
+      if (read_bag < feed_bag && cycle_ > bag_done[read_bag] + write_latency && read(rng_)) {
+        top_->pool_out_rd_en = 1;
+        top_->pool_out_rd_buf = read_bag & 1;
+        top_->pool_out_rd_addr = read_addr;
+        reads.push_back({cycle_, read_bag, read_addr});
+        if (++read_addr == bags[read_bag].dim) {
+          read_addr = 0;
+          ++read_bag;
+        }
+      }
+
+      Tick();
+      while (!reads.empty() && cycle_ >= reads.front().cycle + 2) {
+        const Read& done = reads.front();
+        uint32_t got = top_->pool_out_rd_data;
+        uint32_t expected = bags[done.bag].expected[done.addr];
+        ++outcome.checked;
+        if (got != expected) {
+          ++outcome.mismatches;
+          char text[160];
+          std::snprintf(text, sizeof(text), "bag %zu element %d got=%08x expected=%08x", done.bag, done.addr, got,
+                        expected);
+          if (outcome.first.empty()) outcome.first = text;
+          if (outcome.mismatches <= kMaxReported) std::printf("  %s\n", text);
+        }
+        reads.pop_front();
+      }
+    }
+    Expect(&outcome, read_bag == bags.size(), "the pooling lane run did not finish");
+    top_->pool_cfg_weighted = 0;
+    return outcome;
+  }
+
   // Resets with operations in flight, checks that none of them comes out,
   // and issues one operation in the first cycle after the reset.
   Outcome ResetFlush(const std::vector<Vector>& vectors) {
@@ -187,6 +283,15 @@ class Bench {
     top_->mul_in_a = rng_();
     top_->mul_in_b = rng_();
     top_->round_in_value = rng_();
+    top_->pool_in_en = 0;
+    top_->pool_in_x = rng_();
+    top_->pool_in_weight = rng_();
+    top_->pool_in_addr = rng_() % kPoolDepth;
+    top_->pool_in_buf = rng_() & 1;
+    top_->pool_in_first = rng_() & 1;
+    top_->pool_out_rd_en = 0;
+    top_->pool_out_rd_buf = rng_() & 1;
+    top_->pool_out_rd_addr = rng_() % kPoolDepth;
   }
 
   void Drive(const Vector& vector) {
@@ -288,6 +393,50 @@ std::map<std::string, std::string> LoadKnown(const std::string& path) {
   return known;
 }
 
+std::vector<uint32_t> HexFields(std::istringstream* fields) {
+  std::vector<uint32_t> values;
+  std::string word;
+  while (*fields >> word) values.push_back(static_cast<uint32_t>(std::stoul(word, nullptr, 16)));
+  return values;
+}
+
+bool LoadBags(const std::string& path, std::vector<Bag>* bags, bool* weighted) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    std::string kind;
+    fields >> kind;
+    if (kind == "bag") {
+      std::string mode;
+      Bag bag;
+      size_t count = 0;
+      fields >> mode >> bag.dim >> count;
+      if (bag.dim < 1 || bag.dim > kPoolDepth || count < 1) return false;
+      *weighted = mode == "weighted";
+      bags->push_back(bag);
+    } else if (kind == "lookup" && !bags->empty()) {
+      std::vector<uint32_t> values = HexFields(&fields);
+      Bag& bag = bags->back();
+      if (static_cast<int>(values.size()) != bag.dim + 1) return false;
+      bag.weights.push_back(static_cast<uint16_t>(values[0]));
+      bag.elements.emplace_back(values.begin() + 1, values.end());
+    } else if (kind == "expect" && !bags->empty()) {
+      Bag& bag = bags->back();
+      bag.expected = HexFields(&fields);
+      if (static_cast<int>(bag.expected.size()) != bag.dim || bag.weights.empty()) return false;
+    } else if (!kind.empty()) {
+      std::printf("  unparsed line in %s: %s\n", path.c_str(), line.c_str());
+      return false;
+    }
+  }
+  for (const Bag& bag : *bags) {
+    if (bag.expected.empty()) return false;
+  }
+  return !bags->empty();
+}
+
 bool LoadGroup(const std::string& path, std::vector<Vector>* vectors) {
   std::ifstream file(path);
   if (!file) return false;
@@ -360,6 +509,19 @@ int main(int argc, char** argv) {
 
   std::vector<Vector> directed;
   for (const std::string& name : names) {
+    if (name.rfind("pool_", 0) == 0) {
+      std::vector<Bag> bags;
+      bool weighted = false;
+      bool loaded = LoadBags(dir + "/" + name + ".vec", &bags, &weighted);
+      Outcome outcome;
+      if (loaded) {
+        Bench bench(seed);
+        outcome = bench.RunPool(bags, weighted);
+      }
+      record(name, outcome, loaded);
+      std::fflush(stdout);
+      continue;
+    }
     std::vector<Vector> vectors;
     bool loaded = LoadGroup(dir + "/" + name + ".vec", &vectors);
     Outcome outcome;

@@ -6,8 +6,10 @@ FP32_TB_SEED    ?= 1
 FP32_TB_COUNT   ?= 40000
 FP32_RTL_F      := rtl/ldm_fp32.f
 FP32_CHECKERS_F := dv/checkers/checkers_fp32.f
-FP32_TOPS       := ldm_fp32_add ldm_fp32_mul ldm_bf16_round
-FP32_TB_DEPS    := $(filter %.v %.sv %.vh,$(shell cat $(FP32_RTL_F) $(FP32_CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+FP32_TOPS       := ldm_fp32_add ldm_fp32_mul ldm_bf16_round ldm_pool_lane_bf16
+# The pooling lane and its buffers, until the LB build has a file list
+FP32_LANE_RTL   := rtl/wrap/ldm_ram_2p.v $(wildcard rtl/wrap/sim/ldm_macro_2p_*.v) rtl/core/ldm_pool_lane_bf16.v
+FP32_TB_DEPS    := $(filter %.v %.sv %.vh,$(shell cat $(FP32_RTL_F) $(FP32_CHECKERS_F) 2>/dev/null)) $(FP32_LANE_RTL) $(wildcard $(INCLUDE)/*.vh)
 
 .PHONY: test-fp32 fp32-tb fp32-vectors fp32-trace lint-fp32
 
@@ -16,15 +18,15 @@ lint-fp32: $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	@for top in $(FP32_TOPS); do \
 	  echo "lint $$top"; \
 	  $(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $$top \
-	    $(VERILATOR_WAIVERS) -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) || exit 1; \
+	    $(VERILATOR_WAIVERS) -f $(FP32_RTL_F) $(FP32_LANE_RTL) -f $(FP32_CHECKERS_F) || exit 1; \
 	  $(SLANG) --top $$top -I $(INCLUDE) -Wextra -Werror -q \
-	    -f $(SLANG_WAIVERS) -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) || exit 1; \
+	    -f $(SLANG_WAIVERS) -f $(FP32_RTL_F) $(FP32_LANE_RTL) -f $(FP32_CHECKERS_F) || exit 1; \
 	done
 
 $(FP32_TB_BIN): dv/tb_fp32/tb_fp32.sv dv/tb_fp32/tb_fp32.cpp $(FP32_TB_DEPS) $(FP32_RTL_F) $(FP32_CHECKERS_F)
 	@mkdir -p $(@D)
 	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_fp32 \
-	  -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) dv/tb_fp32/tb_fp32.sv $(abspath dv/tb_fp32/tb_fp32.cpp) \
+	  -f $(FP32_RTL_F) $(FP32_LANE_RTL) -f $(FP32_CHECKERS_F) dv/tb_fp32/tb_fp32.sv $(abspath dv/tb_fp32/tb_fp32.cpp) \
 	  -CFLAGS "-O2 -std=c++17" \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
