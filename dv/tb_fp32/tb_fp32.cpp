@@ -457,12 +457,17 @@ bool LoadGroup(const std::string& path, std::vector<Vector>* vectors) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  const char* dir_arg = Verilated::commandArgsPlusMatch("vectors=");
-  const char* known_arg = Verilated::commandArgsPlusMatch("known=");
-  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
-  std::string dir = (dir_arg && *dir_arg) ? std::string(dir_arg).substr(std::strlen("+vectors=")) : "";
-  std::string known_path = (known_arg && *known_arg) ? std::string(known_arg).substr(std::strlen("+known=")) : "";
-  uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::atoi(seed_arg + std::strlen("+seed="))) : 1;
+  // The simulator's match returns a buffer that the next call reuses, so
+  // each value is copied before the next lookup.
+  auto plus_arg = [](const char* name) {
+    std::string match = Verilated::commandArgsPlusMatch(name);
+    std::string prefix = std::string("+") + name;
+    return match.rfind(prefix, 0) == 0 ? match.substr(prefix.size()) : std::string();
+  };
+  std::string dir = plus_arg("vectors=");
+  std::string known_path = plus_arg("known=");
+  std::string seed_text = plus_arg("seed=");
+  uint32_t seed = seed_text.empty() ? 1 : static_cast<uint32_t>(std::stoul(seed_text));
   if (dir.empty()) {
     std::printf("FAIL setup: no +vectors=DIR\n0 passed, 1 failed\n");
     return 1;
