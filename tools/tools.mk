@@ -33,17 +33,20 @@ synth:
 	tools/synth.sh $(SYNTH_DIR) $(LQ_TOP) $(LQ_SYN_F) $(SDC) $(SG13G2)
 
 # SYNTHESIS OF THE BINARY32 UNITS
-# Each unit alone at the slow corner. The target fails on a missing report
-# or a negative worst slack.
+# Each unit, and the LB pooling lane built on them, alone at the slow corner.
+# The target fails on a missing report or a negative worst slack.
 FP32_SYNTH_DIR  := $(BUILD)/synth_fp32
-FP32_SYNTH_TOPS := ldm_fp32_add ldm_fp32_mul ldm_bf16_round
+FP32_SYNTH_TOPS := ldm_fp32_add ldm_fp32_mul ldm_bf16_round ldm_pool_lane_bf16
+FP32_SYNTH_LIST := $(FP32_SYNTH_DIR)/units.f
 
 .PHONY: synth-fp32
 synth-fp32:
 	@test -n "$(PDK_ROOT)" || { echo "synth-fp32: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(FP32_SYNTH_DIR)
+	@{ cat rtl/ldm_fp32.f; echo rtl/wrap/ldm_ram_2p.v; echo rtl/core/ldm_pool_lane_bf16.v; } > $(FP32_SYNTH_LIST)
 	@for top in $(FP32_SYNTH_TOPS); do \
 	  mkdir -p $(FP32_SYNTH_DIR)/$$top; \
-	  JOBS=$(JOBS) tools/synth.sh $(FP32_SYNTH_DIR)/$$top $$top rtl/ldm_fp32.f syn/ldm_fp32.sdc $(SG13G2) || exit 1; \
+	  JOBS=$(JOBS) tools/synth.sh $(FP32_SYNTH_DIR)/$$top $$top $(FP32_SYNTH_LIST) syn/ldm_fp32.sdc $(SG13G2) || exit 1; \
 	done
 	@status=0; for top in $(FP32_SYNTH_TOPS); do \
 	  report=$(FP32_SYNTH_DIR)/$$top/results.rpt; \
