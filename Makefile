@@ -33,6 +33,7 @@ help:
 	@echo "make pydeps   Python packages of the tests, under $(BUILD)/pydeps"
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
+	@echo "make synth-fp32  synthesis of each binary32 unit and the LB pooling lane alone (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
 	@echo "make formal   bounded proofs of the read engine and the slot pipeline"
