@@ -39,10 +39,13 @@ rtl/core/ldm_idx_fifo.v
 rtl/core/ldm_idx_rows.v
 rtl/core/ldm_mul16.v
 rtl/core/ldm_opt.v
+rtl/core/ldm_opt_entries.v
+rtl/core/ldm_opt_fetch.v
 rtl/core/ldm_opt_lane_i16.v
 rtl/core/ldm_opt_lfsr.v
 rtl/core/ldm_opt_param_i16.v
 rtl/core/ldm_opt_rd_table.v
+rtl/core/ldm_opt_report.v
 rtl/core/ldm_opt_rsqrt.v
 rtl/core/ldm_opt_seed_table.v
 rtl/core/ldm_opt_sumsq_i16.v

@@ -10,6 +10,8 @@ dv/checkers/ldm_idx_chk.sv
 dv/checkers/ldm_idx_dedup_chk.sv
 dv/checkers/ldm_idx_fifo_chk.sv
 dv/checkers/ldm_opt_chk.sv
+dv/checkers/ldm_opt_entries_chk.sv
+dv/checkers/ldm_opt_fetch_chk.sv
 dv/checkers/ldm_pkt_chk.sv
 dv/checkers/ldm_pool_chk.sv
 dv/checkers/ldm_pool_lane_chk.sv

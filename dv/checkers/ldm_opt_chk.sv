@@ -1,4 +1,4 @@
-// Bound checker for the optimizer: client handshakes, held rows, write-back units, slot frees and queues.
+// Bound checker for the optimizer: client handshakes, write-back units, slot frees and queues.
 module ldm_opt_chk #(
     parameter integer LANES = 2,
     parameter integer BUS_W = 32
@@ -68,23 +68,11 @@ module ldm_opt_chk #(
     input wire             ostate_wdat_last,
     input wire             ostate_wack_valid,
 
-    input wire             alloc,
-    input wire             held,
-    input wire [      3:0] alloc_ptr,
     input wire [     15:0] ent_valid,
-    input wire [     15:0] ent_row       [0:15],
-    input wire [      7:0] span_busy,
-    input wire [      2:0] span_ptr,
     input wire             take_group,
     input wire [      7:0] grp_index,
     input wire             decide,
     input wire             decide_write,
-    input wire             wb_issue,
-    input wire [      2:0] wb_span,
-    input wire             row_rq_push,
-    input wire             row_rq_ready,
-    input wire             state_rq_push,
-    input wire             state_rq_ready,
     input wire             wb_req_push,
     input wire             wb_req_room,
     input wire             wb_state_push,
@@ -94,8 +82,7 @@ module ldm_opt_chk #(
     input wire             launch,
 
     input wire opt_done,
-    input wire opt_busy,
-    input wire [2:0] cfg_span_mask
+    input wire opt_busy
 );
 
   // The unit's clock is gated and stops during reset, so samples taken before
@@ -111,7 +98,6 @@ module ldm_opt_chk #(
   end
 
   localparam integer BUS_BYTES = BUS_W / 8;
-  localparam integer NENT = 16;
   localparam integer SFQ = 32;
 
   wire ro_fire = ro_valid && ro_ready;
@@ -139,21 +125,9 @@ module ldm_opt_chk #(
   reg [5:0] sf_wr;
   reg [5:0] sf_rd;
   reg job_open;
-  reg dup_rows;
-  integer i;
-  integer j;
 
   wire [31:0] req_words = ({23'd0, orow_wreq_bytes} + BUS_BYTES - 1) / BUS_BYTES;
   wire [31:0] expected_left = (words_left == 32'd0) ? req_words_q[rq_head] : words_left;
-
-  always @* begin
-    dup_rows = 1'b0;
-    for (i = 0; i < NENT; i = i + 1) begin
-      for (j = i + 1; j < NENT; j = j + 1) begin
-        if (ent_valid[i] && ent_valid[j] && (ent_row[i] == ent_row[j])) dup_rows = 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,14 +205,6 @@ module ldm_opt_chk #(
   a_group_in_row :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) take_group |-> grp_index < cfg_groups);
 
-  // HELD ROWS
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) alloc |-> !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !held);
-  a_read_busy_span :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_issue |-> span_busy[wb_span]);
-  a_row_held_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !dup_rows);
-
   // WRITE-BACK UNITS
   a_row_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
@@ -296,10 +262,6 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (sf_wr - sf_rd) <= 6'd18);
 
   // QUEUES
-  a_row_rq_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_rq_push |-> row_rq_ready);
-  a_state_rq_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) state_rq_push |-> state_rq_ready);
   a_wq_room :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_req_push |-> wb_req_room);
   a_stq_room :
@@ -310,7 +272,7 @@ module ldm_opt_chk #(
   // REPORT
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   opt_done |-> job_open && !active && (ent_valid == 16'd0) && (span_busy == 8'd0) &&
+                   opt_done |-> job_open && !active && (ent_valid == 16'd0) &&
                    (rows_read == 32'd0) && (states_read == 32'd0) &&
                    (row_acks_owed == 32'd0) && (state_acks_owed == 32'd0) &&
                    (words_owed == 32'd0) && (sf_rd == sf_wr));
@@ -323,11 +285,6 @@ module ldm_opt_chk #(
   // parameter stage on the cycle after go.
   a_rd_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |=> !launch);
-
-  // The span pointer wraps over four or eight spans, never fewer
-  a_span_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cfg_span_mask == 3'b011) || (cfg_span_mask == 3'b111));
 
 endmodule
 

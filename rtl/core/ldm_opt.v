@@ -31,9 +31,9 @@ module ldm_opt #(
     input  wire                ro_end,
 
     // SLOT FREES TO THE DEDUPLICATOR
-    output reg       sf_valid,
-    output reg [7:0] sf_slot,
-    output reg       sf_ok,
+    output wire       sf_valid,
+    output wire [7:0] sf_slot,
+    output wire       sf_ok,
 
     // TABLE ROWS, READ CLIENT 4
     output wire             orow_req_valid,
@@ -41,7 +41,7 @@ module ldm_opt #(
     output wire [     31:0] orow_req_addr,
     output wire [      8:0] orow_req_bytes,
     input  wire             orow_rsp_valid,
-    output reg              orow_rsp_ready,
+    output wire             orow_rsp_ready,
     input  wire [BUS_W-1:0] orow_rsp_data,
     input  wire             orow_rsp_last,
     input  wire             orow_rsp_err,
@@ -52,7 +52,7 @@ module ldm_opt #(
     output wire [     31:0] ostate_req_addr,
     output wire [      8:0] ostate_req_bytes,
     input  wire             ostate_rsp_valid,
-    output reg              ostate_rsp_ready,
+    output wire             ostate_rsp_ready,
     input  wire [BUS_W-1:0] ostate_rsp_data,
     input  wire             ostate_rsp_last,
     input  wire             ostate_rsp_err,
@@ -88,13 +88,13 @@ module ldm_opt #(
     input  wire             ostate_wack_err,
 
     // REPORT
-    output reg         opt_done,
-    output reg         opt_fail,
-    output reg  [ 7:0] opt_code,
-    output reg  [23:0] opt_item,
-    output reg  [31:0] opt_addr,
-    output reg  [ 3:0] opt_client,
-    output reg  [15:0] opt_count,   // rows written back without error
+    output wire        opt_done,
+    output wire        opt_fail,
+    output wire [ 7:0] opt_code,
+    output wire [23:0] opt_item,
+    output wire [31:0] opt_addr,
+    output wire [ 3:0] opt_client,
+    output wire [15:0] opt_count,   // rows written back without error
     output wire        opt_busy,
     output wire        opt_ram_sel
 );
@@ -115,15 +115,11 @@ module ldm_opt #(
   localparam integer SPAN_LOG = $clog2(64 / LANES);  // groups of a narrow span
   localparam integer GC_W = 8;
   localparam integer IN_W = 3 + 16 + 8 + GRP_W;
-  localparam integer RQ_W = 32 + 9;
   localparam integer DQ_DEPTH = 16;
   localparam integer DQ_W = $clog2(DQ_DEPTH + 1);
   localparam [DQ_W-1:0] DQ_FULL = DQ_DEPTH[DQ_W-1:0];
-  localparam [ENT_W-1:0] ENT_ONE = 1;
-  localparam [SPAN_W-1:0] SPAN_ONE = 1;
 
   genvar lane;
-  integer e;
   integer k;
 
   // JOB CONFIGURATION
@@ -133,7 +129,7 @@ module ldm_opt #(
   wire [7:0] desc_groups = (desc_dim + LANES[7:0] - 8'd1) >> LANE_LOG;
   wire [8:0] last_group_start = {1'b0, desc_groups - 8'd1} << LANE_LOG;
 
-  reg active;
+  wire active;
   reg [31:0] cfg_base;
   reg [15:0] cfg_stride;
   reg [31:0] cfg_state;
@@ -212,49 +208,34 @@ module ldm_opt #(
     end
   endfunction
 
-  // STOP AND FAILURE
-  // After a stop, rows already decided are written back and no further row is decided.
-  reg               fail_q;
-  reg               stopped_q;
-  wire              halt = stopped_q || job_stop || fail_q;
-
-  // ENTRIES
-  reg  [  NENT-1:0] ent_valid;
-  reg  [  NENT-1:0] ent_read;  // row and state reads issued
-  reg  [  NENT-1:0] ent_grad_done;
-  reg  [  NENT-1:0] ent_row_done;
-  reg  [  NENT-1:0] ent_state_done;
-  reg  [  NENT-1:0] ent_rd_err;
-  reg  [  NENT-1:0] ent_launched;
-  reg  [  NENT-1:0] ent_param_done;
-  reg  [  NENT-1:0] ent_decided;
-  reg  [  NENT-1:0] ent_write;
-  reg  [  NENT-1:0] ent_row_acked;
-  reg  [  NENT-1:0] ent_state_acked;
-  reg  [  NENT-1:0] ent_wr_err;
-  reg  [      15:0] ent_row                                 [ 0:NENT-1];
-  reg  [       7:0] ent_slot                                [ 0:NENT-1];
-  reg  [      31:0] ent_addr                                [ 0:NENT-1];
-  reg  [SPAN_W-1:0] ent_span                                [ 0:NENT-1];
-
-  reg  [ ENT_W-1:0] alloc_ptr;
-  reg  [ ENT_W-1:0] launch_ptr;
-  reg  [ ENT_W-1:0] comp_ptr;
-  reg  [ ENT_W-1:0] free_ptr;
-  reg  [ ENT_W-1:0] rsp_row_ptr;
-  reg  [ ENT_W-1:0] rsp_state_ptr;
-
-  // BUFFER SPANS
-  // A span holds a row's gradient, row words and parameters until the lanes
-  // have read its last group. The entry stays until the acknowledgements.
-  reg  [ NSPAN-1:0] span_busy;
-  reg  [ NSPAN-1:0] span_release;
-  reg  [SPAN_W-1:0] span_ptr;
-  reg  [      37:0] span_sumsq                              [0:NSPAN-1];
-  reg  [      31:0] span_old_state                          [0:NSPAN-1];
-  reg  [      31:0] span_mult                               [0:NSPAN-1];
-  reg  [       6:0] span_shift                              [0:NSPAN-1];
-  reg  [      31:0] span_new_state                          [0:NSPAN-1];
+  // ENTRY TABLE
+  wire              halt;
+  wire              can_alloc;
+  wire [ ENT_W-1:0] alloc_ptr;
+  wire [SPAN_W-1:0] span_ptr;
+  wire [  NENT-1:0] ent_valid;
+  wire [SPAN_W-1:0] rsp_row_span;
+  wire [      15:0] rsp_row_row;
+  wire [      31:0] rsp_row_addr;
+  wire [      15:0] rsp_state_row;
+  wire              launch;
+  wire [ ENT_W-1:0] launch_ptr;
+  wire [      37:0] launch_sumsq;
+  wire [      31:0] launch_state;
+  wire              comp_ready;
+  wire [ ENT_W-1:0] comp_ptr;
+  wire              comp_read;
+  wire              comp_rd_err;
+  wire [SPAN_W-1:0] comp_span;
+  wire [      15:0] comp_row;
+  wire [      31:0] comp_addr;
+  wire [      31:0] comp_mult;
+  wire [       6:0] comp_shift;
+  wire [      31:0] comp_state;
+  wire [      15:0] row_ack_row;
+  wire [      31:0] row_ack_addr;
+  wire [      15:0] state_ack_row;
+  wire              free_good;
 
   // READ-OUT INPUT
   wire              in_valid;
@@ -283,19 +264,6 @@ module ldm_opt #(
   wire [GRP_W-1:0] hd_grad = in_data[GRP_W-1:0];
   wire             unused_flush = ro_flush;
 
-  // HELD ROWS
-  // A read-out of a row that an entry still holds waits until that entry frees,
-  // so the row is read again only after its write-back is acknowledged.
-  reg              held;
-
-  always @* begin
-    held = 1'b0;
-    for (e = 0; e < NENT; e = e + 1) begin
-      if (ent_valid[e] && ent_row[e] == hd_row) held = 1'b1;
-    end
-  end
-
-  wire can_alloc = !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !held;
   assign in_pop = active && in_valid && (hd_end || !hd_first || can_alloc);
   wire              take_group = in_pop && !hd_end;
   wire              alloc = take_group && hd_first;
@@ -350,161 +318,69 @@ module ldm_opt #(
       .sel    (grad_sel)
   );
 
-  // ROW ADDRESS
-  // Row times stride takes the two multiplier stages, so the read requests
-  // leave two cycles after the read-out starts.
-  reg              addr1_valid;
-  reg              addr2_valid;
-  reg              addr1_read;
-  reg              addr2_read;
-  reg  [ENT_W-1:0] addr1_ent;
-  reg  [ENT_W-1:0] addr2_ent;
-  reg  [     15:0] addr1_row;
-  reg  [     15:0] addr2_row;
-  wire [     31:0] row_offset;
-
-  ldm_mul16 #(
-      .A_SIGNED(0),
-      .B_SIGNED(0)
-  ) u_row_offset (
-      .clk   (clk),
-      .in_en (alloc),
-      .mid_en(addr1_valid),
-      .a     (hd_row),
-      .b     (cfg_stride),
-      .p     (row_offset)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      addr1_valid <= 1'b0;
-      addr2_valid <= 1'b0;
-    end else begin
-      addr1_valid <= alloc;
-      addr2_valid <= addr1_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (alloc) begin
-      addr1_read <= !halt;
-      addr1_ent  <= alloc_ptr;
-      addr1_row  <= hd_row;
-    end
-    if (addr1_valid) begin
-      addr2_read <= addr1_read;
-      addr2_ent  <= addr1_ent;
-      addr2_row  <= addr1_row;
-    end
-  end
-
-  wire [    31:0] row_addr = cfg_base + row_offset;
-  wire [    31:0] state_addr = cfg_state + {14'd0, addr2_row, 2'b00};
-  wire            row_rq_push = addr2_valid && addr2_read;
-  wire            state_rq_push = addr2_valid && addr2_read && cfg_adagrad;
-
-  // READ REQUESTS
-  // A request waits here only while its span is held, so a queue of spans never overflows.
-  wire            row_rq_ready;
-  wire            state_rq_ready;
-  wire [RQ_W-1:0] row_rq_out;
-  wire [RQ_W-1:0] state_rq_out;
-
-  ldm_fifo #(
-      .WIDTH(RQ_W),
-      .DEPTH(NSPAN)
-  ) u_row_rq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (row_rq_push),
-      .in_ready (row_rq_ready),
-      .in_data  ({row_addr, cfg_dim, 1'b0}),
-      .out_valid(orow_req_valid),
-      .out_ready(orow_req_ready),
-      .out_data (row_rq_out)
-  );
-
-  ldm_fifo #(
-      .WIDTH(RQ_W),
-      .DEPTH(NSPAN)
-  ) u_state_rq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (state_rq_push),
-      .in_ready (state_rq_ready),
-      .in_data  ({state_addr, 9'd4}),
-      .out_valid(ostate_req_valid),
-      .out_ready(ostate_req_ready),
-      .out_data (state_rq_out)
-  );
-
-  assign orow_req_addr    = row_rq_out[RQ_W-1-:32];
-  assign orow_req_bytes   = row_rq_out[8:0];
-  assign ostate_req_addr  = state_rq_out[RQ_W-1-:32];
-  assign ostate_req_bytes = state_rq_out[8:0];
-
-  // ROW RESPONSES
-  reg [GC_W-1:0] rsp_row_word;
-  reg rsp_row_err;
-  wire row_rsp_fire = orow_rsp_valid && orow_rsp_ready;
-  wire row_rsp_end = row_rsp_fire && orow_rsp_last;
-  wire row_rsp_bad = row_rsp_end && (rsp_row_err || orow_rsp_err);
-  wire [GA_W-1:0] row_wr_addr = span_base(ent_span[rsp_row_ptr], cfg_wide) + rsp_row_word[GA_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      orow_rsp_ready <= 1'b0;
-      rsp_row_word   <= {GC_W{1'b0}};
-      rsp_row_err    <= 1'b0;
-    end else begin
-      orow_rsp_ready <= 1'b1;
-      if (row_rsp_end) begin
-        rsp_row_word <= {GC_W{1'b0}};
-        rsp_row_err  <= 1'b0;
-      end else if (row_rsp_fire) begin
-        rsp_row_word <= rsp_row_word + 1'b1;
-        rsp_row_err  <= rsp_row_err || orow_rsp_err;
-      end
-    end
-  end
-
-  // ROW BUFFER
+  // ROW AND STATE READS
+  wire             addr_valid;
+  wire [ENT_W-1:0] addr_ent;
+  wire [     31:0] addr_row;
+  wire             row_rsp_end;
+  wire             row_rsp_bad;
+  wire             state_rsp_end;
   wire             row_rd_en;
   wire [ GA_W-1:0] row_rd_addr;
   wire [ROW_W-1:0] row_rd_data;
   wire             row_sel;
 
-  ldm_ram_2p #(
-      .DEPTH(BUF_DEPTH),
-      .WIDTH(ROW_W)
-  ) u_row_buf (
-      .clk    (clk),
-      .wr_en  (row_rsp_fire),
-      .wr_addr(row_wr_addr),
-      .wr_data(orow_rsp_data[ROW_W-1:0]),
-      .rd_en  (row_rd_en),
-      .rd_addr(row_rd_addr),
-      .rd_data(row_rd_data),
-      .sel    (row_sel)
+  ldm_opt_fetch #(
+      .LANES    (LANES),
+      .BUS_W    (BUS_W),
+      .ENT_W    (ENT_W),
+      .NSPAN    (NSPAN),
+      .BUF_DEPTH(BUF_DEPTH)
+  ) u_fetch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_base        (cfg_base),
+      .cfg_stride      (cfg_stride),
+      .cfg_state       (cfg_state),
+      .cfg_dim         (cfg_dim),
+      .cfg_adagrad     (cfg_adagrad),
+      .alloc           (alloc),
+      .alloc_read      (!halt),
+      .alloc_ent       (alloc_ptr),
+      .alloc_row       (hd_row),
+      .addr_valid      (addr_valid),
+      .addr_ent        (addr_ent),
+      .addr_row        (addr_row),
+      .orow_req_valid  (orow_req_valid),
+      .orow_req_ready  (orow_req_ready),
+      .orow_req_addr   (orow_req_addr),
+      .orow_req_bytes  (orow_req_bytes),
+      .orow_rsp_valid  (orow_rsp_valid),
+      .orow_rsp_ready  (orow_rsp_ready),
+      .orow_rsp_data   (orow_rsp_data),
+      .orow_rsp_last   (orow_rsp_last),
+      .orow_rsp_err    (orow_rsp_err),
+      .ostate_req_valid(ostate_req_valid),
+      .ostate_req_ready(ostate_req_ready),
+      .ostate_req_addr (ostate_req_addr),
+      .ostate_req_bytes(ostate_req_bytes),
+      .ostate_rsp_valid(ostate_rsp_valid),
+      .ostate_rsp_ready(ostate_rsp_ready),
+      .ostate_rsp_last (ostate_rsp_last),
+      .row_wr_base     (span_base(rsp_row_span, cfg_wide)),
+      .row_rsp_end     (row_rsp_end),
+      .row_rsp_bad     (row_rsp_bad),
+      .state_rsp_end   (state_rsp_end),
+      .row_rd_en       (row_rd_en),
+      .row_rd_addr     (row_rd_addr),
+      .row_rd_data     (row_rd_data),
+      .row_sel         (row_sel)
   );
-
-  // STATE RESPONSES
-  wire state_rsp_fire = ostate_rsp_valid && ostate_rsp_ready;
-  wire state_rsp_end = state_rsp_fire && ostate_rsp_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ostate_rsp_ready <= 1'b0;
-    else ostate_rsp_ready <= 1'b1;
-  end
 
   // SUM OF SQUARES AND PER-ROW PARAMETERS
   wire sq_valid;
   wire [ENT_W-1:0] sq_ent;
   wire [37:0] sq_sum;
-  wire             launch = ent_valid[launch_ptr] && ent_grad_done[launch_ptr] &&
-      !ent_launched[launch_ptr] &&
-      (!cfg_adagrad || !ent_read[launch_ptr] || ent_state_done[launch_ptr]);
-  wire [SPAN_W-1:0] launch_span = ent_span[launch_ptr];
   wire par_valid;
   wire [ENT_W-1:0] par_ent;
   wire [31:0] par_mult;
@@ -524,11 +400,8 @@ module ldm_opt #(
 
   wire wb_issue = wb_run && (dq_used != DQ_FULL);
   wire wb_last = wb_grp == cfg_groups - 8'd1;
-  wire              comp_ready = ent_valid[comp_ptr] && ent_param_done[comp_ptr] &&
-      !ent_decided[comp_ptr] && (ent_row_done[comp_ptr] || !ent_read[comp_ptr]);
   wire decide = comp_ready && (!wb_run || (wb_issue && wb_last));
-  wire decide_write = ent_read[comp_ptr] && !ent_rd_err[comp_ptr] && !halt;
-  wire [SPAN_W-1:0] comp_span = ent_span[comp_ptr];
+  wire decide_write = comp_read && !comp_rd_err && !halt;
 
   assign grad_rd_en   = wb_issue;
   assign grad_rd_addr = span_base(wb_span, cfg_wide) + wb_grp[GA_W-1:0];
@@ -549,24 +422,11 @@ module ldm_opt #(
         wb_run   <= 1'b1;
         wb_span  <= comp_span;
         wb_grp   <= {GC_W{1'b0}};
-        wb_mult  <= span_mult[comp_span];
-        wb_shift <= span_shift[comp_span];
+        wb_mult  <= comp_mult;
+        wb_shift <= comp_shift;
       end else if (wb_issue) begin
         wb_grp <= wb_grp + 1'b1;
         if (wb_last) wb_run <= 1'b0;
-      end
-    end
-  end
-
-  // A span is released a cycle after its last read so that a new row never
-  // writes a word in the cycle it is read.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_release <= {NSPAN{1'b0}};
-    end else begin
-      for (k = 0; k < NSPAN; k = k + 1) begin
-        span_release[k] <= (wb_issue && wb_last && (wb_span == k[SPAN_W-1:0])) ||
-            (decide && !decide_write && (comp_span == k[SPAN_W-1:0]));
       end
     end
   end
@@ -680,8 +540,8 @@ module ldm_opt #(
           .cfg_shift  (cfg_shift),
           .in_valid   (launch),
           .in_ent     (launch_ptr),
-          .in_sumsq   (span_sumsq[launch_span]),
-          .in_state   (span_old_state[launch_span]),
+          .in_sumsq   (launch_sumsq),
+          .in_state   (launch_state),
           .out_valid  (par_valid),
           .out_ent    (par_ent),
           .out_mult   (par_mult),
@@ -732,8 +592,8 @@ module ldm_opt #(
           .cfg_lr     (job_tdesc[LDM_TD_LR*32+:32]),
           .in_valid   (launch),
           .in_ent     (launch_ptr),
-          .in_sumsq   (span_sumsq[launch_span]),
-          .in_state   (span_old_state[launch_span]),
+          .in_sumsq   (launch_sumsq),
+          .in_state   (launch_state),
           .out_valid  (par_valid),
           .out_ent    (par_ent),
           .out_mult   (par_mult),
@@ -766,11 +626,11 @@ module ldm_opt #(
       .cfg_dim            (cfg_dim),
       .cfg_state          (cfg_state),
       .req_push           (wb_req_push),
-      .req_addr           (ent_addr[comp_ptr]),
-      .req_row            (ent_row[comp_ptr]),
+      .req_addr           (comp_addr),
+      .req_row            (comp_row),
       .req_more           (cfg_adagrad),
       .req_ent            (comp_ptr),
-      .req_state          (span_new_state[comp_span]),
+      .req_state          (comp_state),
       .req_room           (wb_req_room),
       .dat_push           (lane_valid[0]),
       .dat_last           (lane_last[0]),
@@ -807,236 +667,117 @@ module ldm_opt #(
       .state_room         (wb_state_room)
   );
 
-  // SLOT FREE
-  wire free_ready = ent_valid[free_ptr] && ent_decided[free_ptr] &&
-      (!ent_write[free_ptr] ||
-       (ent_row_acked[free_ptr] && (!cfg_adagrad || ent_state_acked[free_ptr])));
-  wire free_ok = ent_write[free_ptr] && !ent_wr_err[free_ptr];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sf_valid <= 1'b0;
-      sf_slot  <= 8'd0;
-      sf_ok    <= 1'b0;
-    end else begin
-      sf_valid <= free_ready;
-      if (free_ready) begin
-        sf_slot <= ent_slot[free_ptr];
-        sf_ok   <= free_ok;
-      end
-    end
-  end
-
-  // ENTRY AND SPAN STATE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid       <= {NENT{1'b0}};
-      ent_read        <= {NENT{1'b0}};
-      ent_grad_done   <= {NENT{1'b0}};
-      ent_row_done    <= {NENT{1'b0}};
-      ent_state_done  <= {NENT{1'b0}};
-      ent_rd_err      <= {NENT{1'b0}};
-      ent_launched    <= {NENT{1'b0}};
-      ent_param_done  <= {NENT{1'b0}};
-      ent_decided     <= {NENT{1'b0}};
-      ent_write       <= {NENT{1'b0}};
-      ent_row_acked   <= {NENT{1'b0}};
-      ent_state_acked <= {NENT{1'b0}};
-      ent_wr_err      <= {NENT{1'b0}};
-      span_busy       <= {NSPAN{1'b0}};
-      span_ptr        <= {SPAN_W{1'b0}};
-      alloc_ptr       <= {ENT_W{1'b0}};
-      launch_ptr      <= {ENT_W{1'b0}};
-      comp_ptr        <= {ENT_W{1'b0}};
-      free_ptr        <= {ENT_W{1'b0}};
-      rsp_row_ptr     <= {ENT_W{1'b0}};
-      rsp_state_ptr   <= {ENT_W{1'b0}};
-    end else if (go) begin
-      span_ptr      <= {SPAN_W{1'b0}};
-      alloc_ptr     <= {ENT_W{1'b0}};
-      launch_ptr    <= {ENT_W{1'b0}};
-      comp_ptr      <= {ENT_W{1'b0}};
-      free_ptr      <= {ENT_W{1'b0}};
-      rsp_row_ptr   <= {ENT_W{1'b0}};
-      rsp_state_ptr <= {ENT_W{1'b0}};
-    end else begin
-      span_busy <= span_busy & ~span_release;
-      if (alloc) begin
-        ent_valid[alloc_ptr]       <= 1'b1;
-        ent_read[alloc_ptr]        <= !halt;
-        ent_grad_done[alloc_ptr]   <= 1'b0;
-        ent_row_done[alloc_ptr]    <= 1'b0;
-        ent_state_done[alloc_ptr]  <= 1'b0;
-        ent_rd_err[alloc_ptr]      <= 1'b0;
-        ent_launched[alloc_ptr]    <= 1'b0;
-        ent_param_done[alloc_ptr]  <= 1'b0;
-        ent_decided[alloc_ptr]     <= 1'b0;
-        ent_write[alloc_ptr]       <= 1'b0;
-        ent_row_acked[alloc_ptr]   <= 1'b0;
-        ent_state_acked[alloc_ptr] <= 1'b0;
-        ent_wr_err[alloc_ptr]      <= 1'b0;
-        span_busy[span_ptr]        <= 1'b1;
-        alloc_ptr                  <= alloc_ptr + ENT_ONE;
-        span_ptr                   <= (span_ptr + SPAN_ONE) & cfg_span_mask;
-      end
-      if (sq_valid) ent_grad_done[sq_ent] <= 1'b1;
-      if (row_rsp_end) begin
-        ent_row_done[rsp_row_ptr] <= 1'b1;
-        if (row_rsp_bad) ent_rd_err[rsp_row_ptr] <= 1'b1;
-        rsp_row_ptr <= rsp_row_ptr + ENT_ONE;
-      end
-      if (state_rsp_end) begin
-        ent_state_done[rsp_state_ptr] <= 1'b1;
-        if (ostate_rsp_err) ent_rd_err[rsp_state_ptr] <= 1'b1;
-        rsp_state_ptr <= rsp_state_ptr + ENT_ONE;
-      end
-      if (launch) begin
-        ent_launched[launch_ptr] <= 1'b1;
-        launch_ptr               <= launch_ptr + ENT_ONE;
-      end
-      if (par_valid) ent_param_done[par_ent] <= 1'b1;
-      if (decide) begin
-        ent_decided[comp_ptr] <= 1'b1;
-        ent_write[comp_ptr]   <= decide_write;
-        comp_ptr              <= comp_ptr + ENT_ONE;
-      end
-      if (orow_wack_valid) begin
-        ent_row_acked[row_ack_ent] <= 1'b1;
-        if (orow_wack_err) ent_wr_err[row_ack_ent] <= 1'b1;
-      end
-      if (ostate_wack_valid) begin
-        ent_state_acked[state_ack_ent] <= 1'b1;
-        if (ostate_wack_err) ent_wr_err[state_ack_ent] <= 1'b1;
-      end
-      if (free_ready) begin
-        ent_valid[free_ptr] <= 1'b0;
-        free_ptr            <= free_ptr + ENT_ONE;
-      end
-    end
-  end
-
-  // Entry and span payloads are data and need no reset.
-  always @(posedge clk) begin
-    if (alloc) begin
-      ent_row[alloc_ptr]  <= hd_row;
-      ent_slot[alloc_ptr] <= hd_slot;
-      ent_span[alloc_ptr] <= span_ptr;
-    end
-    if (addr2_valid) ent_addr[addr2_ent] <= row_addr;
-    if (sq_valid) span_sumsq[ent_span[sq_ent]] <= sq_sum;
-    if (state_rsp_end) span_old_state[ent_span[rsp_state_ptr]] <= ostate_rsp_data[31:0];
-    if (par_valid) begin
-      span_mult[ent_span[par_ent]]      <= par_mult;
-      span_shift[ent_span[par_ent]]     <= par_shift;
-      span_new_state[ent_span[par_ent]] <= par_state;
-    end
-  end
-
-  // FAILURE CAPTURE
-  // The first bus error of the job is reported with its row and request address.
-  reg err_now;
-  reg [7:0] err_code;
-  reg [23:0] err_item;
-  reg [31:0] err_addr;
-  reg [3:0] err_client;
-
-  // State error address
-  // A read error of the state row outranks a write ack error, so its row is
-  // chosen first. The upper address bits are picked by the carry of the 16-bit
-  // row sum to keep the adder off the end of the ack FIFO read.
-  wire state_rsp_bad = state_rsp_end && ostate_rsp_err;
-  wire [15:0] err_state_row = state_rsp_bad ? ent_row[rsp_state_ptr] : ent_row[state_ack_ent];
-  wire [16:0] err_state_sum = {1'b0, cfg_state[17:2]} + {1'b0, err_state_row};
-  wire [13:0] cfg_state_next = cfg_state[31:18] + 14'd1;
-  wire [31:0] err_state_addr = {
-    err_state_sum[16] ? cfg_state_next : cfg_state[31:18], err_state_sum[15:0], cfg_state[1:0]
-  };
-
-  always @* begin
-    err_now    = 1'b0;
-    err_code   = LDM_ST_READ_ERROR;
-    err_item   = 24'd0;
-    err_addr   = 32'd0;
-    err_client = 4'd0;
-    if (ostate_wack_valid && ostate_wack_err) begin
-      err_now    = 1'b1;
-      err_code   = LDM_ST_WRITE_ERROR;
-      err_item   = {8'd0, ent_row[state_ack_ent]};
-      err_addr   = err_state_addr;
-      err_client = LDM_WC_OSTATE[3:0];
-    end
-    if (orow_wack_valid && orow_wack_err) begin
-      err_now    = 1'b1;
-      err_code   = LDM_ST_WRITE_ERROR;
-      err_item   = {8'd0, ent_row[row_ack_ent]};
-      err_addr   = ent_addr[row_ack_ent];
-      err_client = LDM_WC_OROW[3:0];
-    end
-    if (state_rsp_bad) begin
-      err_now    = 1'b1;
-      err_code   = LDM_ST_READ_ERROR;
-      err_item   = {8'd0, ent_row[rsp_state_ptr]};
-      err_addr   = err_state_addr;
-      err_client = LDM_RC_OSTATE[3:0];
-    end
-    if (row_rsp_bad) begin
-      err_now    = 1'b1;
-      err_code   = LDM_ST_READ_ERROR;
-      err_item   = {8'd0, ent_row[rsp_row_ptr]};
-      err_addr   = ent_addr[rsp_row_ptr];
-      err_client = LDM_RC_OROW[3:0];
-    end
-  end
+  // ENTRIES AND SPANS
+  ldm_opt_entries #(
+      .NENT  (NENT),
+      .ENT_W (ENT_W),
+      .NSPAN (NSPAN),
+      .SPAN_W(SPAN_W)
+  ) u_entries (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .go             (go),
+      .halt           (halt),
+      .cfg_adagrad    (cfg_adagrad),
+      .cfg_span_mask  (cfg_span_mask),
+      .alloc          (alloc),
+      .hd_row         (hd_row),
+      .hd_slot        (hd_slot),
+      .can_alloc      (can_alloc),
+      .alloc_ptr      (alloc_ptr),
+      .span_ptr       (span_ptr),
+      .ent_valid      (ent_valid),
+      .sq_valid       (sq_valid),
+      .sq_ent         (sq_ent),
+      .sq_sum         (sq_sum),
+      .addr_valid     (addr_valid),
+      .addr_ent       (addr_ent),
+      .addr_row       (addr_row),
+      .row_rsp_end    (row_rsp_end),
+      .row_rsp_bad    (row_rsp_bad),
+      .state_rsp_end  (state_rsp_end),
+      .state_rsp_err  (ostate_rsp_err),
+      .state_rsp_word (ostate_rsp_data[31:0]),
+      .rsp_row_span   (rsp_row_span),
+      .rsp_row_row    (rsp_row_row),
+      .rsp_row_addr   (rsp_row_addr),
+      .rsp_state_row  (rsp_state_row),
+      .launch         (launch),
+      .launch_ptr     (launch_ptr),
+      .launch_sumsq   (launch_sumsq),
+      .launch_state   (launch_state),
+      .par_valid      (par_valid),
+      .par_ent        (par_ent),
+      .par_mult       (par_mult),
+      .par_shift      (par_shift),
+      .par_state      (par_state),
+      .decide         (decide),
+      .decide_write   (decide_write),
+      .comp_ready     (comp_ready),
+      .comp_ptr       (comp_ptr),
+      .comp_read      (comp_read),
+      .comp_rd_err    (comp_rd_err),
+      .comp_span      (comp_span),
+      .comp_row       (comp_row),
+      .comp_addr      (comp_addr),
+      .comp_mult      (comp_mult),
+      .comp_shift     (comp_shift),
+      .comp_state     (comp_state),
+      .wb_issue       (wb_issue),
+      .wb_last        (wb_last),
+      .wb_span        (wb_span),
+      .row_ack_valid  (orow_wack_valid),
+      .row_ack_err    (orow_wack_err),
+      .row_ack_ent    (row_ack_ent),
+      .state_ack_valid(ostate_wack_valid),
+      .state_ack_err  (ostate_wack_err),
+      .state_ack_ent  (state_ack_ent),
+      .row_ack_row    (row_ack_row),
+      .row_ack_addr   (row_ack_addr),
+      .state_ack_row  (state_ack_row),
+      .free_good      (free_good),
+      .sf_valid       (sf_valid),
+      .sf_slot        (sf_slot),
+      .sf_ok          (sf_ok)
+  );
 
   // JOB STATE AND REPORT
-  wire finished = active && end_seen && (ent_valid == {NENT{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active     <= 1'b0;
-      fail_q     <= 1'b0;
-      stopped_q  <= 1'b0;
-      opt_done   <= 1'b0;
-      opt_fail   <= 1'b0;
-      opt_code   <= LDM_ST_OK;
-      opt_item   <= 24'd0;
-      opt_addr   <= 32'd0;
-      opt_client <= 4'd0;
-      opt_count  <= 16'd0;
-    end else if (go) begin
-      active     <= 1'b1;
-      fail_q     <= 1'b0;
-      stopped_q  <= 1'b0;
-      opt_done   <= 1'b0;
-      opt_fail   <= 1'b0;
-      opt_code   <= LDM_ST_OK;
-      opt_item   <= 24'd0;
-      opt_addr   <= 32'd0;
-      opt_client <= 4'd0;
-      opt_count  <= 16'd0;
-    end else begin
-      opt_done <= finished;
-      if (finished) active <= 1'b0;
-      if (active && job_stop) stopped_q <= 1'b1;
-      if (free_ready && free_ok) opt_count <= opt_count + 16'd1;
-      if (err_now && !fail_q) begin
-        fail_q     <= 1'b1;
-        opt_fail   <= 1'b1;
-        opt_code   <= err_code;
-        opt_item   <= err_item;
-        opt_addr   <= err_addr;
-        opt_client <= err_client;
-      end
-    end
-  end
+  ldm_opt_report u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .go             (go),
+      .job_stop       (job_stop),
+      .cfg_state      (cfg_state),
+      .finish         (end_seen && (ent_valid == {NENT{1'b0}})),
+      .free_good      (free_good),
+      .active         (active),
+      .halt           (halt),
+      .row_rsp_bad    (row_rsp_bad),
+      .rsp_row_row    (rsp_row_row),
+      .rsp_row_addr   (rsp_row_addr),
+      .state_rsp_bad  (state_rsp_end && ostate_rsp_err),
+      .rsp_state_row  (rsp_state_row),
+      .row_ack_valid  (orow_wack_valid),
+      .row_ack_err    (orow_wack_err),
+      .row_ack_row    (row_ack_row),
+      .row_ack_addr   (row_ack_addr),
+      .state_ack_valid(ostate_wack_valid),
+      .state_ack_err  (ostate_wack_err),
+      .state_ack_row  (state_ack_row),
+      .opt_done       (opt_done),
+      .opt_fail       (opt_fail),
+      .opt_code       (opt_code),
+      .opt_item       (opt_item),
+      .opt_addr       (opt_addr),
+      .opt_client     (opt_client),
+      .opt_count      (opt_count)
+  );
 
   // POWER
   assign opt_busy    = active || opt_done || sf_valid || in_valid;
   assign opt_ram_sel = grad_sel || row_sel;
 
-  wire unused_ready = &{
-    1'b0, row_rq_ready, state_rq_ready, wb_req_room, wb_dat_room, wb_state_push, wb_state_room
-  };
+  wire unused_ready = &{1'b0, wb_req_room, wb_dat_room, wb_state_push, wb_state_room};
 
   generate
     if (BUS_W > 32) begin : g_state_pad
