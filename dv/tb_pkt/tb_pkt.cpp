@@ -14,17 +14,12 @@
 #include "client_port.h"
 #include "ldm_select.h"
 #include "ldm_unpack.h"
-#include "verilated.h"
-#if VM_TRACE
-#include "verilated_vcd_c.h"
-#endif
+#include "unit_bench.h"
 
 namespace {
 
 namespace sel = ldm::select;
 
-constexpr uint32_t kBusBytes = 4;
-constexpr uint64_t kStallLimit = 20000;
 constexpr uint32_t kOpSelectPack = 4;
 constexpr uint32_t kWriteError = 0x08;
 constexpr uint32_t kAborted = 0x09;
@@ -36,12 +31,7 @@ constexpr uint32_t kProdWord = 0x50000040;
 
 enum class Consumer { kFollow, kLate };
 
-struct Report {
-  uint32_t count = 0;
-  bool fail = false;
-  uint32_t code = 0;
-  uint32_t item = 0;
-  uint32_t addr = 0;
+struct Report : tb::Report {
   uint32_t packets = 0;  // upq_count
 };
 
@@ -72,40 +62,21 @@ struct Outcome {
   uint32_t packets_started_after_stop = 0;
 };
 
-class Bench {
+class Bench : public tb::UnitBench<Vtb_pkt> {
  public:
   Bench(const std::string& name, uint64_t seed)
-      : name_(name), rng(seed), pkt_w("pkt", mem, rng, kBusBytes), upq_w("upq", mem, rng, kBusBytes) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed % 1000003));
-    dut_ = std::make_unique<Vtb_pkt>(context_.get(), "tb");
-#if VM_TRACE
-    // Waveform of the test in TB_VCD, from a build with tracing
-    if (const char* path = std::getenv("TB_VCD")) {
-      context_->traceEverOn(true);
-      trace_ = std::make_unique<VerilatedVcdC>();
-      dut_->trace(trace_.get(), 99);
-      trace_->open(path);
-    }
-#endif
+      : tb::UnitBench<Vtb_pkt>(name, seed),
+        rng(seed),
+        pkt_w("pkt", mem, rng, tb::kBusBytes),
+        upq_w("upq", mem, rng, tb::kBusBytes) {
     upq_w.others_busy = [this]() { return !pkt_w.idle(); };
     pkt_w.others_busy = [this]() { return !upq_w.idle(); };
-  }
-
-  ~Bench() {
-    dut_->final();
-#if VM_TRACE
-    if (trace_) trace_->close();
-#endif
   }
 
   SparseMem mem;
   tb::Rng rng;
   tb::WriteClient pkt_w;
   tb::WriteClient upq_w;
-  std::vector<std::string> errors;
 
   // SETTINGS
   uint32_t se_valid_percent = 80;
@@ -115,20 +86,12 @@ class Bench {
   uint32_t slot_bytes = 1048;
 
   uint32_t draw(uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); }
-  void fail(const std::string& what) {
-    if (checking_ && errors.size() < 20) errors.push_back(what);
-  }
-  bool ok() const { return errors.empty(); }
-  uint64_t cycle() const { return cycle_; }
   uint32_t prod() const { return dut_->st_upq_prod; }
   uint32_t cons() const { return cons_; }
   uint32_t grant_drops() const { return dut_->grant_drops; }
 
   void reset(uint32_t cycles = 5) {
-    dut_->rst_n = 0;
-    dut_->job_go = 0;
-    dut_->job_abort = 0;
-    dut_->job_stop = 0;
+    hold_reset();
     dut_->se_valid = 0;
     drive_idle();
     for (uint32_t n = 0; n < cycles; n++) tick();
@@ -183,14 +146,11 @@ class Bench {
     outcome_ = &outcome;
     begin_job(job);
     outcome.prod_start = prod_start_;
-    uint64_t start = cycle_;
     step();
-    dut_->job_go = 0;
-    last_activity_ = cycle_;
+    uint64_t start = job_started();
     uint64_t stop_at = 0;
     while (true) {
-      if (abort_after && cycle_ - start == abort_after) {
-        dut_->job_abort = 1;
+      if (raise_abort(start, abort_after)) {
         stop_cycle_ = cycle_;
       }
       bool failed = outcome.pkt.fail || outcome.upq.fail || error_seen_;
@@ -205,7 +165,7 @@ class Bench {
       step();
       bool done = outcome.pkt.count && outcome.upq.count;
       if (done && pkt_w.idle() && upq_w.idle()) break;
-      if (cycle_ - last_activity_ > kStallLimit || cycle_ - start > max_cycles) {
+      if (cycle_ - last_activity_ > tb::kStallLimit || cycle_ - start > max_cycles) {
         outcome.timed_out = true;
         fail("watchdog: no progress for " + std::to_string(cycle_ - last_activity_) + " cycles (pkt done " +
              std::to_string(outcome.pkt.count) + ", upq done " + std::to_string(outcome.upq.count) + ", prod " +
@@ -226,7 +186,7 @@ class Bench {
     upq_w.violations.clear();
     if (outcome.pkt.count > 1) fail("pkt reported done " + std::to_string(outcome.pkt.count) + " times");
     if (outcome.upq.count > 1) fail("upq reported done " + std::to_string(outcome.upq.count) + " times");
-    if (context_->gotError()) fail("assertion failed in the simulator");
+    if (sim_.context->gotError()) fail("assertion failed in the simulator");
     return outcome;
   }
 
@@ -294,43 +254,13 @@ class Bench {
   }
 
   void drive_idle() {
-    dut_->pkt_req_ready = 0;
-    dut_->pkt_dat_ready = 0;
-    dut_->pkt_ack_valid = 0;
-    dut_->pkt_ack_err = 0;
-    dut_->upq_req_ready = 0;
-    dut_->upq_dat_ready = 0;
-    dut_->upq_ack_valid = 0;
-    dut_->upq_ack_err = 0;
+    TB_WRITE_IN(dut_, pkt, tb::WriteIn());
+    TB_WRITE_IN(dut_, upq, tb::WriteIn());
   }
 
-  tb::WriteOut pkt_out() {
-    tb::WriteOut o;
-    o.req_valid = dut_->pkt_req_valid;
-    o.addr = dut_->pkt_req_addr;
-    o.bytes = dut_->pkt_req_bytes;
-    o.item = dut_->pkt_req_item;
-    o.more = dut_->pkt_req_more;
-    o.barrier = dut_->pkt_req_barrier;
-    o.dat_valid = dut_->pkt_dat_valid;
-    o.data = dut_->pkt_dat_data;
-    o.dat_last = dut_->pkt_dat_last;
-    return o;
-  }
+  tb::WriteOut pkt_out() { return TB_WRITE_OUT(dut_, pkt); }
 
-  tb::WriteOut upq_out() {
-    tb::WriteOut o;
-    o.req_valid = dut_->upq_req_valid;
-    o.addr = dut_->upq_req_addr;
-    o.bytes = dut_->upq_req_bytes;
-    o.item = dut_->upq_req_item;
-    o.more = dut_->upq_req_more;
-    o.barrier = dut_->upq_req_barrier;
-    o.dat_valid = dut_->upq_dat_valid;
-    o.data = dut_->upq_dat_data;
-    o.dat_last = dut_->upq_dat_last;
-    return o;
-  }
+  tb::WriteOut upq_out() { return TB_WRITE_OUT(dut_, upq); }
 
   bool ring_full() const { return ((dut_->st_upq_prod - cons_) & 0xFFFF) >= (1u << ring_log); }
 
@@ -349,12 +279,7 @@ class Bench {
       full_cycles_ = 0;
     }
 
-    dut_->clk = 0;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
+    sim_.edge(false);
 
     // SELECTED ELEMENTS
     if (!se_hold_) {
@@ -378,14 +303,8 @@ class Bench {
     tb::WriteIn pi, ui;
     pkt_w.drive(po, pi, cycle_);
     upq_w.drive(uo, ui, cycle_);
-    dut_->pkt_req_ready = pi.req_ready;
-    dut_->pkt_dat_ready = pi.dat_ready;
-    dut_->pkt_ack_valid = pi.ack_valid;
-    dut_->pkt_ack_err = pi.ack_err;
-    dut_->upq_req_ready = ui.req_ready;
-    dut_->upq_dat_ready = ui.dat_ready;
-    dut_->upq_ack_valid = ui.ack_valid;
-    dut_->upq_ack_err = ui.ack_err;
+    TB_WRITE_IN(dut_, pkt, pi);
+    TB_WRITE_IN(dut_, upq, ui);
     dut_->eval();
     po = pkt_out();
     uo = upq_out();
@@ -428,12 +347,7 @@ class Bench {
 
     if (outcome_) sample_reports(activity);
 
-    dut_->clk = 1;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
+    sim_.edge(true);
     cycle_++;
 
     // The producer index never runs ahead of the packets written
@@ -490,51 +404,13 @@ class Bench {
   }
 
   void sample_reports(bool& activity) {
-    if (dut_->pkt_done) {
-      Report& r = outcome_->pkt;
-      r.count++;
-      r.fail = dut_->pkt_fail;
-      r.code = dut_->pkt_code;
-      r.item = dut_->pkt_item;
-      r.addr = dut_->pkt_addr;
-      activity = true;
-    }
-    if (dut_->upq_done) {
-      Report& r = outcome_->upq;
-      r.count++;
-      r.fail = dut_->upq_fail;
-      r.code = dut_->upq_code;
-      r.item = dut_->upq_item;
-      r.addr = dut_->upq_addr;
-      r.packets = dut_->upq_count;
+    if (TB_REPORT(dut_, pkt, outcome_->pkt)) activity = true;
+    if (TB_REPORT(dut_, upq, outcome_->upq)) {
+      outcome_->upq.packets = dut_->upq_count;
       activity = true;
     }
   }
 
-  void tick() {
-    dut_->clk = 0;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
-    dut_->clk = 1;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
-    cycle_++;
-  }
-
-  std::string name_;
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_pkt> dut_;
-#if VM_TRACE
-  std::unique_ptr<VerilatedVcdC> trace_;
-#endif
-  uint64_t cycle_ = 0;
-  uint64_t last_activity_ = 0;
   uint64_t stop_cycle_ = 0;
   uint64_t full_since_ = 0;
   uint32_t full_cycles_ = 0;
@@ -544,7 +420,6 @@ class Bench {
   uint32_t res_out_ = 0;
   uint32_t count_ = 0;
   bool error_seen_ = false;
-  bool checking_ = true;
   bool se_hold_ = false;
   bool se_end_sent_ = false;
   std::deque<sel::Entry> se_queue_;
@@ -1016,13 +891,8 @@ void test_grant_hold(Bench& bench) {
   }
 }
 
-struct Test {
-  const char* name;
-  void (*body)(Bench&);
-};
-
-const std::vector<Test>& tests() {
-  static const std::vector<Test> list = {
+const std::vector<tb::Test<Bench>>& tests() {
+  static const std::vector<tb::Test<Bench>> list = {
       {"random_int8", test_random_int8},
       {"random_raw", test_random_raw},
       {"payload_64", test_payload_64},
@@ -1051,34 +921,4 @@ const std::vector<Test>& tests() {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  std::string name;
-  uint64_t seed = 1;
-  bool list = false;
-  for (int i = 1; i < argc; i++) {
-    std::string arg = argv[i];
-    if (arg.rfind("+test=", 0) == 0) name = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
-    if (arg == "+list") list = true;
-  }
-  if (list) {
-    for (const Test& test : tests()) std::printf("%s\n", test.name);
-    return 0;
-  }
-  for (const Test& test : tests()) {
-    if (name != test.name) continue;
-    uint64_t mixed = 1469598103934665603ull;
-    for (const char* p = test.name; *p; p++) mixed = (mixed ^ static_cast<uint8_t>(*p)) * 1099511628211ull;
-    Bench bench(test.name, seed * 1000003 + mixed % 1000003);
-    bench.reset(bench.draw(2, 8));
-    test.body(bench);
-    bool pass = bench.ok();
-    std::printf("%s %s (seed %llu, %llu cycles): %s\n", pass ? "PASS" : "FAIL", test.name,
-                static_cast<unsigned long long>(seed), static_cast<unsigned long long>(bench.cycle()),
-                pass ? "ok" : bench.errors.front().c_str());
-    for (size_t n = 1; n < bench.errors.size(); n++) std::fprintf(stderr, "  also: %s\n", bench.errors[n].c_str());
-    return pass ? 0 : 1;
-  }
-  std::fprintf(stderr, "unknown test '%s'\n", name.c_str());
-  return 2;
-}
+int main(int argc, char** argv) { return tb::run_unit_test<Bench>(argc, argv, tests()); }

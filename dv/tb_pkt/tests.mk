@@ -4,7 +4,7 @@ PKT_TB_KNOWN := dv/tb_pkt/known_issues.txt
 PKT_TB_SEEDS ?= 1
 PKT_TB_TESTS ?=
 PKT_TB_CPP   := dv/tb_pkt/tb_pkt.cpp dv/model/ldm_select.cpp dv/model/ldm_unpack.cpp
-PKT_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/tb_pkt/client_port.h dv/common/sparse_mem.h
+PKT_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
 PKT_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
 PKT_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
 

@@ -12,19 +12,14 @@
 #include "Vtb_slot.h"
 #include "client_port.h"
 #include "ldm_train.h"
-#include "verilated.h"
-#if VM_TRACE
-#include "verilated_vcd_c.h"
-#endif
+#include "unit_bench.h"
 
 namespace {
 
 using ldm::train::Outcome;
 using ldm::train::Trainer;
 
-constexpr uint32_t kBusBytes = 4;
 constexpr uint32_t kLanes = 2;
-constexpr uint64_t kStallLimit = 20000;  // cycles without any handshake
 
 // MEMORY MAP OF A JOB
 constexpr uint32_t kOffsets = 0x01000000;
@@ -35,15 +30,7 @@ constexpr uint32_t kTableBase = 0x10000000;
 constexpr uint32_t kStateBase = 0x20000000;
 constexpr uint32_t kTableNumber = 3;
 
-// Thrown when a job hangs, because the later jobs of the test would only repeat it.
-struct Hang {};
-
-struct Report {
-  uint32_t count = 0;  // done pulses
-  bool fail = false;
-  uint32_t code = 0;
-  uint32_t item = 0;
-  uint32_t addr = 0;
+struct Report : tb::Report {
   uint32_t value = 0;   // count of finished work
   uint32_t lookup = 0;
 };
@@ -100,22 +87,12 @@ struct JobResult {
   uint64_t cycles = 0;
 };
 
-class Bench {
+class Bench : public tb::UnitBench<Vtb_slot> {
  public:
-  Bench(const std::string& name, uint64_t seed) : name_(name), rng(seed), grad("grad", mem, rng, kBusBytes) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed % 1000003));
-    dut_ = std::make_unique<Vtb_slot>(context_.get(), "tb");
-#if VM_TRACE
-    if (const char* path = std::getenv("TB_VCD")) {
-      context_->traceEverOn(true);
-      trace_ = std::make_unique<VerilatedVcdC>();
-      dut_->trace(trace_.get(), 99);
-      trace_->open(path);
-    }
-#endif
+  Bench(const std::string& name, uint64_t seed)
+      : tb::UnitBench<Vtb_slot>(name, seed),
+        rng(seed),
+        grad("grad", mem, rng, tb::kBusBytes) {
     grad.on_request = [this](uint32_t addr, uint32_t bytes) {
       if (result_) result_->gradient_reads.push_back({addr, bytes});
     };
@@ -128,18 +105,10 @@ class Bench {
     };
   }
 
-  ~Bench() {
-    dut_->final();
-#if VM_TRACE
-    if (trace_) trace_->close();
-#endif
-  }
-
   SparseMem mem;
   tb::Rng rng;
   tb::ReadClient grad;
   Trainer trainer;
-  std::vector<std::string> errors;
 
   // OPTIMIZER STAND-IN SETTINGS
   uint32_t ro_ready_percent = 70;
@@ -164,10 +133,6 @@ class Bench {
   uint32_t draw(uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); }
   bool percent(uint32_t p) { return draw(0, 99) < p; }
 
-  void fail(const std::string& what) {
-    if (errors.size() < 20) errors.push_back(what);
-  }
-
   template <typename... Args>
   void failf(const char* format, Args... args) {
     char text[400];
@@ -175,19 +140,13 @@ class Bench {
     fail(text);
   }
 
-  bool ok() const { return errors.empty(); }
-  uint64_t cycle() const { return cycle_; }
-
   // RESET
   // The bus partners are reset with the engine, so nothing owed is delivered later.
   void reset(uint32_t cycles = 5) {
     // A falling edge, so the asynchronous reset acts before the first clock
     dut_->rst_n = 1;
     dut_->eval();
-    dut_->rst_n = 0;
-    dut_->job_go = 0;
-    dut_->job_abort = 0;
-    dut_->job_stop = 0;
+    hold_reset();
     clear_inputs();
     for (uint32_t n = 0; n < cycles; n++) tick();
     grad.clear();
@@ -257,13 +216,10 @@ class Bench {
     }
     dut_->job_op = job.op;
     dut_->job_go = 1;
-    uint64_t start = cycle_;
     step();
-    dut_->job_go = 0;
-    last_activity_ = cycle_;
+    uint64_t start = job_started();
     while (true) {
-      if (abort_after && cycle_ - start == abort_after) {
-        dut_->job_abort = 1;
+      if (raise_abort(start, abort_after)) {
         result.aborted = true;
         result.abort_floor = result.contributions.empty() ? 0 : result.contributions.back().bag + 1;
         stop_feed(draw(0, 2));
@@ -277,7 +233,7 @@ class Bench {
       // After a stop the read engine drops what is still owed to the client
       bool reads_done = grad.idle() || dut_->job_stop;
       if (reports && ro_end_seen_ && held_.empty() && reads_done && feed_.empty()) break;
-      if (cycle_ - last_activity_ > kStallLimit || cycle_ - start > max_cycles) {
+      if (cycle_ - last_activity_ > tb::kStallLimit || cycle_ - start > max_cycles) {
         result.timed_out = true;
         failf("watchdog: no progress for %llu cycles (idx done %u, gacc done %u, ro_end %u, held %zu, lookups left %zu)",
               static_cast<unsigned long long>(cycle_ - last_activity_), result.idx.count, result.gacc.count,
@@ -304,8 +260,8 @@ class Bench {
                 result.expected.count, result.expected.lookup);
     for (const auto& v : grad.violations) fail(v);
     grad.violations.clear();
-    if (context_->gotError()) fail("assertion failed in the simulator");
-    if (result.timed_out) throw Hang();
+    if (sim_.context->gotError()) fail("assertion failed in the simulator");
+    if (result.timed_out) throw tb::Stop("test stopped after the hang");
     return result;
   }
 
@@ -441,29 +397,20 @@ class Bench {
 
   // ONE CLOCK
   void step() {
-    dut_->clk = 0;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
+    sim_.edge(false);
     activity_ = false;
 
     // INPUTS OF THIS CYCLE
-    tb::ReadOut grad_out{dut_->gr_req_valid != 0, dut_->gr_req_addr, dut_->gr_req_bytes, dut_->gr_rsp_ready != 0};
+    tb::ReadOut grad_out = TB_READ_OUT(dut_, gr);
     tb::ReadIn grad_in;
     grad.drive(grad_out, grad_in, cycle_);
-    dut_->gr_req_ready = grad_in.req_ready;
-    dut_->gr_rsp_valid = grad_in.rsp_valid;
-    dut_->gr_rsp_data = grad_in.data;
-    dut_->gr_rsp_last = grad_in.rsp_last;
-    dut_->gr_rsp_err = grad_in.rsp_err;
+    TB_READ_IN(dut_, gr, grad_in);
     drive_lookup();
     drive_optimizer();
     dut_->eval();
 
     // HANDSHAKES
-    grad_out = {dut_->gr_req_valid != 0, dut_->gr_req_addr, dut_->gr_req_bytes, dut_->gr_rsp_ready != 0};
+    grad_out = TB_READ_OUT(dut_, gr);
     if ((grad_out.req_valid && grad_in.req_ready) || (grad_in.rsp_valid && grad_out.rsp_ready)) activity_ = true;
     if (grad_in.rsp_valid && grad_out.rsp_ready && grad_in.rsp_err && !stop_at_) stop_at_ = cycle_ + 2;
     if (verbose_) {
@@ -489,12 +436,7 @@ class Bench {
     sample_optimizer();
     sample_reports();
 
-    dut_->clk = 1;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
+    sim_.edge(true);
     cycle_++;
     if (activity_) last_activity_ = cycle_;
   }
@@ -635,26 +577,12 @@ class Bench {
 
   void sample_reports() {
     if (!result_) return;
-    if (dut_->dd_done) {
-      Report& r = result_->idx;
-      r.count++;
-      r.fail = dut_->dd_fail;
-      r.code = dut_->dd_code;
-      r.item = dut_->dd_item;
-      r.addr = dut_->dd_addr;
-      r.value = dut_->dd_count;
-      r.lookup = dut_->dd_lookup;
+    if (TB_REPORT(dut_, dd, result_->idx)) {
+      result_->idx.value = dut_->dd_count;
+      result_->idx.lookup = dut_->dd_lookup;
       activity_ = true;
     }
-    if (dut_->gacc_done) {
-      Report& r = result_->gacc;
-      r.count++;
-      r.fail = dut_->gacc_fail;
-      r.code = dut_->gacc_code;
-      r.item = dut_->gacc_item;
-      r.addr = dut_->gacc_addr;
-      activity_ = true;
-    }
+    if (TB_REPORT(dut_, gacc, result_->gacc)) activity_ = true;
   }
 
   // MODEL
@@ -824,26 +752,8 @@ class Bench {
     for (const auto& kv : bytes_of_bag) failf("gradient of bag %u read outside the job", kv.first);
   }
 
-  void tick() {
-    dut_->clk = 0;
-    context_->timeInc(1);
-    dut_->eval();
-    dut_->clk = 1;
-    context_->timeInc(1);
-    dut_->eval();
-    cycle_++;
-  }
-
-  std::string name_;
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_slot> dut_;
-#if VM_TRACE
-  std::unique_ptr<VerilatedVcdC> trace_;
-#endif
   uint32_t table_stride_ = 0;
   std::map<uint32_t, std::vector<uint32_t>> tables_;
-  uint64_t cycle_ = 0;
-  uint64_t last_activity_ = 0;
   uint64_t stop_at_ = 0;
   bool activity_ = false;
   const Job* job_ = nullptr;
@@ -1231,14 +1141,9 @@ void saturate_test(Bench& bench) {
   bench.run(bench.make_update(dim));
 }
 
-struct Test {
-  std::string name;
-  std::function<void(Bench&)> body;
-};
-
-const std::vector<Test>& tests() {
-  static const std::vector<Test> list = [] {
-    std::vector<Test> t;
+const std::vector<tb::Test<Bench>>& tests() {
+  static const std::vector<tb::Test<Bench>> list = [] {
+    std::vector<tb::Test<Bench>> t;
     const char* pools[] = {"sum", "mean", "weighted"};
     for (uint32_t pool = 0; pool < 3; pool++)
       for (uint32_t dim : {8u, 16u, 32u, 64u, 128u}) {
@@ -1277,38 +1182,4 @@ const std::vector<Test>& tests() {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  std::string name;
-  uint64_t seed = 1;
-  bool list = false;
-  for (int i = 1; i < argc; i++) {
-    std::string arg = argv[i];
-    if (arg.rfind("+test=", 0) == 0) name = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
-    if (arg == "+list") list = true;
-  }
-  if (list) {
-    for (const Test& test : tests()) std::printf("%s\n", test.name.c_str());
-    return 0;
-  }
-  for (const Test& test : tests()) {
-    if (name != test.name) continue;
-    uint64_t mixed = 1469598103934665603ull;
-    for (char c : test.name) mixed = (mixed ^ static_cast<uint8_t>(c)) * 1099511628211ull;
-    Bench bench(test.name, seed * 1000003 + mixed % 1000003);
-    bench.reset(bench.draw(2, 8));
-    try {
-      test.body(bench);
-    } catch (const Hang&) {
-      bench.fail("test stopped after the hang");
-    }
-    bool pass = bench.ok();
-    std::printf("%s %s (seed %llu, %llu cycles): %s\n", pass ? "PASS" : "FAIL", test.name.c_str(),
-                static_cast<unsigned long long>(seed), static_cast<unsigned long long>(bench.cycle()),
-                pass ? "ok" : bench.errors.front().c_str());
-    for (size_t n = 1; n < bench.errors.size(); n++) std::fprintf(stderr, "  also: %s\n", bench.errors[n].c_str());
-    return pass ? 0 : 1;
-  }
-  std::fprintf(stderr, "unknown test '%s'\n", name.c_str());
-  return 2;
-}
+int main(int argc, char** argv) { return tb::run_unit_test<Bench>(argc, argv, tests()); }

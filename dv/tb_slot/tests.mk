@@ -5,7 +5,7 @@ SLOT_TB_SEEDS ?= 1
 SLOT_TB_TESTS ?=
 SLOT_TB_MODEL := dv/model/ldm_train.cpp
 SLOT_TB_CPP   := dv/tb_slot/tb_slot.cpp $(SLOT_TB_MODEL)
-SLOT_TB_HDR   := dv/model/ldm_train.h dv/tb_pkt/client_port.h dv/common/sparse_mem.h
+SLOT_TB_HDR   := dv/model/ldm_train.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
 SLOT_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
 SLOT_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
 # Units of the slot pipeline not yet in the build's file list

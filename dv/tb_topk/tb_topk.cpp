@@ -12,19 +12,11 @@
 #include "Vtb_topk.h"
 #include "client_port.h"
 #include "ldm_select.h"
-#include "verilated.h"
-#if VM_TRACE
-#include "verilated_vcd_c.h"
-#endif
+#include "unit_bench.h"
 
 namespace {
 
-constexpr uint32_t kBusBytes = 4;
-constexpr uint64_t kStallLimit = 20000;  // cycles without any handshake
 constexpr uint32_t kOpSelectPack = 4;
-constexpr uint32_t kReadError = 0x07;
-constexpr uint32_t kWriteError = 0x08;
-constexpr uint32_t kAborted = 0x09;
 
 // MEMORY MAP OF A JOB
 constexpr uint32_t kTableBase = 0x10000000;
@@ -32,12 +24,7 @@ constexpr uint32_t kSnapBase = 0x18000000;
 constexpr uint32_t kResIn = 0x20000000;
 constexpr uint32_t kResOut = 0x28000000;
 
-struct Report {
-  uint32_t count = 0;
-  bool fail = false;
-  uint32_t code = 0;
-  uint32_t item = 0;
-  uint32_t addr = 0;
+struct Report : tb::Report {
   uint32_t client = 0;
   uint32_t extra = 0;  // dfb_nan or topk_passes
 };
@@ -65,40 +52,19 @@ struct Outcome {
   uint32_t late_requests = 0;  // read requests raised after an abort
 };
 
-class Bench {
+class Bench : public tb::UnitBench<Vtb_topk> {
  public:
   Bench(const std::string& name, uint64_t seed)
-      : name_(name),
+      : tb::UnitBench<Vtb_topk>(name, seed),
         rng(seed),
-        cur("cur", mem, rng, kBusBytes),
-        snap("snap", mem, rng, kBusBytes),
-        res("res", mem, rng, kBusBytes),
-        rout("rout", mem, rng, kBusBytes) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed % 1000003));
-    dut_ = std::make_unique<Vtb_topk>(context_.get(), "tb");
-#if VM_TRACE
-    // Waveform of the test in TB_VCD, from a build with tracing
-    if (const char* path = std::getenv("TB_VCD")) {
-      context_->traceEverOn(true);
-      trace_ = std::make_unique<VerilatedVcdC>();
-      dut_->trace(trace_.get(), 99);
-      trace_->open(path);
-    }
-#endif
+        cur("cur", mem, rng, tb::kBusBytes),
+        snap("snap", mem, rng, tb::kBusBytes),
+        res("res", mem, rng, tb::kBusBytes),
+        rout("rout", mem, rng, tb::kBusBytes) {
     auto hazard = [this](uint32_t addr, uint32_t bytes) { return rout.pending_overlap(addr, bytes); };
     cur.hazard = hazard;
     snap.hazard = hazard;
     res.hazard = hazard;
-  }
-
-  ~Bench() {
-    dut_->final();
-#if VM_TRACE
-    if (trace_) trace_->close();
-#endif
   }
 
   SparseMem mem;
@@ -109,22 +75,12 @@ class Bench {
   tb::WriteClient rout;
   uint32_t se_ready_percent = 80;
   bool strict_m_zero_reads = false;  // residual-out read counts also with m zero
-  std::vector<std::string> errors;
 
   uint32_t draw(uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); }
 
-  void fail(const std::string& what) {
-    if (errors.size() < 20) errors.push_back(what);
-  }
-
-  bool ok() const { return errors.empty(); }
-
   // RESET
   void reset(uint32_t cycles = 5) {
-    dut_->rst_n = 0;
-    dut_->job_go = 0;
-    dut_->job_abort = 0;
-    dut_->job_stop = 0;
+    hold_reset();
     clear_inputs();
     for (uint32_t n = 0; n < cycles; n++) tick();
     cur.clear();
@@ -137,12 +93,7 @@ class Bench {
 
   // ONE CLOCK
   void step() {
-    dut_->clk = 0;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
+    sim_.edge(false);
 
     tb::ReadOut cur_out = read_out(0), snap_out = read_out(1), res_out = read_out(2);
     tb::WriteOut rout_out = write_out();
@@ -178,12 +129,7 @@ class Bench {
     }
     if (outcome_) sample_reports();
 
-    dut_->clk = 1;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
+    sim_.edge(true);
     cycle_++;
     if (activity_) last_activity_ = cycle_;
   }
@@ -202,14 +148,11 @@ class Bench {
     }
     dut_->job_op = kOpSelectPack;
     dut_->job_go = 1;
-    uint64_t start = cycle_;
     step();
-    dut_->job_go = 0;
-    last_activity_ = cycle_;
+    uint64_t start = job_started();
     uint64_t stop_at = 0;
     while (true) {
-      if (abort_after && cycle_ - start == abort_after) {
-        dut_->job_abort = 1;
+      if (raise_abort(start, abort_after)) {
         abort_cycle_ = cycle_;
       }
       bool failed = outcome.dfb.fail || outcome.topk.fail || error_seen_;
@@ -218,7 +161,7 @@ class Bench {
       step();
       bool done = outcome.dfb.count && outcome.topk.count;
       if (done && cur.idle() && snap.idle() && res.idle() && rout.idle()) break;
-      if (cycle_ - last_activity_ > kStallLimit || cycle_ - start > max_cycles) {
+      if (cycle_ - last_activity_ > tb::kStallLimit || cycle_ - start > max_cycles) {
         outcome.timed_out = true;
         fail("watchdog: no progress for " + std::to_string(cycle_ - last_activity_) + " cycles (dfb done " +
              std::to_string(outcome.dfb.count) + ", topk done " + std::to_string(outcome.topk.count) + ")");
@@ -239,7 +182,7 @@ class Bench {
     if (outcome.topk.count > 1) fail("topk reported done " + std::to_string(outcome.topk.count) + " times");
     outcome.late_requests = late_requests_;
     late_requests_ = 0;
-    if (context_->gotError()) fail("assertion failed in the simulator");
+    if (sim_.context->gotError()) fail("assertion failed in the simulator");
     return outcome;
   }
 
@@ -259,8 +202,6 @@ class Bench {
     outcome_ = nullptr;
   }
 
-  uint64_t cycle() const { return cycle_; }
-
   void clear_inputs() {
     tb::ReadIn none;
     tb::WriteIn quiet;
@@ -269,51 +210,18 @@ class Bench {
 
  private:
   tb::ReadOut read_out(int which) {
-    tb::ReadOut out;
-    if (which == 0) {
-      out = {dut_->cur_req_valid != 0, dut_->cur_req_addr, dut_->cur_req_bytes, dut_->cur_rsp_ready != 0};
-    } else if (which == 1) {
-      out = {dut_->snap_req_valid != 0, dut_->snap_req_addr, dut_->snap_req_bytes, dut_->snap_rsp_ready != 0};
-    } else {
-      out = {dut_->res_req_valid != 0, dut_->res_req_addr, dut_->res_req_bytes, dut_->res_rsp_ready != 0};
-    }
-    return out;
+    if (which == 0) return TB_READ_OUT(dut_, cur);
+    if (which == 1) return TB_READ_OUT(dut_, snap);
+    return TB_READ_OUT(dut_, res);
   }
 
-  tb::WriteOut write_out() {
-    tb::WriteOut out;
-    out.req_valid = dut_->rout_req_valid;
-    out.addr = dut_->rout_req_addr;
-    out.bytes = dut_->rout_req_bytes;
-    out.item = dut_->rout_req_item;
-    out.more = dut_->rout_req_more;
-    out.barrier = dut_->rout_req_barrier;
-    out.dat_valid = dut_->rout_dat_valid;
-    out.data = dut_->rout_dat_data;
-    out.dat_last = dut_->rout_dat_last;
-    return out;
-  }
+  tb::WriteOut write_out() { return TB_WRITE_OUT(dut_, rout); }
 
   void apply(const tb::ReadIn& c, const tb::ReadIn& s, const tb::ReadIn& r, const tb::WriteIn& w, bool se_ready) {
-    dut_->cur_req_ready = c.req_ready;
-    dut_->cur_rsp_valid = c.rsp_valid;
-    dut_->cur_rsp_data = c.data;
-    dut_->cur_rsp_last = c.rsp_last;
-    dut_->cur_rsp_err = c.rsp_err;
-    dut_->snap_req_ready = s.req_ready;
-    dut_->snap_rsp_valid = s.rsp_valid;
-    dut_->snap_rsp_data = s.data;
-    dut_->snap_rsp_last = s.rsp_last;
-    dut_->snap_rsp_err = s.rsp_err;
-    dut_->res_req_ready = r.req_ready;
-    dut_->res_rsp_valid = r.rsp_valid;
-    dut_->res_rsp_data = r.data;
-    dut_->res_rsp_last = r.rsp_last;
-    dut_->res_rsp_err = r.rsp_err;
-    dut_->rout_req_ready = w.req_ready;
-    dut_->rout_dat_ready = w.dat_ready;
-    dut_->rout_ack_valid = w.ack_valid;
-    dut_->rout_ack_err = w.ack_err;
+    TB_READ_IN(dut_, cur, c);
+    TB_READ_IN(dut_, snap, s);
+    TB_READ_IN(dut_, res, r);
+    TB_WRITE_IN(dut_, rout, w);
     dut_->se_ready = se_ready;
   }
 
@@ -326,53 +234,17 @@ class Bench {
   }
 
   void sample_reports() {
-    if (dut_->dfb_done) {
-      Report& r = outcome_->dfb;
-      r.count++;
-      r.fail = dut_->dfb_fail;
-      r.code = dut_->dfb_code;
-      r.item = dut_->dfb_item;
-      r.addr = dut_->dfb_addr;
-      r.client = dut_->dfb_client;
-      r.extra = dut_->dfb_nan;
+    if (TB_REPORT(dut_, dfb, outcome_->dfb)) {
+      outcome_->dfb.client = dut_->dfb_client;
+      outcome_->dfb.extra = dut_->dfb_nan;
       activity_ = true;
     }
-    if (dut_->topk_done) {
-      Report& r = outcome_->topk;
-      r.count++;
-      r.fail = dut_->topk_fail;
-      r.code = dut_->topk_code;
-      r.item = dut_->topk_item;
-      r.addr = dut_->topk_addr;
-      r.extra = dut_->topk_passes;
+    if (TB_REPORT(dut_, topk, outcome_->topk)) {
+      outcome_->topk.extra = dut_->topk_passes;
       activity_ = true;
     }
   }
 
-  void tick() {
-    dut_->clk = 0;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
-    dut_->clk = 1;
-    context_->timeInc(1);
-    dut_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(context_->time());
-#endif
-    cycle_++;
-  }
-
-  std::string name_;
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_topk> dut_;
-#if VM_TRACE
-  std::unique_ptr<VerilatedVcdC> trace_;
-#endif
-  uint64_t cycle_ = 0;
-  uint64_t last_activity_ = 0;
   uint64_t abort_cycle_ = 0;
   bool activity_ = false;
   bool error_seen_ = false;
@@ -821,7 +693,7 @@ void read_error_case(Bench& bench, int client) {
     bench.fail("the element was never read");
     return;
   }
-  check_failure(bench, got, kReadError, client, element_of(job, client, failed_addr), failed_addr);
+  check_failure(bench, got, ldm::select::kReadError, client, element_of(job, client, failed_addr), failed_addr);
   bench.rout.clear();
 
   // The units must run a clean job after the failure
@@ -856,7 +728,7 @@ void test_read_error_res_out(Bench& bench) {
     bench.fail("residual-out was never read back");
     return;
   }
-  check_failure(bench, got, kReadError, 8, element_of(job, 8, failed_addr), failed_addr);
+  check_failure(bench, got, ldm::select::kReadError, 8, element_of(job, 8, failed_addr), failed_addr);
   bench.rout.clear();
   if (bench.ok()) run_and_check(bench, random_job(bench, 200, 200));
 }
@@ -879,7 +751,7 @@ void test_write_error_res_out(Bench& bench) {
     bench.fail("the element's residual-out was never written");
     return;
   }
-  check_failure(bench, got, kWriteError, 4, (failed_record.addr - f.res_out) / 4, failed_record.addr);
+  check_failure(bench, got, ldm::select::kWriteError, 4, (failed_record.addr - f.res_out) / 4, failed_record.addr);
   bench.rout.clear();
   if (bench.ok()) run_and_check(bench, random_job(bench, 200, 200));
 }
@@ -891,7 +763,7 @@ void test_abort(Bench& bench) {
     if (got.timed_out) return;
     if (got.dfb.count != 1 || got.topk.count != 1) bench.fail("each unit must report done once after an abort");
     for (const Report* r : {&got.dfb, &got.topk})
-      if (r->fail && r->code != kAborted) bench.fail("abort reported with code " + std::to_string(r->code));
+      if (r->fail && r->code != ldm::select::kAborted) bench.fail("abort reported with code " + std::to_string(r->code));
     if (got.late_requests) bench.fail(std::to_string(got.late_requests) + " read requests started after the abort");
     bench.rout.clear();
     if (bench.ok()) run_and_check(bench, random_job(bench, 200, 200));
@@ -906,13 +778,8 @@ void test_reset_mid_job(Bench& bench) {
   }
 }
 
-struct Test {
-  const char* name;
-  void (*body)(Bench&);
-};
-
-const std::vector<Test>& tests() {
-  static const std::vector<Test> list = {
+const std::vector<tb::Test<Bench>>& tests() {
+  static const std::vector<tb::Test<Bench>> list = {
       {"random_small", test_random_small},
       {"random_large", test_random_large},
       {"backpressure", test_backpressure},
@@ -941,34 +808,4 @@ const std::vector<Test>& tests() {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  std::string name;
-  uint64_t seed = 1;
-  bool list = false;
-  for (int i = 1; i < argc; i++) {
-    std::string arg = argv[i];
-    if (arg.rfind("+test=", 0) == 0) name = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
-    if (arg == "+list") list = true;
-  }
-  if (list) {
-    for (const Test& test : tests()) std::printf("%s\n", test.name);
-    return 0;
-  }
-  for (const Test& test : tests()) {
-    if (name != test.name) continue;
-    uint64_t mixed = 1469598103934665603ull;
-    for (const char* p = test.name; *p; p++) mixed = (mixed ^ static_cast<uint8_t>(*p)) * 1099511628211ull;
-    Bench bench(test.name, seed * 1000003 + mixed % 1000003);
-    bench.reset(bench.draw(2, 8));
-    test.body(bench);
-    bool pass = bench.ok();
-    std::printf("%s %s (seed %llu, %llu cycles): %s\n", pass ? "PASS" : "FAIL", test.name,
-                static_cast<unsigned long long>(seed), static_cast<unsigned long long>(bench.cycle()),
-                pass ? "ok" : bench.errors.front().c_str());
-    for (size_t n = 1; n < bench.errors.size(); n++) std::fprintf(stderr, "  also: %s\n", bench.errors[n].c_str());
-    return pass ? 0 : 1;
-  }
-  std::fprintf(stderr, "unknown test '%s'\n", name.c_str());
-  return 2;
-}
+int main(int argc, char** argv) { return tb::run_unit_test<Bench>(argc, argv, tests()); }

@@ -47,6 +47,36 @@ struct ReadIn {
   bool rsp_err = false;
 };
 
+// A client's pins carry the same names behind a prefix in every unit bench
+// top (cur_req_valid, rout_dat_data), so these sample and drive a client by
+// its prefix.
+#define TB_READ_OUT(dut, prefix) \
+  tb::ReadOut { dut->prefix##_req_valid != 0, dut->prefix##_req_addr, dut->prefix##_req_bytes, dut->prefix##_rsp_ready != 0 }
+
+#define TB_READ_IN(dut, prefix, in)        \
+  do {                                     \
+    dut->prefix##_req_ready = in.req_ready; \
+    dut->prefix##_rsp_valid = in.rsp_valid; \
+    dut->prefix##_rsp_data = in.data;       \
+    dut->prefix##_rsp_last = in.rsp_last;   \
+    dut->prefix##_rsp_err = in.rsp_err;     \
+  } while (0)
+
+#define TB_WRITE_OUT(dut, prefix)                                                                             \
+  tb::WriteOut {                                                                                              \
+    dut->prefix##_req_valid != 0, dut->prefix##_req_addr, dut->prefix##_req_bytes, dut->prefix##_req_item,   \
+        dut->prefix##_req_more != 0, dut->prefix##_req_barrier != 0, dut->prefix##_dat_valid != 0,           \
+        dut->prefix##_dat_data, dut->prefix##_dat_last != 0                                                   \
+  }
+
+#define TB_WRITE_IN(dut, prefix, in)        \
+  do {                                      \
+    dut->prefix##_req_ready = in.req_ready; \
+    dut->prefix##_dat_ready = in.dat_ready; \
+    dut->prefix##_ack_valid = in.ack_valid; \
+    dut->prefix##_ack_err = in.ack_err;     \
+  } while (0)
+
 struct WriteRecord {
   uint32_t number = 0;  // request order of the client
   uint32_t addr = 0;
