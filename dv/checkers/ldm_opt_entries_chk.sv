@@ -13,7 +13,7 @@ module ldm_opt_entries_chk #(
     input wire [SPAN_W-1:0] span_ptr,
     input wire [SPAN_W-1:0] cfg_span_mask,
     input wire [  NENT-1:0] ent_valid,
-    input wire [      15:0] ent_row        [0:NENT-1],
+    input wire [      15:0] ent_row      [0:NENT-1],
     input wire [ NSPAN-1:0] span_busy,
     input wire              wb_issue,
     input wire [SPAN_W-1:0] wb_span

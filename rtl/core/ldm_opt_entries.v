@@ -92,46 +92,46 @@ module ldm_opt_entries #(
   localparam [ENT_W-1:0] ENT_ONE = 1;
   localparam [SPAN_W-1:0] SPAN_ONE = 1;
 
-  integer e;
-  integer k;
+  integer              e;
+  integer              k;
 
   // ENTRIES
-  reg  [  NENT-1:0] ent_read;  // row and state reads issued
-  reg  [  NENT-1:0] ent_grad_done;
-  reg  [  NENT-1:0] ent_row_done;
-  reg  [  NENT-1:0] ent_state_done;
-  reg  [  NENT-1:0] ent_rd_err;
-  reg  [  NENT-1:0] ent_launched;
-  reg  [  NENT-1:0] ent_param_done;
-  reg  [  NENT-1:0] ent_decided;
-  reg  [  NENT-1:0] ent_write;
-  reg  [  NENT-1:0] ent_row_acked;
-  reg  [  NENT-1:0] ent_state_acked;
-  reg  [  NENT-1:0] ent_wr_err;
-  reg  [      15:0] ent_row                                 [ 0:NENT-1];
-  reg  [       7:0] ent_slot                                [ 0:NENT-1];
-  reg  [      31:0] ent_addr                                [ 0:NENT-1];
-  reg  [SPAN_W-1:0] ent_span                                [ 0:NENT-1];
+  reg     [  NENT-1:0] ent_read;  // row and state reads issued
+  reg     [  NENT-1:0] ent_grad_done;
+  reg     [  NENT-1:0] ent_row_done;
+  reg     [  NENT-1:0] ent_state_done;
+  reg     [  NENT-1:0] ent_rd_err;
+  reg     [  NENT-1:0] ent_launched;
+  reg     [  NENT-1:0] ent_param_done;
+  reg     [  NENT-1:0] ent_decided;
+  reg     [  NENT-1:0] ent_write;
+  reg     [  NENT-1:0] ent_row_acked;
+  reg     [  NENT-1:0] ent_state_acked;
+  reg     [  NENT-1:0] ent_wr_err;
+  reg     [      15:0] ent_row                                 [ 0:NENT-1];
+  reg     [       7:0] ent_slot                                [ 0:NENT-1];
+  reg     [      31:0] ent_addr                                [ 0:NENT-1];
+  reg     [SPAN_W-1:0] ent_span                                [ 0:NENT-1];
 
-  reg  [ ENT_W-1:0] free_ptr;
-  reg  [ ENT_W-1:0] rsp_row_ptr;
-  reg  [ ENT_W-1:0] rsp_state_ptr;
+  reg     [ ENT_W-1:0] free_ptr;
+  reg     [ ENT_W-1:0] rsp_row_ptr;
+  reg     [ ENT_W-1:0] rsp_state_ptr;
 
   // BUFFER SPANS
   // A span holds a row's gradient, row words and parameters until the lanes
   // have read its last group. The entry stays until the acknowledgements.
-  reg  [ NSPAN-1:0] span_busy;
-  reg  [ NSPAN-1:0] span_release;
-  reg  [      37:0] span_sumsq                              [0:NSPAN-1];
-  reg  [      31:0] span_old_state                          [0:NSPAN-1];
-  reg  [      31:0] span_mult                               [0:NSPAN-1];
-  reg  [       6:0] span_shift                              [0:NSPAN-1];
-  reg  [      31:0] span_new_state                          [0:NSPAN-1];
+  reg     [ NSPAN-1:0] span_busy;
+  reg     [ NSPAN-1:0] span_release;
+  reg     [      37:0] span_sumsq                              [0:NSPAN-1];
+  reg     [      31:0] span_old_state                          [0:NSPAN-1];
+  reg     [      31:0] span_mult                               [0:NSPAN-1];
+  reg     [       6:0] span_shift                              [0:NSPAN-1];
+  reg     [      31:0] span_new_state                          [0:NSPAN-1];
 
   // HELD ROWS
   // A read-out of a row that an entry still holds waits until that entry frees,
   // so the row is read again only after its write-back is acknowledged.
-  reg               held;
+  reg                  held;
 
   always @* begin
     held = 1'b0;

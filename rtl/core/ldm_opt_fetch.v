@@ -36,16 +36,16 @@ module ldm_opt_fetch #(
     input  wire             orow_rsp_err,
 
     // STATE WORDS, READ CLIENT 5
-    output wire             ostate_req_valid,
-    input  wire             ostate_req_ready,
-    output wire [     31:0] ostate_req_addr,
-    output wire [      8:0] ostate_req_bytes,
-    input  wire             ostate_rsp_valid,
-    output reg              ostate_rsp_ready,
-    input  wire             ostate_rsp_last,
+    output wire        ostate_req_valid,
+    input  wire        ostate_req_ready,
+    output wire [31:0] ostate_req_addr,
+    output wire [ 8:0] ostate_req_bytes,
+    input  wire        ostate_rsp_valid,
+    output reg         ostate_rsp_ready,
+    input  wire        ostate_rsp_last,
 
     // RESPONSES
-    input  wire [$clog2(BUF_DEPTH)-1:0] row_wr_base,  // span of the row being answered
+    input  wire [$clog2(BUF_DEPTH)-1:0] row_wr_base,   // span of the row being answered
     output wire                         row_rsp_end,
     output wire                         row_rsp_bad,
     output wire                         state_rsp_end,
@@ -109,9 +109,9 @@ module ldm_opt_fetch #(
   end
 
   assign addr_row = cfg_base + row_offset;
-  wire [31:0] state_addr = cfg_state + {14'd0, addr2_row, 2'b00};
-  wire        row_rq_push = addr_valid && addr2_read;
-  wire        state_rq_push = addr_valid && addr2_read && cfg_adagrad;
+  wire [    31:0] state_addr = cfg_state + {14'd0, addr2_row, 2'b00};
+  wire            row_rq_push = addr_valid && addr2_read;
+  wire            state_rq_push = addr_valid && addr2_read && cfg_adagrad;
 
   // READ REQUESTS
   // A request waits here only while its span is held, so a queue of spans never overflows.
