@@ -166,6 +166,15 @@ it. The old row values sit in a separate row-value buffer (256 x 32 in LQ,
 freed, which keeps the read and write channels busy behind 40 cycles of
 latency. Rows are written back in the order they entered.
 
+The unit is split into its entry table and spans (``ldm_opt_entries``), the
+row and state reads with the row-value buffer (``ldm_opt_fetch``), the
+write-back sequencing (``ldm_opt_wb``) and the job state and failure report
+(``ldm_opt_report``). After a read error of its own, the optimizer issues no
+further read but still writes back every row ahead of the failing one, and
+the failing row ends the write-backs. The command processor's stop for that
+error is ignored by the decision until then, while a write error or any
+other stop ends the decisions at once.
+
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
 seed lookup and the Newton step before the update is applied element by

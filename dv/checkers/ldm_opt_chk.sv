@@ -8,7 +8,7 @@ module ldm_opt_chk #(
 
     input wire        go,
     input wire        active,
-    input wire        halt,
+    input wire        wb_halt,
     input wire        end_seen,
     input wire [ 7:0] cfg_dim,
     input wire [ 7:0] cfg_groups,
@@ -250,7 +250,7 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    ostate_wack_valid |-> state_acks_owed != 32'd0);
   a_no_new_row_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide && halt |-> !decide_write);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide && wb_halt |-> !decide_write);
 
   // SLOT FREES
   a_sf_owed :

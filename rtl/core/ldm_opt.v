@@ -210,6 +210,7 @@ module ldm_opt #(
 
   // ENTRY TABLE
   wire              halt;
+  wire              wb_halt;
   wire              can_alloc;
   wire [ ENT_W-1:0] alloc_ptr;
   wire [SPAN_W-1:0] span_ptr;
@@ -401,7 +402,7 @@ module ldm_opt #(
   wire wb_issue = wb_run && (dq_used != DQ_FULL);
   wire wb_last = wb_grp == cfg_groups - 8'd1;
   wire decide = comp_ready && (!wb_run || (wb_issue && wb_last));
-  wire decide_write = comp_read && !comp_rd_err && !halt;
+  wire decide_write = comp_read && !comp_rd_err && !wb_halt;
 
   assign grad_rd_en   = wb_issue;
   assign grad_rd_addr = span_base(wb_span, cfg_wide) + wb_grp[GA_W-1:0];
@@ -750,8 +751,10 @@ module ldm_opt #(
       .cfg_state      (cfg_state),
       .finish         (end_seen && (ent_valid == {NENT{1'b0}})),
       .free_good      (free_good),
+      .read_cut       (decide && comp_read && comp_rd_err),
       .active         (active),
       .halt           (halt),
+      .wb_halt        (wb_halt),
       .row_rsp_bad    (row_rsp_bad),
       .rsp_row_row    (rsp_row_row),
       .rsp_row_addr   (rsp_row_addr),
