@@ -501,6 +501,9 @@ module ldm_cmd #(
           if (work_end) begin
             res_count <= work_count;
             if (cur_backward) res_lookup <= {27'd0, dd_lookup};
+            // A failed SELECT_PACK reports no NaN count and no passes, because
+            // its selection is incomplete.
+            if (cur_select && (res_fail || cap_valid || aborted_early)) res_lookup <= 32'd0;
             if (!res_fail && !cap_valid && aborted_early) begin
               res_fail <= 1'b1;
               res_code <= LDM_ST_ABORTED;
