@@ -182,7 +182,11 @@ UPQ_CONS, CTRL, IRQ_STATUS and IRQ_ENABLE can be written at any time.
 
 The ERR registers describe the most recent failed job and keep their value
 until the next failure or reset. They change on the same clock edge as
-CMD_CONS, STATUS.HALTED and IRQ_STATUS.ERROR.
+CMD_CONS, STATUS.HALTED and IRQ_STATUS.ERROR. ERR_COUNT counts every write
+request of that job that met a bus error, each request once. Writes that
+complete after the first failure count as well, for example row write-backs
+that were already issued, so ERR_COUNT can exceed one while ERR_TAG and
+ERR_ADDR describe only the first failure.
 
 Command ring
 ------------
@@ -723,7 +727,10 @@ has been applied exactly once, and none from it on. Software continues with
   write-back was issued before the failure is completed and, when
   acknowledged without error, freed. This can also happen to the victim of a
   lookup that was not applied, and the testbench sees such write-backs on the
-  bus. A victim whose write-back was not issued keeps its slot and gradient.
+  bus. Its way then stays free, and the set's pointer advances by one as for
+  every eviction, so a later lookup of the set that finds it full evicts the
+  way after it. A victim whose write-back was not issued keeps its slot and
+  gradient.
 - A row whose write-back met a bus error is undefined in memory, together
   with its state word, and keeps its slot and gradient. Software restores the
   row and state word before it continues, and the next write-back of the slot
@@ -823,11 +830,19 @@ arithmetic, sections LQ optimizer and LB optimizer. SGD reads and writes no
 state word. A slot is freed when its write-back is acknowledged without
 error, and COUNT is the number of slots freed.
 
-An abort or a bus error starts no further row. Rows whose write-back had been
-issued are completed and freed when acknowledged without error, so the rows
-freed need not be the lowest slots. The failing row is reported, its contents
-and state word are undefined, and its slot keeps the gradient. Every slot not
-freed keeps its row and gradient, and a further UPDATE writes them back.
+An abort or a bus error on a write starts no further row. Rows whose
+write-back had been issued are completed and freed when acknowledged without
+error, so the rows freed need not be the lowest slots. The failing row is
+reported, its contents and state word are undefined, and its slot keeps the
+gradient. Every slot not freed keeps its row and gradient, and a further
+UPDATE writes them back.
+
+A bus error on the row or state word read of a row leaves the row and its
+state word untouched. Every row visited before it is still written back,
+unless a write error stops the job first, and is freed when acknowledged
+without error. No row from the failing one on is written back. So the failing
+row's slot and every valid slot above it stay occupied, and COUNT is the
+number of slots below it that were freed. The failing row takes no LFSR step.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -987,10 +1002,11 @@ residual for every element sent, and the residual-in array, the table and the
 snapshot are untouched.
 
 A SELECT_PACK never writes its residual-in array. On failure COUNT is the
-number of packets published, the residual-out array and the ring slots past
-UPQ_PROD are undefined, and the producer index is still published unless its
-own write failed. An abort takes effect at once, also while the ring is full:
-no new read request, packet or correction starts after it. Reads that the
+number of packets published, status word 14 is zero, the residual-out array
+and the ring slots past UPQ_PROD are undefined, and the producer index is
+still published unless its own write failed. An aborted SELECT_PACK also
+writes word 14 as zero. An abort takes effect at once, also while the ring is
+full: no new read request, packet or correction starts after it. Reads that the
 units had already requested still go out on the bus, up to two requests of
 256 bytes per read client, and their data is dropped. Running the same
 descriptor again after the resume is safe: it sends the same

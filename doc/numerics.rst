@@ -218,9 +218,9 @@ x^32 + x^22 + x^2 + x + 1. One shift is::
 One step is 16 shifts, and ``r16`` is ``s[15:0]`` after the step, that is, the
 16 new bits. The register is loaded from SEED (descriptor word 8) when a
 BACKWARD or UPDATE starts, and a zero SEED loads 1, because the all-zero state
-never leaves zero. It steps once for every element of every row that the job's
-optimizer computes, in element order within a row and in write-back order
-between rows. From a seed of 1 the first two steps give ``r16 = 0xB6DB`` and
+never leaves zero. It steps once for every element of every row whose
+write-back the job issues, one that then fails included, in element order
+within a row and in write-back order between rows. From a seed of 1 the first two steps give ``r16 = 0xB6DB`` and
 ``0x68A3``. With two lanes the hardware takes two steps per cycle.
 
 LB optimizer

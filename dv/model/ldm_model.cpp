@@ -889,14 +889,8 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
   published = seen.status[1];
   if (published < expect.count_low || published > expect.count_high) published = expect.count_low;
 
-  // Word 14 of a failed job counts the passes completed so far.
-  uint32_t lookup = seen.status[2];
-  uint32_t passes = (lookup >> 24) & 7;
-  if ((lookup & ~(7u << 24)) != 0 || passes > plan.selection.passes)
-    errors.push_back(format("job %u: LOOKUP 0x%08x, expected no NaN and at most %u passes", result.ring_index,
-                            lookup, plan.selection.passes));
-  else
-    result.lookup = lookup;
+  // Word 14 of a failed or aborted job is zero.
+  result.lookup = 0;
 
   uint32_t prod_before = ring.prod;
   auto undefined = select::apply_failure(mem, plan, ring, published, prod_write);
@@ -988,10 +982,13 @@ void Model::train_outcome(const train::Table& table, const train::Outcome& out, 
 // After a failure the design may complete write-backs that it had issued
 // before it saw the failure. candidates lists, in write-back order, the slots
 // whose rows may follow. Each one seen written on the bus is computed with the
-// job's LFSR and freed, the first one not seen ends the list, and a row seen
-// but not on the list is an error. Returns the slots freed.
+// job's LFSR, which has stepped for every row written back before it, and the
+// first one not seen ends the list. A row written without error is freed. A
+// row whose write failed is undefined, keeps its slot and adds one to
+// *failed_writes. A row seen but not on the list is an error. Returns the
+// slots freed.
 uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
-                                  const std::vector<uint32_t>& candidates, bool flush,
+                                  const std::vector<uint32_t>& candidates, bool flush, uint32_t* failed_writes,
                                   std::vector<std::string>& errors) {
   const char* job = flush ? "UPDATE" : "BACKWARD";
   std::map<uint32_t, bool> written = rows_written(table);
@@ -1009,23 +1006,25 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
     uint32_t row = slots.tag[slot];
     auto seen = written.find(row);
     if (seen == written.end()) break;
-    if (seen->second) {
-      errors.push_back(format("%s: the write-back of row %u issued after the failure also failed", job, row));
-      written.erase(seen);
-      break;
-    }
     std::vector<int16_t> values(table.dim);
     uint32_t row_addr = table.row_address(row);
     for (uint32_t e = 0; e < table.dim; e++) values[e] = static_cast<int16_t>(mem.read16(row_addr + 2 * e));
     uint32_t state = table.adagrad() ? mem.read32(table.state_address(row)) : 0;
     train::RowStep step = train::optimize_row(table, slots.data[slot].data(), values.data(), state, lfsr);
+    bool failed = seen->second;
+    written.erase(seen);
+    if (failed) {
+      set_undefined(row_addr, 2 * table.dim);
+      if (table.adagrad()) set_undefined(table.state_address(row), 4);
+      (*failed_writes)++;
+      continue;
+    }
     for (uint32_t e = 0; e < table.dim; e++) mem.write16(row_addr + 2 * e, static_cast<uint16_t>(values[e]));
     define(row_addr, 2 * table.dim);
     if (table.adagrad()) {
       mem.write32(table.state_address(row), step.state);
       define(table.state_address(row), 4);
     }
-    written.erase(seen);
     freed++;
     if (flush)
       slots.release(slot);
@@ -1090,12 +1089,14 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
   }
   train_outcome(table, out, expect);
 
-  // Victims of the lookups after a failing one, in lookup order
+  // Victims of the lookups from the first one not applied on, in lookup
+  // order. When that lookup's own victim failed, the list starts after it.
   if (out.code == kReadError || out.code == kWriteError) {
     std::vector<uint32_t> candidates;
     train::Slots shadow = trainer.slots;
+    bool victim_failed = !out.writebacks.empty() && !out.writebacks.back().ok;
     uint32_t b = out.count;
-    uint32_t position = out.lookup + 1;
+    uint32_t position = victim_failed ? out.lookup + 1 : out.lookup;
     for (uint32_t scanned = 0; b < bags && scanned < 64; b++, position = 0) {
       uint32_t first = mem.read32(desc[4] + 4 * b);
       uint32_t lookups = mem.read32(desc[4] + 4 * b + 4) - first;
@@ -1110,7 +1111,7 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
         shadow.release_victim(find.slot);
       }
     }
-    finish_writebacks(table, desc, out, candidates, false, errors);
+    finish_writebacks(table, desc, out, candidates, false, &expect.err_count, errors);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
@@ -1148,15 +1149,17 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
 
   train::Outcome out = trainer.update(mem, desc, tdesc, table_number, abort_row);
   train_outcome(table, out, expect);
+  // No row after a failed read is written back. After a failed write, rows
+  // that were issued behind it may still be.
   if (out.code == kReadError || out.code == kWriteError) {
     std::vector<uint32_t> candidates;
     uint32_t failed = out.writebacks.empty() ? 0xFFFFFFFF : out.writebacks.back().slot;
     bool after = false;
     for (uint32_t slot : occupied) {
-      if (after) candidates.push_back(slot);
+      if (after && out.code == kWriteError) candidates.push_back(slot);
       if (slot == failed) after = true;
     }
-    result.count += finish_writebacks(table, desc, out, candidates, true, errors);
+    result.count += finish_writebacks(table, desc, out, candidates, true, &expect.err_count, errors);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);

@@ -227,7 +227,7 @@ class Model {
   void train_outcome(const train::Table& table, const train::Outcome& out, Expect& expect);
   std::map<uint32_t, bool> rows_written(const train::Table& table) const;
   uint32_t finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
-                             const std::vector<uint32_t>& candidates, bool flush,
+                             const std::vector<uint32_t>& candidates, bool flush, uint32_t* failed_writes,
                              std::vector<std::string>& errors);
 
   // Freedom left in the ERR registers by the last failure
