@@ -1284,3 +1284,55 @@ LDM_TEST(select_cost, 512) {
               worst);
   bench.finish();
 }
+
+// STATUS WORD 14 OF A FAILED SELECT_PACK
+// A failure in the delta pass, in a residual-out read, in a packet write and
+// in the producer index write each leave word 14 zero. The successful run
+// before them reports its passes.
+LDM_TEST(spec_select_word14, 521) {
+  UploadRing ring;
+  ring.slot = 152;
+  select_setup(bench, ring);
+  bench.ahb.set_waits(20, 2);
+  Consumer consumer{ring};
+  SelectTable table = select_table(1, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.table = 1;
+  job.count = 2000;
+  job.k = 150;
+  job.payload = 128;
+  job.round = 11;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  Expected expected = expect_from(in, job.k);
+  sel::Result plan = plan_of(bench, table, job, expected);
+  Run run = run_select(bench, consumer, job);
+  check_success(bench, job, expected, run, plan);
+
+  struct Fault {
+    const char* what;
+    uint32_t code;
+    uint32_t tag;
+    std::function<void()> inject;
+  };
+  const Fault faults[] = {
+      {"current value read", ldm::kReadError, 0x86,
+       [&] { bench.inject_read_error(current_address(table, job, 1500), 2); }},
+      {"residual-out read", ldm::kReadError, 0x88, [&] { bench.inject_read_error(job.res_out + 4 * 1900, 4); }},
+      {"packet write", ldm::kWriteError, 0xC5,
+       [&] { bench.inject_write_error(slot_of(ring, bench.model.regs.upq_prod + 2) + 24, 4); }},
+      {"producer index write", ldm::kWriteError, 0xC6,
+       [&] { bench.inject_write_error(bench.model.regs.upq_paddr, 4); }},
+  };
+  for (const Fault& fault : faults) {
+    fault.inject();
+    Run failed = run_select(bench, consumer, job);
+    expect_failed(bench, failed, fault.code, fault.tag);
+    bench.check(failed.status[2] == 0, "%s: word 14 0x%08x, expected zero", fault.what, failed.status[2]);
+    clear_and_resume(bench);
+  }
+  run = run_select(bench, consumer, job);
+  check_success(bench, job, expected, run, plan);
+  bench.finish();
+}

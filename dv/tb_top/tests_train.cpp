@@ -17,22 +17,6 @@ void backward_update(Bench& bench, const TrainTable& table, Gather& lists, const
   compare_images(bench, what);
 }
 
-void clear_and_resume(Bench& bench) {
-  bench.sync_model();
-  bench.clear_errors();
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
-  bench.resume();
-}
-
-void expect_failure(Bench& bench, uint32_t code, const char* what) {
-  bench.check(last_code(bench) == code, "%s: status 0x%08x, expected code 0x%02x", what, last_word(bench, 3), code);
-  bench.tick(4);
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check((status & ldm::kStatusHalted) != 0, "%s: STATUS 0x%08x without HALTED", what, status);
-  bench.check(bench.irq_error(), "%s: irq_error low", what);
-  bench.check_error_registers();
-}
-
 Gather lists_in(uint32_t slot, const TrainTable& table, uint32_t pool) {
   Gather lists = gather_slot(slot);
   lists.table = table.number;

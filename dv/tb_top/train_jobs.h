@@ -160,3 +160,20 @@ inline void compare_images(Bench& bench, const char* when) {
 
 inline uint32_t last_code(Bench& bench) { return bench.status_writes().back().words[3] & 0xFF; }
 inline uint32_t last_word(Bench& bench, int word) { return bench.status_writes().back().words[word]; }
+
+// Drops the injected errors, clears the error interrupt and leaves the halt.
+inline void clear_and_resume(Bench& bench) {
+  bench.sync_model();
+  bench.clear_errors();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.resume();
+}
+
+inline void expect_failure(Bench& bench, uint32_t code, const char* what) {
+  bench.check(last_code(bench) == code, "%s: status 0x%08x, expected code 0x%02x", what, last_word(bench, 3), code);
+  bench.tick(4);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusHalted) != 0, "%s: STATUS 0x%08x without HALTED", what, status);
+  bench.check(bench.irq_error(), "%s: irq_error low", what);
+  bench.check_error_registers();
+}
