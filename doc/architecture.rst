@@ -135,12 +135,20 @@ the worst case, and no throughput target applies to it.
 The slot buffer is eight 1024 x 32 two-port macros. Word w sits in bank
 ``w mod 8`` at address ``w / 8``, so the two or four lanes of one cycle, which
 handle consecutive elements, always hit different banks. Each lane performs
-one read-modify-write per cycle: read, register the macro output, add (one
-saturating stage in LQ, the three-stage binary32 adder in LB) and write. A
+one read-modify-write per cycle: read, register the macro output, add (a sum
+and a saturation stage in LQ, the three-stage binary32 adder in LB) and
+write. The read enables of the lane's banks travel with the read as a one-hot
+vector, so the adder starts from one word picked by an AND-OR. A
 small table of the slots in flight blocks any access to slot s, contribution
 or read-out, while an earlier read-modify-write of s is still in the
 pipeline. The interlock covers every stage between a slot's read and its
-write. The first contribution after allocation writes instead of adding. Its
+write, which are the macro output register and every adder stage, so its
+distance is one cycle more than the adder depth (``ADD_STAGES``). That is
+three cycles in LQ and four in LB. The first group of an operation on slot s
+issues only when no group of s has issued in that many cycles before it. The
+write stage may meet the next read of the same slot, because that read is of
+another word (a slot holds at least two lane groups). The first contribution
+after allocation writes instead of adding. Its
 write flag is decided at the tag compare and travels with the contribution,
 because a first-touch flop read at issue could be cleared by a queued
 contribution of the slot's previous row. Read-outs for an eviction or an UPDATE flush

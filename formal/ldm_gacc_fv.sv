@@ -39,6 +39,7 @@ module ldm_gacc_fv #(
     input logic [LANES+28:0] ctl4,
     input logic [LANES+28:0] ctl5,
     input logic [LANES+28:0] ctl6,
+    input logic [LANES+28:0] ctl7,
     input logic [LANES+28:0] out_ctl,
     input logic              ro_push,
     input logic              ro_in_ready,
@@ -114,19 +115,26 @@ module ldm_gacc_fv #(
 `ifdef FV_INTERLOCK
   // SLOT INTERLOCK
   // Two groups of different operations on one slot never sit together
-  // between the slot read (stage 4) and the adder output (stage 6).
+  // between the slot read (stage 4) and the last adder stage (stage 7). Two
+  // groups belong to different operations when a first group lies between.
   wire live4 = x_valid[4] && ctl4[C_KIND+:2] != K_END;
   wire live5 = x_valid[5] && ctl5[C_KIND+:2] != K_END;
   wire live6 = x_valid[6] && ctl6[C_KIND+:2] != K_END;
-  wire new5 = x_valid[5] && ctl5[C_GFIRST];
+  wire live7 = x_valid[7] && ctl7[C_KIND+:2] != K_END;
   wire new4 = x_valid[4] && ctl4[C_GFIRST];
+  wire new5 = x_valid[5] && ctl5[C_GFIRST];
+  wire new6 = x_valid[6] && ctl6[C_GFIRST];
   wire clash45 = live4 && live5 && ctl4[C_SLOT+:8] == ctl5[C_SLOT+:8] && new4;
   wire clash56 = live5 && live6 && ctl5[C_SLOT+:8] == ctl6[C_SLOT+:8] && new5;
+  wire clash67 = live6 && live7 && ctl6[C_SLOT+:8] == ctl7[C_SLOT+:8] && new6;
   wire clash46 = live4 && live6 && ctl4[C_SLOT+:8] == ctl6[C_SLOT+:8] && (new4 || new5);
+  wire clash57 = live5 && live7 && ctl5[C_SLOT+:8] == ctl7[C_SLOT+:8] && (new5 || new6);
+  wire clash47 = live4 && live7 && ctl4[C_SLOT+:8] == ctl7[C_SLOT+:8] && (new4 || new5 || new6);
 
   always_comb begin
     if (checking) begin
-      ap_slot_interlock : assert (!clash45 && !clash56 && !clash46);
+      ap_slot_interlock : assert (!clash45 && !clash56 && !clash67 && !clash46 && !clash57 &&
+          !clash47);
     end
   end
 `endif
@@ -241,20 +249,25 @@ module ldm_gacc_lane_fv #(
     input logic             readout_s4,
     input logic [BANKW-1:0] bank_s4,
     input logic [ADDRW-1:0] addr_s4,
-    input logic             write_s5,
+    input logic             valid_s5,
+    input logic             readout_s5,
     input logic [BANKW-1:0] bank_s5,
-    input logic [ADDRW-1:0] addr_s5
+    input logic [ADDRW-1:0] addr_s5,
+    input logic             write_s6,
+    input logic [BANKW-1:0] bank_s6,
+    input logic [ADDRW-1:0] addr_s6
 );
 
   // A read of a word never meets a write of it that is still on its way,
   // including the write of the same cycle, which the macro returns as unknown.
   wire hit3 = valid_s3 && !readout_s3 && bank_s3 == bank_s2 && addr_s3 == addr_s2;
   wire hit4 = valid_s4 && !readout_s4 && bank_s4 == bank_s2 && addr_s4 == addr_s2;
-  wire hit5 = write_s5 && bank_s5 == bank_s2 && addr_s5 == addr_s2;
+  wire hit5 = valid_s5 && !readout_s5 && bank_s5 == bank_s2 && addr_s5 == addr_s2;
+  wire hit6 = write_s6 && bank_s6 == bank_s2 && addr_s6 == addr_s2;
 
 `ifdef FV_INTERLOCK
   always_comb begin
-    if (rst_n && read_s2) ap_read_after_write : assert (!hit3 && !hit4 && !hit5);
+    if (rst_n && read_s2) ap_read_after_write : assert (!hit3 && !hit4 && !hit5 && !hit6);
   end
 `endif
 
@@ -296,6 +309,7 @@ bind ldm_gacc ldm_gacc_fv #(
     .ctl4         (x_ctl[4]),
     .ctl5         (x_ctl[5]),
     .ctl6         (x_ctl[6]),
+    .ctl7         (x_ctl[7]),
     .out_ctl      (out_ctl),
     .ro_push      (ro_push),
     .ro_in_ready  (ro_in_ready),
@@ -318,7 +332,11 @@ bind ldm_gacc_lane_i16 ldm_gacc_lane_fv #(
     .readout_s4(readout_s4),
     .bank_s4   (bank_s4),
     .addr_s4   (addr_s4),
-    .write_s5  (write_s5),
+    .valid_s5  (valid_s5),
+    .readout_s5(readout_s5),
     .bank_s5   (bank_s5),
-    .addr_s5   (addr_s5)
+    .addr_s5   (addr_s5),
+    .write_s6  (write_s6),
+    .bank_s6   (bank_s6),
+    .addr_s6   (addr_s6)
 );

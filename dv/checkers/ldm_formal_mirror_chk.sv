@@ -328,9 +328,13 @@ module ldm_gacc_lane_mirror_chk #(
     input logic             readout_s4,
     input logic [BANKW-1:0] bank_s4,
     input logic [ADDRW-1:0] addr_s4,
-    input logic             write_s5,
+    input logic             valid_s5,
+    input logic             readout_s5,
     input logic [BANKW-1:0] bank_s5,
-    input logic [ADDRW-1:0] addr_s5
+    input logic [ADDRW-1:0] addr_s5,
+    input logic             write_s6,
+    input logic [BANKW-1:0] bank_s6,
+    input logic [ADDRW-1:0] addr_s6
 );
 
   read_after_write :
@@ -338,7 +342,8 @@ module ldm_gacc_lane_mirror_chk #(
       read_s2 |->
       !(valid_s3 && !readout_s3 && bank_s3 == bank_s2 && addr_s3 == addr_s2) &&
       !(valid_s4 && !readout_s4 && bank_s4 == bank_s2 && addr_s4 == addr_s2) &&
-      !(write_s5 && bank_s5 == bank_s2 && addr_s5 == addr_s2));
+      !(valid_s5 && !readout_s5 && bank_s5 == bank_s2 && addr_s5 == addr_s2) &&
+      !(write_s6 && bank_s6 == bank_s2 && addr_s6 == addr_s2));
 
 endmodule
 
@@ -421,7 +426,11 @@ bind ldm_gacc_lane_i16 ldm_gacc_lane_mirror_chk #(
     .readout_s4(readout_s4),
     .bank_s4   (bank_s4),
     .addr_s4   (addr_s4),
-    .write_s5  (write_s5),
+    .valid_s5  (valid_s5),
+    .readout_s5(readout_s5),
     .bank_s5   (bank_s5),
-    .addr_s5   (addr_s5)
+    .addr_s5   (addr_s5),
+    .write_s6  (write_s6),
+    .bank_s6   (bank_s6),
+    .addr_s6   (addr_s6)
 );

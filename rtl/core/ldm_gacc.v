@@ -90,10 +90,10 @@ module ldm_gacc #(
   localparam integer SLOTW = 8;
   localparam integer GPOSW = 13 - LANEW;  // lane group address in the slot buffer
 
-  // The adder takes one stage in LQ and three in LB. A new operation on a
-  // slot waits until the last group of the previous one has left the adder.
-  localparam integer ADD_STAGES = (ELEM_FMT == LDM_FMT_INT16) ? 1 : 3;
-  localparam integer LOCK = 1 + ADD_STAGES;
+  // The adder takes two stages in LQ (sum, saturation) and three in LB. A new
+  // operation on a slot waits until the previous one has left the adder.
+  localparam integer ADD_STAGES = (ELEM_FMT == LDM_FMT_INT16) ? 2 : 3;
+  localparam integer LOCK = 1 + ADD_STAGES;  // slot read to last adder stage
   localparam integer LAT = 6 + ADD_STAGES;  // issue to write and read-out word
 
   localparam integer SO_DEPTH = 4;

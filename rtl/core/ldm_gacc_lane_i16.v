@@ -17,7 +17,7 @@ module ldm_gacc_lane_i16 #(
     input wire [BANKW-1:0] in_bank,
     input wire [ADDRW-1:0] in_addr,
 
-    // STAGE 5
+    // STAGE 6
     output wire [31:0] out_data,  // slot word of a read-out
 
     output wire ram_sel
@@ -38,15 +38,15 @@ module ldm_gacc_lane_i16 #(
   reg             valid_s3;
   reg             valid_s4;
   reg             valid_s5;
+  reg             valid_s6;
   reg             readout_s1;
   reg             readout_s2;
   reg             readout_s3;
   reg             readout_s4;
   reg             readout_s5;
+  reg             readout_s6;
   reg             first_s1;
   reg             first_s2;
-  reg             first_s3;
-  reg             first_s4;
   reg [      1:0] mode_s1;
   reg [      1:0] mode_s2;
   reg [      1:0] mode_s3;
@@ -55,11 +55,13 @@ module ldm_gacc_lane_i16 #(
   reg [BANKW-1:0] bank_s3;
   reg [BANKW-1:0] bank_s4;
   reg [BANKW-1:0] bank_s5;
+  reg [BANKW-1:0] bank_s6;
   reg [ADDRW-1:0] addr_s1;
   reg [ADDRW-1:0] addr_s2;
   reg [ADDRW-1:0] addr_s3;
   reg [ADDRW-1:0] addr_s4;
   reg [ADDRW-1:0] addr_s5;
+  reg [ADDRW-1:0] addr_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,12 +70,14 @@ module ldm_gacc_lane_i16 #(
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else begin
       valid_s1 <= in_valid;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
       valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
     end
   end
 
@@ -94,14 +98,12 @@ module ldm_gacc_lane_i16 #(
     end
     if (valid_s2) begin
       readout_s3 <= readout_s2;
-      first_s3   <= first_s2;
       mode_s3    <= mode_s2;
       bank_s3    <= bank_s2;
       addr_s3    <= addr_s2;
     end
     if (valid_s3) begin
       readout_s4 <= readout_s3;
-      first_s4   <= first_s3;
       bank_s4    <= bank_s3;
       addr_s4    <= addr_s3;
     end
@@ -109,6 +111,11 @@ module ldm_gacc_lane_i16 #(
       readout_s5 <= readout_s4;
       bank_s5    <= bank_s4;
       addr_s5    <= addr_s4;
+    end
+    if (valid_s5) begin
+      readout_s6 <= readout_s5;
+      bank_s6    <= bank_s5;
+      addr_s6    <= addr_s5;
     end
   end
 
@@ -197,25 +204,31 @@ module ldm_gacc_lane_i16 #(
 
   // SLOT BANKS
   // Stage 2 reads, stage 4 adds on the registered bank output, stage 5
-  // writes. A first contribution reads nothing.
+  // saturates and stage 6 writes. A first contribution reads nothing.
   wire [NBANK*32-1:0] bank_data;
   wire [   NBANK-1:0] bank_sel;
-  reg  [        31:0] result_s5;
+  wire [   NBANK-1:0] bank_read_s2;
+  reg  [   NBANK-1:0] bank_read_s3;
+  reg  [   NBANK-1:0] bank_read_s4;
+  reg  [        32:0] sum_s5;
+  reg  [        31:0] result_s6;
   wire                read_s2 = valid_s2 && (readout_s2 || !first_s2);
-  wire                write_s5 = valid_s5 && !readout_s5;
+  wire                write_s6 = valid_s6 && !readout_s6;
 
   genvar bank;
   generate
     for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_bank
+      assign bank_read_s2[bank] = read_s2 && (bank_s2 == bank);
+
       ldm_ram_2p #(
           .DEPTH(1 << ADDRW),
           .WIDTH(32)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (write_s5 && (bank_s5 == bank)),
-          .wr_addr(addr_s5),
-          .wr_data(result_s5),
-          .rd_en  (read_s2 && (bank_s2 == bank)),
+          .wr_en  (write_s6 && (bank_s6 == bank)),
+          .wr_addr(addr_s6),
+          .wr_data(result_s6),
+          .rd_en  (bank_read_s2[bank]),
           .rd_addr(addr_s2),
           .rd_data(bank_data[bank*32+:32]),
           .sel    (bank_sel[bank])
@@ -223,16 +236,36 @@ module ldm_gacc_lane_i16 #(
     end
   endgenerate
 
-  wire [31:0] slot_s4 = bank_data[bank_s4*32+:32];
-  wire [32:0] sum_s4 = {slot_s4[31], slot_s4} + {contrib_s4[31], contrib_s4};
-  wire        over_s4 = sum_s4[32] != sum_s4[31];
-  wire [31:0] sat_s4 = over_s4 ? (sum_s4[32] ? SAT_MIN : SAT_MAX) : sum_s4[31:0];
-
+  // The bank read enables travel with the read, so stage 4 picks the slot
+  // word by an AND-OR of one-hot enables. No enable is set for a first
+  // contribution, which then adds to zero.
   always @(posedge clk) begin
-    if (valid_s4) result_s5 <= readout_s4 ? slot_s4 : first_s4 ? contrib_s4 : sat_s4;
+    if (valid_s2) bank_read_s3 <= bank_read_s2;
+    if (valid_s3) bank_read_s4 <= bank_read_s3;
   end
 
-  assign out_data = result_s5;
+  reg     [31:0] slot_s4;
+  integer        pick;
+
+  always @(*) begin
+    slot_s4 = 32'd0;
+    for (pick = 0; pick < NBANK; pick = pick + 1) begin
+      slot_s4 = slot_s4 | (bank_data[pick*32+:32] & {32{bank_read_s4[pick]}});
+    end
+  end
+
+  // ADD AND SATURATE
+  // A read-out adds zero, so every kind of operation leaves through the
+  // saturation unchanged unless it overflows.
+  wire [31:0] addend_s4 = readout_s4 ? 32'd0 : contrib_s4;
+  wire        over_s5 = sum_s5[32] != sum_s5[31];
+
+  always @(posedge clk) begin
+    if (valid_s4) sum_s5 <= {slot_s4[31], slot_s4} + {addend_s4[31], addend_s4};
+    if (valid_s5) result_s6 <= over_s5 ? (sum_s5[32] ? SAT_MIN : SAT_MAX) : sum_s5[31:0];
+  end
+
+  assign out_data = result_s6;
   assign ram_sel  = |bank_sel;
 
 endmodule
