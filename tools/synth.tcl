@@ -46,6 +46,15 @@ read_rtl {*}$options {*}$sources
 link_design $::env(SYNTH_TOP)
 read_sdc $::env(SYNTH_SDC)
 
+# AIM
+# The build aims at its own estimate of the layout and trades the time to
+# spare for area, while report_checks loads each wire by the area of the whole
+# die, which is heavier. Adders built to the estimate then missed the clock in
+# that report by up to 1 ns. Twice the estimate's wire load and a 10% derate of
+# register paths keep room for the difference, for about 1.5% of area. The
+# reports still time against the constraints as written.
+set_layout_estimate -figures {derate 0.10 wires 2.0}
+
 # BUILD
 synthesize -effort medium
 
@@ -57,4 +66,5 @@ report_checks -path_count 20 > $out/timing.rpt
 report_checks -path_count 20 -format end > $out/timing_summary.rpt
 report_cell_usage > $out/area.rpt
 report_memories > $out/memories.rpt
+report_estimate > $out/estimate.rpt
 write_netlist $out/$::env(SYNTH_TOP).v
