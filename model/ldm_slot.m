@@ -13,6 +13,7 @@ const
   FIFO_DEPTH: 3;
   RQ_DEPTH: 2;            -- lookups between compare and action, one per set at most
   MAXFAIL: 1;             -- failed write-backs and other job failures per round
+  ADD_STAGES: 2;          -- adder stages between the slot read and its write
 
 type
   SetId: 0..NSET-1;
@@ -26,6 +27,7 @@ type
   FifoCount: 0..FIFO_DEPTH;
   RqCount: 0..RQ_DEPTH;
   FailCount: 0..MAXFAIL;
+  AddStage: 1..ADD_STAGES;
   Mask: array [LookNum] of boolean;  -- contributions by lookup number
 
   Failure: enum { NONE, WRITE_FAIL, JOB_STOP };
@@ -95,7 +97,7 @@ var
   fifo: array [FifoCount] of Op;              -- entry FIFO_DEPTH stays empty
   fifo_count: FifoCount;
   acc_r: Op;
-  acc_x: Op;
+  acc_x: array [AddStage] of Op;
   acc_w: Op;
   slot_val: array [SlotNum] of Mask;          -- RAM, not reset
 
@@ -176,7 +178,8 @@ end;
 
 function acc_idle(): boolean;
 begin
-  return fifo_count = 0 & !acc_r.valid & !acc_x.valid & !acc_w.valid
+  return fifo_count = 0 & !acc_r.valid & !acc_w.valid
+    & forall a: AddStage do !acc_x[a].valid endforall
     & forall b: BufId do buf[b].state = B_FREE endforall;
 end;
 
@@ -368,7 +371,9 @@ begin
   endfor;
   fifo_count := 0;
   clear_op(acc_r);
-  clear_op(acc_x);
+  for a: AddStage do
+    clear_op(acc_x[a]);
+  endfor;
   clear_op(acc_w);
   for b: BufId do
     clear_buffer(buf[b]);
@@ -404,10 +409,28 @@ endruleset;
 -- answer0, answer1: the memory answers optimizer buffer 0 or 1 in this cycle.
 -- err: a write-back acknowledged in this cycle fails (sf_ok low), or the job
 -- fails for another reason, such as a read error.
+-- A parameter that cannot act in a state is held false or NONE there, so the
+-- same step is not fired several times.
+
+function answer_acts(b: BufId): boolean;
+begin
+  return buf[b].state = B_READ | buf[b].state = B_WRITE;
+end;
+
+function write_back_ends(answer0: boolean; answer1: boolean): boolean;
+begin
+  return (answer0 & buf[0].state = B_WRITE & buf[0].age = 0)
+    | (answer1 & buf[1].state = B_WRITE & buf[1].age = 0);
+end;
 
 ruleset offer: boolean; r: Row; answer0: boolean; answer1: boolean; err: Failure do
   rule "cycle"
     phase != DONE & (err = NONE | fails < MAXFAIL)
+    & (!answer0 | answer_acts(0)) & (!answer1 | answer_acts(1))
+    & (err != WRITE_FAIL | write_back_ends(answer0, answer1))
+    & (err != JOB_STOP | !stop)
+    & (!offer | (!src_valid & offered < NLOOK & phase = BACKWARD & !stop))
+    & (!offer | isundefined(look_row[offered]) | r = look_row[offered])
   ==>
   var
     answer: array [BufId] of boolean;
@@ -495,7 +518,7 @@ ruleset offer: boolean; r: Row; answer0: boolean; answer1: boolean; err: Failure
     if fifo_count > 0 then
       issue := fifo[0];
       can_issue := !(acc_r.valid & acc_r.slot = issue.slot)
-        & !(acc_x.valid & acc_x.slot = issue.slot);
+        & forall a: AddStage do !(acc_x[a].valid & acc_x[a].slot = issue.slot) endforall;
       if can_issue & issue.kind = READOUT then
         for b: BufId do
           if buf[b].state != B_FREE & buf[b].row = issue.row then
@@ -511,8 +534,13 @@ ruleset offer: boolean; r: Row; answer0: boolean; answer1: boolean; err: Failure
       endif;
     endif;
 
-    acc_w := acc_x;
-    acc_x := acc_r;
+    acc_w := acc_x[ADD_STAGES];
+    for a: AddStage do
+      if a < ADD_STAGES then
+        acc_x[ADD_STAGES - a + 1] := acc_x[ADD_STAGES - a];
+      endif;
+    endfor;
+    acc_x[1] := acc_r;
     if can_issue then
       pop();
       if issue.kind = READOUT then
@@ -532,6 +560,9 @@ ruleset offer: boolean; r: Row; answer0: boolean; answer1: boolean; err: Failure
         issue.first := first_flop[issue.slot];
         first_flop[issue.slot] := false;
       endif;
+      -- Row and flush flag are not read past the issue.
+      undefine issue.row;
+      undefine issue.flush;
       acc_r := issue;
     else
       clear_op(acc_r);
@@ -708,9 +739,14 @@ endruleset;
 -- PROPERTIES
 
 invariant "no two accesses to one slot in the accumulator pipeline"
-  !(acc_r.valid & acc_x.valid & acc_r.slot = acc_x.slot)
-  & !(acc_r.valid & acc_w.valid & acc_r.slot = acc_w.slot)
-  & !(acc_x.valid & acc_w.valid & acc_x.slot = acc_w.slot);
+  !(acc_r.valid & acc_w.valid & acc_r.slot = acc_w.slot)
+  & forall a: AddStage do
+      !(acc_r.valid & acc_x[a].valid & acc_r.slot = acc_x[a].slot)
+      & !(acc_x[a].valid & acc_w.valid & acc_x[a].slot = acc_w.slot)
+      & forall b: AddStage do
+          (a < b & acc_x[a].valid & acc_x[b].valid) -> acc_x[a].slot != acc_x[b].slot
+        endforall
+    endforall;
 
 invariant "a row sits in one optimizer buffer at most"
   forall a: BufId do forall b: BufId do
