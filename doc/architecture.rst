@@ -256,12 +256,30 @@ state at once. RAM contents are kept but never read before they are written.
 Power
 -----
 
-``ldm_pwr`` drives one clock gate wrapper per unit from the unit's busy flag
-and its incoming valids, so a clock runs from the first input of a job until
-the unit is idle. The register block's gate also opens on a bus select. Every
-RAM wrapper drives its macro select only in a cycle that reads or writes.
-Sixteen cycles after the last job, every gate is closed and every select is
-low.
+``ldm_pwr`` drives one clock gate wrapper per unit. The gates of the command
+processor, the register block, the read engine, the write engine and the bus
+adapter follow their own busy flags and wake-up terms in every job, and the
+register block's gate also opens on a bus select. Every other unit's gate
+is open while the unit is busy or while a job that uses it is live:
+
+- GATHER uses the index fetcher and the pooling lanes.
+- BACKWARD and UPDATE use the index fetcher with the deduplicator, the
+  accumulator and the optimizer.
+- SELECT_PACK uses the delta unit, the selector, the packetizer and the
+  upload queue.
+- FENCE uses none of them.
+
+The command processor's ``st_live`` is high from the cycle of ``job_go``
+(or from the start of a job that failed its checks) until the job's
+completion, and ``st_op`` gives its opcode. ``st_live`` is low while a
+descriptor is fetched, because ``st_op`` still names the job before. A
+unit's inputs, ``job_go``, the abort, the stop and the end of the job all
+arrive while its job is live, so the unit sees every one of them. After the
+job the unit's own busy flag keeps its clock until it is idle.
+
+Every RAM wrapper drives its macro select only in a cycle that reads or
+writes. Sixteen cycles after the last job, every gate is closed and every
+select is low.
 
 The Q-channel answers a request with a denial while a job runs, a descriptor
 is pending, a burst is outstanding, the slot buffer holds gradients, the ring

@@ -1081,6 +1081,34 @@ A doorbell while stopped raises ``QACTIVE``. When ``QREQn`` rises,
 ``QACCEPTn`` rises and the engine runs again. The power controller holds
 ``QREQn`` high while ``rst_n`` is low.
 
+Clock gating
+------------
+
+Every unit has a clock gate of its own. The command processor, the register
+block, the read engine, the write engine and the bus adapter run in every
+job. The other units run only while a job that uses them runs, from the
+start of the job to its completion, and otherwise only while they are still
+busy. A unit that the running job does not use stays gated for the whole
+job. While a descriptor is fetched no job runs, so the units of the job
+before are gated as soon as they are idle.
+
+================================= ====== ======== ====== =========== =====
+Unit                              GATHER BACKWARD UPDATE SELECT_PACK FENCE
+================================= ====== ======== ====== =========== =====
+Index fetcher and deduplicator    yes    yes      yes
+Pooling lanes                     yes
+Gradient accumulator                     yes      yes
+Optimizer                                yes      yes
+Delta and feedback unit                                  yes
+Top-k selector                                           yes
+Quantizer and packetizer                                 yes
+Upload queue                                             yes
+================================= ====== ======== ====== =========== =====
+
+BACKWARD uses the optimizer because it writes back the rows that it evicts.
+A job that fails its checks runs none of its units, but their gates may
+open while its status block is written.
+
 Idle power
 ----------
 

@@ -9,6 +9,8 @@ module ldm_pwr_chk #(
     input wire cmd_busy,
     input wire cmd_wake,
     input wire job_active,
+    input wire job_live,
+    input wire [3:0] live_op,
     input wire idx_busy,
     input wire pool_busy,
     input wire gather_busy,
@@ -86,34 +88,105 @@ module ldm_pwr_chk #(
   assert property (@(negedge clk) !rst_n && reset_seen |-> qaccept_n && !qdeny && !qactive);
   /* verilator lint_on SYNCASYNCNET */
 
+  // GATE ORDER
+  localparam integer G_REGS = 0;
+  localparam integer G_CMD = 1;
+  localparam integer G_IDX = 2;
+  localparam integer G_POOL = 3;
+  localparam integer G_GATHER = 4;
+  localparam integer G_WR = 5;
+  localparam integer G_BUS = 6;
+  localparam integer G_DFB = 7;
+  localparam integer G_TOPK = 8;
+  localparam integer G_PKT = 9;
+  localparam integer G_UPQ = 10;
+  localparam integer G_GACC = 11;
+  localparam integer G_OPT = 12;
+
+  // UNITS OF EACH JOB
+  `include "ldm_defs.vh"
+
+  function automatic [NGATE-1:0] job_units(input [3:0] op);
+    begin
+      job_units = {NGATE{1'b0}};
+      case (op)
+        LDM_OP_GATHER: begin
+          job_units[G_IDX]  = 1'b1;
+          job_units[G_POOL] = 1'b1;
+        end
+        LDM_OP_BACKWARD, LDM_OP_UPDATE: begin
+          job_units[G_IDX]  = 1'b1;
+          job_units[G_GACC] = 1'b1;
+          job_units[G_OPT]  = 1'b1;
+        end
+        LDM_OP_SELECT_PACK: begin
+          job_units[G_DFB]  = 1'b1;
+          job_units[G_TOPK] = 1'b1;
+          job_units[G_PKT]  = 1'b1;
+          job_units[G_UPQ]  = 1'b1;
+        end
+        default: job_units = {NGATE{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // Gates that follow their own wake-up terms in every job
+  reg [NGATE-1:0] shared_gates;
+  reg [NGATE-1:0] unit_busy;
+
+  always @* begin
+    shared_gates           = {NGATE{1'b0}};
+    shared_gates[G_REGS]   = 1'b1;
+    shared_gates[G_CMD]    = 1'b1;
+    shared_gates[G_GATHER] = 1'b1;
+    shared_gates[G_WR]     = 1'b1;
+    shared_gates[G_BUS]    = 1'b1;
+  end
+
+  always @* begin
+    unit_busy         = {NGATE{1'b0}};
+    unit_busy[G_IDX]  = idx_busy;
+    unit_busy[G_POOL] = pool_busy;
+    unit_busy[G_DFB]  = dfb_busy;
+    unit_busy[G_TOPK] = topk_busy;
+    unit_busy[G_PKT]  = pkt_busy;
+    unit_busy[G_UPQ]  = upq_busy;
+    unit_busy[G_GACC] = gacc_busy;
+    unit_busy[G_OPT]  = opt_busy;
+  end
+
+  wire [NGATE-1:0] used_units = job_live ? job_units(live_op) : {NGATE{1'b0}};
+  wire [NGATE-1:0] unused_units = job_live ? ~job_units(live_op) & ~shared_gates : {NGATE{1'b0}};
+
   // GATE ENABLES
   a_regs_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) rg_sel || regs_busy |-> gate_en[0]);
+  assert property (@(posedge clk) disable iff (!past_valid) rg_sel || regs_busy |-> gate_en[G_REGS]);
   a_cmd_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) cmd_busy || cmd_wake |-> gate_en[1]);
-  a_idx_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) idx_busy || job_active |-> gate_en[2]);
-  a_pool_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) pool_busy || job_active |-> gate_en[3]);
+  assert property (@(posedge clk) disable iff (!past_valid) cmd_busy || cmd_wake |-> gate_en[G_CMD]);
   a_gather_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) gather_busy || job_active || cmd_busy |-> gate_en[4]);
+  assert property (@(posedge clk) disable iff (!past_valid)
+      gather_busy || job_active || cmd_busy |-> gate_en[G_GATHER]);
   a_wr_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) wr_busy || job_active |-> gate_en[5]);
+  assert property (@(posedge clk) disable iff (!past_valid) wr_busy || job_active |-> gate_en[G_WR]);
   a_bus_gate :
   assert property (@(posedge clk) disable iff (!past_valid)
-      bus_busy || gather_busy || wr_busy |-> gate_en[6]);
-  a_dfb_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) dfb_busy || job_active |-> gate_en[7]);
-  a_topk_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) topk_busy || job_active |-> gate_en[8]);
-  a_pkt_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) pkt_busy || job_active |-> gate_en[9]);
-  a_upq_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) upq_busy || job_active |-> gate_en[10]);
-  a_gacc_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) gacc_busy || job_active |-> gate_en[11]);
-  a_opt_gate :
-  assert property (@(posedge clk) disable iff (!past_valid) opt_busy || job_active |-> gate_en[12]);
+      bus_busy || gather_busy || wr_busy |-> gate_en[G_BUS]);
+
+  // A job unit runs while it is busy and while a job that uses it runs.
+  a_job_gate_open :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      ((unit_busy | used_units) & ~gate_en) == {NGATE{1'b0}});
+
+  // A unit that the running job does not use is neither busy nor clocked.
+  a_unused_gate_closed :
+  assert property (@(posedge clk) disable iff (!past_valid) (unused_units & gate_en) == {NGATE{1'b0}});
+  a_unused_unit_idle :
+  assert property (@(posedge clk) disable iff (!past_valid) (unused_units & unit_busy) == {NGATE{1'b0}});
+
+  // Outside a job a job unit runs only while it is busy.
+  a_idle_gate_closed :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      !job_live |-> (gate_en & ~shared_gates & ~unit_busy) == {NGATE{1'b0}});
 
 endmodule
 

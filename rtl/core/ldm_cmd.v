@@ -19,6 +19,7 @@ module ldm_cmd #(
 
     // STATUS
     output wire        st_busy,
+    output wire        st_live,
     output reg         st_halted,
     output wire        st_fence,
     output wire [ 3:0] st_op,
@@ -671,6 +672,7 @@ module ldm_cmd #(
 
   // STATUS AND CLOCK
   assign st_busy  = (state != J_IDLE);
+  assign st_live  = st_busy && (state != J_FETCH);
   assign st_fence = fence_waiting;
   assign st_op    = st_busy ? cur_op : 4'd0;
   assign cmd_busy = st_busy || !fe_idle || fetch_start || discard;

@@ -102,6 +102,7 @@ module ldm_core #(
 
   // STATUS TO REGISTERS
   wire                    st_busy;
+  wire                    st_live;
   wire                    st_halted;
   wire                    st_fence;
   wire [             3:0] st_op;
@@ -352,6 +353,8 @@ module ldm_core #(
       .cmd_busy   (cmd_busy),
       .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | st_pending),
       .job_active (st_busy),
+      .job_live   (st_live),
+      .live_op    (st_op),
       .idx_busy   (idx_busy),
       .pool_busy  (pool_busy),
       .gather_busy(gather_busy),
@@ -454,6 +457,7 @@ module ldm_core #(
       .cfg_resume    (cfg_resume),
       .q_stopped     (q_stopped),
       .st_busy       (st_busy),
+      .st_live       (st_live),
       .st_halted     (st_halted),
       .st_fence      (st_fence),
       .st_op         (st_op),

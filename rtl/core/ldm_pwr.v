@@ -11,6 +11,8 @@ module ldm_pwr #(
     input wire cmd_busy,
     input wire cmd_wake,
     input wire job_active,
+    input wire job_live,
+    input wire [3:0] live_op,
     input wire idx_busy,
     input wire pool_busy,
     input wire gather_busy,
@@ -67,27 +69,44 @@ module ldm_pwr #(
   localparam integer G_OPT = 12;
   localparam integer NUNIT = 13;
 
+  `include "ldm_defs.vh"
+
+  // UNITS OF THE RUNNING JOB
+  // live_op is the opcode of the job from its start to its completion, and
+  // job_live is low while the next descriptor is fetched, so that the units of
+  // the previous job stay closed until the new opcode is known.
+  wire op_gather = (live_op == LDM_OP_GATHER);
+  wire op_backward = (live_op == LDM_OP_BACKWARD);
+  wire op_update = (live_op == LDM_OP_UPDATE);
+  wire op_select = (live_op == LDM_OP_SELECT_PACK);
+
+  wire use_lists = job_live && (op_gather || op_backward || op_update);
+  wire use_pool = job_live && op_gather;
+  wire use_train = job_live && (op_backward || op_update);
+  wire use_select = job_live && op_select;
+
   // GATE ENABLES
-  // A unit's clock runs in the cycle its first input arrives, so every
-  // enable takes the wake-up of the unit's inputs as well as its own busy.
-  // The bus adapter also runs whenever either engine may drive the memory port.
-  // The read engine follows cmd_busy as well, because a discarded read-ahead
-  // can leave a descriptor request waiting after the job has ended.
+  // A job unit's clock runs while its job runs, which covers job_go, every
+  // incoming valid, the abort and stop and the end of the job, and then for as
+  // long as the unit is busy. The bus adapter also runs whenever either engine
+  // may drive the memory port. The read engine follows cmd_busy as well,
+  // because a discarded read-ahead can leave a descriptor request waiting after
+  // the job has ended.
   wire [NUNIT-1:0] enable;
 
   assign enable[G_REGS]   = rg_sel | regs_busy;
   assign enable[G_CMD]    = cmd_busy | cmd_wake;
-  assign enable[G_IDX]    = idx_busy | job_active;
-  assign enable[G_POOL]   = pool_busy | job_active;
+  assign enable[G_IDX]    = idx_busy | use_lists;
+  assign enable[G_POOL]   = pool_busy | use_pool;
   assign enable[G_GATHER] = gather_busy | job_active | cmd_busy;
   assign enable[G_WR]     = wr_busy | job_active;
   assign enable[G_BUS]    = bus_busy | gather_busy | wr_busy;
-  assign enable[G_DFB]    = dfb_busy | job_active;
-  assign enable[G_TOPK]   = topk_busy | job_active;
-  assign enable[G_PKT]    = pkt_busy | job_active;
-  assign enable[G_UPQ]    = upq_busy | job_active;
-  assign enable[G_GACC]   = gacc_busy | job_active;
-  assign enable[G_OPT]    = opt_busy | job_active;
+  assign enable[G_DFB]    = dfb_busy | use_select;
+  assign enable[G_TOPK]   = topk_busy | use_select;
+  assign enable[G_PKT]    = pkt_busy | use_select;
+  assign enable[G_UPQ]    = upq_busy | use_select;
+  assign enable[G_GACC]   = gacc_busy | use_train;
+  assign enable[G_OPT]    = opt_busy | use_train;
 
   assign gate_en          = enable[NGATE-1:0];
 
