@@ -124,7 +124,9 @@ First review
      - Deny, and keep QACTIVE high, while the ring is halted or an enabled
        interrupt status bit is set.
      - Top-level Q-channel tests: ``q_deny_halted``, ``q_deny_irq``,
-       ``q_deny_bursts``, ``q_deny_fence``, ``train_q_slots``.
+       ``q_deny_bursts``, ``q_deny_fence``, ``train_q_slots``, and
+       ``q_status_race`` (a request in each cycle around a job's last status
+       write, denied at every offset while the done interrupt is enabled).
    * - R11
      - 256 rows of 64 elements at 32 bits need 64 KB, and of 128 elements
        128 KB, against a 32 KB slot buffer.
