@@ -239,7 +239,9 @@ Second review
        identity is (table, round, region, sequence) (Loudi-EMB interface
        specification, Packets).
      - Top-level ``select_invariants`` (random FIRST, REGION checked by the
-       unpacker). Two regions in one round: not yet written.
+       unpacker) and ``select_regions`` (two regions of one table under one
+       round, 2^12 elements each in ``make test``, 2^20 each in ``make
+       regions-lq``).
    * - S6
      - Job i fails while entry i + 1 has been read ahead. Software rewrites
        entry i + 1 to continue from the reported bag and resumes, and the

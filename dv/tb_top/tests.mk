@@ -16,7 +16,7 @@ TOP_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CUR
 
 TOP_LDFLAGS := -lz
 
-.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds top-build top-trace
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds regions-lq top-build top-trace
 
 top-build: $(TOP_BIN)
 
@@ -64,6 +64,15 @@ rounds: $(TOP_BIN)
 	@LDM_ROUNDS=$(ROUNDS) $(TOP_BIN) +test=rounds_short > $(TOP_DIR)/logs/rounds.log 2>&1; status=$$?; \
 	  grep -h -E '^(round |[0-9]+ passed)' $(TOP_DIR)/logs/rounds.log; \
 	  tail -1 $(TOP_DIR)/logs/rounds.log; \
+	  exit $$status
+
+# Two SELECT_PACK regions of 2^20 elements of one table under one round.
+# test-top runs the same test on regions of 2^12 elements.
+regions-lq: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_REGIONS=full $(TOP_BIN) +test=select_regions > $(TOP_DIR)/logs/regions_lq.log 2>&1; status=$$?; \
+	  grep -h '^select_regions' $(TOP_DIR)/logs/regions_lq.log; \
+	  tail -1 $(TOP_DIR)/logs/regions_lq.log; \
 	  exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)
