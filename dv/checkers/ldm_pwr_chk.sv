@@ -80,6 +80,10 @@ module ldm_pwr_chk #(
   ));
   a_stopped_state :
   assert property (@(posedge clk) disable iff (!past_valid) q_stopped == !qaccept_n);
+  // A job that a doorbell asks for while stopped waits until QREQn rises.
+  a_stopped_quiet :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      q_stopped |-> !(job_active || cmd_busy || gather_busy || wr_busy || bus_busy));
   a_active_registered :
   assert property (@(posedge clk) disable iff (!past_valid) qactive == $past(busy));
   // Sampled on the falling edge, after the asynchronous reset has settled.
