@@ -66,8 +66,9 @@ rounds: $(TOP_BIN)
 	  tail -1 $(TOP_DIR)/logs/rounds.log; \
 	  exit $$status
 
-# Two SELECT_PACK regions of 2^20 elements of one table under one round.
-# test-top runs the same test on regions of 2^12 elements.
+# Two SELECT_PACK regions of 2^20 elements of one table under one round,
+# about 9.8 million simulated cycles. test-top runs the same test on regions
+# of 2^12 elements.
 regions-lq: $(TOP_BIN)
 	@mkdir -p $(TOP_DIR)/logs
 	@LDM_REGIONS=full $(TOP_BIN) +test=select_regions > $(TOP_DIR)/logs/regions_lq.log 2>&1; status=$$?; \
