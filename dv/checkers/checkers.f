@@ -16,6 +16,7 @@ dv/checkers/ldm_pkt_chk.sv
 dv/checkers/ldm_pool_chk.sv
 dv/checkers/ldm_pool_lane_chk.sv
 dv/checkers/ldm_pwr_chk.sv
+dv/checkers/ldm_qchannel_chk.sv
 dv/checkers/ldm_regs_chk.sv
 dv/checkers/ldm_topk_chk.sv
 dv/checkers/ldm_upq_chk.sv

@@ -1,0 +1,32 @@
+[tasks]
+qchannel
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . --top ldm_qchannel_fv ldm_sync.v ldm_clk_gate_fv.v ldm_fifo.v ldm_cmd_check.v ldm_cmd_fence.v ldm_cmd_fetch.v ldm_cmd_report.v ldm_cmd.v ldm_pwr.v ldm_qchannel_fv.sv
+prep -top ldm_qchannel_fv
+flatten
+memory_map -formal
+opt -fast
+setundef -undriven -anyseq
+opt_clean
+
+[files]
+../rtl/include/ldm_defs.vh
+../rtl/include/ldm_desc.vh
+../rtl/wrap/ldm_sync.v
+../rtl/wrap/ldm_fifo.v
+ldm_clk_gate_fv.v
+../rtl/core/ldm_cmd_check.v
+../rtl/core/ldm_cmd_fence.v
+../rtl/core/ldm_cmd_fetch.v
+../rtl/core/ldm_cmd_report.v
+../rtl/core/ldm_cmd.v
+../rtl/core/ldm_pwr.v
+ldm_qchannel_fv.sv

@@ -1,0 +1,137 @@
+// Formal composition of the command processor and the Q-channel of the power controller.
+module ldm_qchannel_fv (
+    input logic clk,
+    input logic rst_n,
+    input logic qreq_n
+);
+
+  `include "ldm_defs.vh"
+
+  // Busy inputs from the other units, free in every cycle
+  logic gather_busy;
+  logic wr_busy;
+  logic bus_busy;
+  logic slots_busy;
+  logic irq_pending;
+  logic cfg_doorbell;
+  logic cfg_abort;
+  logic cfg_resume;
+
+  // COMMAND PROCESSOR AND POWER CONTROLLER
+  logic cmd_busy;
+  logic st_busy;
+  logic st_halted;
+  logic st_pending;
+  logic job_go;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
+  logic q_stopped;
+
+  // Every other input of both units is left open, so it is free.
+  ldm_cmd #(
+      .BUS_W(32),
+      .NRC  (LDM_NRC)
+  ) u_cmd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_abort (cfg_abort),
+      .cfg_resume(cfg_resume),
+      .q_stopped (q_stopped),
+      .st_busy   (st_busy),
+      .st_halted (st_halted),
+      .st_pending(st_pending),
+      .job_go    (job_go),
+      .cmd_busy  (cmd_busy)
+  );
+
+  ldm_pwr u_pwr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_busy   (cmd_busy),
+      .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | st_pending),
+      .job_active (st_busy),
+      .gather_busy(gather_busy),
+      .wr_busy    (wr_busy),
+      .bus_busy   (bus_busy),
+      .st_halted  (st_halted),
+      .st_pending (st_pending),
+      .irq_pending(irq_pending),
+      .slots_busy (slots_busy),
+      .qreq_n     (qreq_n),
+      .qaccept_n  (qaccept_n),
+      .qdeny      (qdeny),
+      .qactive    (qactive),
+      .q_stopped  (q_stopped)
+  );
+
+  // RESET
+  logic start = 1'b1;
+
+  always_ff @(posedge clk) start <= 1'b0;
+
+  always_comb begin
+    if (start) assume (!rst_n && qreq_n);
+    else assume (rst_n);
+  end
+
+  // ENGINE BUSY
+  // The engine's busy terms of the specification, taken from the ports.
+  wire engine_busy = st_busy | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
+      slots_busy | st_halted | irq_pending;
+
+  logic busy_q;
+  logic accept_q;
+  logic qreq_n_q;
+  logic qreq_n_qq;
+  logic qreq_n_qqq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q    <= 1'b0;
+      accept_q  <= 1'b0;
+      qreq_n_q  <= 1'b1;
+      qreq_n_qq <= 1'b1;
+      qreq_n_qqq <= 1'b1;
+    end else begin
+      busy_q    <= engine_busy;
+      accept_q  <= !qaccept_n;
+      qreq_n_q  <= qreq_n;
+      qreq_n_qq <= qreq_n_q;
+      qreq_n_qqq <= qreq_n_qq;
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The fence poller and its reads run only inside a FENCE job, so
+  // k-induction needs them tied to the command processor's state.
+  localparam logic [2:0] JOB_FENCE = 3'd3;
+  localparam logic [2:0] FETCH_POLL = 3'd5;
+  localparam logic [1:0] FENCE_READ = 2'd1;
+
+  always_comb begin
+    if (!start && u_cmd.state != JOB_FENCE) begin
+      ap_inv_fence_idle : assert (!u_cmd.u_fence.waiting && !u_cmd.poll_start &&
+          !u_cmd.fence_start && u_cmd.u_fetch.state != FETCH_POLL);
+    end
+    if (!start && u_cmd.u_fetch.state == FETCH_POLL) begin
+      ap_inv_poll_read : assert (u_cmd.u_fence.state == FENCE_READ && !u_cmd.poll_start);
+    end
+  end
+
+  // PROPERTIES
+  // An accept is decided one cycle before it shows, on the synchronized
+  // request, which is three cycles behind the port.
+  always_comb begin
+    if (!start) begin
+      ap_answer_once : assert (qaccept_n || !qdeny);
+      ap_stop_flag : assert (q_stopped == !qaccept_n);
+      if (!qaccept_n && !accept_q) ap_accept_idle : assert (!busy_q && !qreq_n_qqq);
+      if (!qaccept_n) begin
+        ap_stopped_no_job : assert (!st_busy && !cmd_busy);
+        ap_stopped_no_go : assert (!job_go);
+      end
+    end
+  end
+
+endmodule
