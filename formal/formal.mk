@@ -1,5 +1,6 @@
-# Formal proofs of the read engine, the Q-channel and the slot pipeline. Each
-# task runs in its own work folder, and the tasks run in parallel.
+# Formal proofs of the read engine, the write engine's hazard table, the
+# Q-channel and the slot pipeline. Each task runs in its own work folder, and
+# the tasks run in parallel.
 
 ifndef FORMAL_MK
 FORMAL_MK := 1
@@ -8,11 +9,13 @@ SBY ?= sby
 
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_GATHER := ids hazard beats order slots words
+FORMAL_WR     := writes bursts
 FORMAL_QCH    := qchannel
 FORMAL_GACC   := interlock order
 
 GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv rtl/wrap/ldm_ram_2p.v \
   rtl/core/ldm_gather.v rtl/core/ldm_gather_req.v rtl/core/ldm_gather_align.v
+WR_FV_SRC     := formal/ldm_wr.sby formal/ldm_wr_fv.sv rtl/wrap/ldm_fifo.v rtl/core/ldm_wr.v
 QCH_FV_SRC    := formal/ldm_qchannel.sby formal/ldm_qchannel_fv.sv formal/ldm_clk_gate_fv.v \
   rtl/wrap/ldm_sync.v rtl/wrap/ldm_fifo.v rtl/core/ldm_cmd.v rtl/core/ldm_cmd_check.v \
   rtl/core/ldm_cmd_fence.v rtl/core/ldm_cmd_fetch.v rtl/core/ldm_cmd_report.v rtl/core/ldm_pwr.v
@@ -21,7 +24,7 @@ GACC_FV_SRC   := formal/ldm_gacc.sby formal/ldm_gacc_fv.sv formal/ldm_macro_2p_1
   rtl/core/ldm_gacc.v rtl/core/ldm_gacc_fetch.v rtl/core/ldm_gacc_lane_i16.v
 
 FORMAL_RESULTS := $(FORMAL_GATHER:%=$(FORMAL_DIR)/gather_%.result) \
-  $(FORMAL_QCH:%=$(FORMAL_DIR)/qchannel_%.result) \
+  $(FORMAL_WR:%=$(FORMAL_DIR)/wr_%.result) $(FORMAL_QCH:%=$(FORMAL_DIR)/qchannel_%.result) \
   $(FORMAL_GACC:%=$(FORMAL_DIR)/gacc_%.result)
 
 .PHONY: formal formal-runs
@@ -42,6 +45,14 @@ $(FORMAL_DIR)/gather_%.result: $(GATHER_FV_SRC)
 	@test -f $(FORMAL_DIR)/gather_$*/PASS || { tail -n 20 $(FORMAL_DIR)/gather_$*.log; \
 	  echo "gather $*: FAIL"; exit 1; }
 	@echo "gather $*: PASS" >$@
+
+$(FORMAL_DIR)/wr_%.result: $(WR_FV_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/wr_$* ldm_wr.sby $* \
+	  >$(abspath $(FORMAL_DIR))/wr_$*.log 2>&1 || true
+	@test -f $(FORMAL_DIR)/wr_$*/PASS || { tail -n 20 $(FORMAL_DIR)/wr_$*.log; \
+	  echo "wr $*: FAIL"; exit 1; }
+	@echo "wr $*: PASS" >$@
 
 $(FORMAL_DIR)/qchannel_%.result: $(QCH_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)

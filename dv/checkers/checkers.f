@@ -21,3 +21,4 @@ dv/checkers/ldm_regs_chk.sv
 dv/checkers/ldm_topk_chk.sv
 dv/checkers/ldm_upq_chk.sv
 dv/checkers/ldm_wr_chk.sv
+dv/checkers/ldm_wr_hazard_chk.sv
