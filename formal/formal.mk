@@ -10,7 +10,7 @@ SBY ?= sby
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_GATHER := ids hazard beats order slots words
 FORMAL_WR     := writes bursts
-FORMAL_QCH    := qchannel
+FORMAL_QCH    := qchannel reach
 FORMAL_GACC   := interlock order
 
 GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv rtl/wrap/ldm_ram_2p.v \

@@ -1,9 +1,12 @@
 [tasks]
 qchannel
+reach
 
 [options]
-mode prove
-depth 4
+qchannel: mode prove
+qchannel: depth 4
+reach: mode cover
+reach: depth 30
 
 [engines]
 smtbmc yices
@@ -12,9 +15,11 @@ smtbmc yices
 read_slang -I . --top ldm_qchannel_fv ldm_sync.v ldm_clk_gate_fv.v ldm_fifo.v ldm_cmd_check.v ldm_cmd_fence.v ldm_cmd_fetch.v ldm_cmd_report.v ldm_cmd.v ldm_pwr.v ldm_qchannel_fv.sv
 prep -top ldm_qchannel_fv
 flatten
+setundef -undriven -anyseq
 memory_map -formal
 opt -fast
 setundef -undriven -anyseq
+setundef -anyseq
 opt_clean
 
 [files]

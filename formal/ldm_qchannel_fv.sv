@@ -103,16 +103,26 @@ module ldm_qchannel_fv (
   end
 
   // INDUCTION INVARIANTS
-  // The fence poller and its reads run only inside a FENCE job, so
-  // k-induction needs them tied to the command processor's state.
+  // The Q-channel outputs follow its state, the environment's copies of the
+  // request follow the synchronizer, and the fence poller and its reads run
+  // only inside a FENCE job.
   localparam logic [2:0] JOB_FENCE = 3'd3;
   localparam logic [2:0] FETCH_POLL = 3'd5;
   localparam logic [1:0] FENCE_READ = 2'd1;
+  localparam logic [1:0] Q_STOPPED = 2'd1;
+  localparam logic [1:0] Q_DENIED = 2'd2;
+  localparam logic [1:0] Q_INVALID = 2'd3;
 
   always_comb begin
     if (!start && u_cmd.state != JOB_FENCE) begin
       ap_inv_fence_idle : assert (!u_cmd.u_fence.waiting && !u_cmd.poll_start &&
           !u_cmd.fence_start && u_cmd.u_fetch.state != FETCH_POLL);
+    end
+    if (!start) begin
+      ap_inv_q_state : assert (u_pwr.q_state != Q_INVALID &&
+          qaccept_n == (u_pwr.q_state != Q_STOPPED) && qdeny == (u_pwr.q_state == Q_DENIED));
+      ap_inv_q_sync : assert (u_pwr.u_qreq_sync.stage == {qreq_n_qq, qreq_n_q} &&
+          busy_q == qactive);
     end
     if (!start && u_cmd.u_fetch.state == FETCH_POLL) begin
       ap_inv_poll_read : assert (u_cmd.u_fence.state == FENCE_READ && !u_cmd.poll_start);
@@ -131,6 +141,23 @@ module ldm_qchannel_fv (
         ap_stopped_no_job : assert (!st_busy && !cmd_busy);
         ap_stopped_no_go : assert (!job_go);
       end
+    end
+  end
+
+  // REACHABILITY
+  // A job runs, the engine is denied and is stopped, also after a job.
+  logic job_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_seen <= 1'b0;
+    else if (st_busy) job_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (!start) begin
+      cp_job : cover (st_busy);
+      cp_deny : cover (qdeny);
+      cp_stopped_after_job : cover (job_seen && !qaccept_n);
     end
   end
 
