@@ -1,37 +1,42 @@
 [tasks]
-ids
-hazard
-beats
-order
-slots
-words
+ids proof
+hazard proof
+beats bounded
+order bounded
+slots bounded
+words bounded
 
 [options]
-mode bmc
-ids: depth 14
-hazard: depth 4
+proof: mode prove
+proof: depth 3
+bounded: mode bmc
 beats: depth 10
 order: depth 8
 slots: depth 12
 words: depth 14
 
 [engines]
-~hazard: abc bmc3
-hazard: smtbmc yices
+proof: smtbmc boolector
+bounded: abc bmc3
 
 [script]
-ids: read_slang -DFV_IDS -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
-hazard: read_slang -DFV_HAZARD -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
-beats: read_slang -DFV_BEATS -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
-order: read_slang -DFV_ORDER -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
-slots: read_slang -DFV_SLOTS -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
+ids: read_slang -DFV_IDS -DFV_INV_IDS -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
+hazard: read_slang -DFV_HAZARD -DFV_INV_REQ -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
+beats: read_slang -DFV_BEATS -DFV_INV_IDS -DFV_INV_LIST -DFV_INV_SHADOW -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
+order: read_slang -DFV_ORDER -DFV_INV_LIST -DFV_INV_REQ -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
+slots: read_slang -DFV_SLOTS -DFV_INV_LIST -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
 words: read_slang -DFV_WORDS -G NRC=3 -G NHAZ=2 -G BUS_BYTES=4 -G BURST_BOUND=1024 --top ldm_gather ldm_ram_2p.v ldm_gather_req.v ldm_gather_align.v ldm_gather.v ldm_gather_fv.sv
+hierarchy -top ldm_gather
+cutpoint ldm_gather/w:u_rob.rd_data
 prep -top ldm_gather
 flatten
+setundef -undriven -anyseq
+delete -port ldm_gather/o:*
+~hazard: cutpoint ldm_gather/w:haz_hit
 memory_map -formal
 opt -fast
-techmap
-opt -fast
+bounded: techmap
+bounded: opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean

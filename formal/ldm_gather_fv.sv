@@ -47,7 +47,33 @@ module ldm_gather_fv #(
     input logic                            sched_end,
     input logic                            beat_in,
     input logic                            op2_valid,
-    input logic [ (NRC > 1 ? $clog2(NRC) : 1)-1:0] op2_client
+    input logic [ (NRC > 1 ? $clog2(NRC) : 1)-1:0] op2_client,
+
+    // Design state for the induction invariants
+    input logic                                    op1_valid,
+    input logic [ (NRC > 1 ? $clog2(NRC) : 1)-1:0] op1_client,
+    input logic [                         NRC-1:0] cand_valid,
+    input logic [                             3:0] free_count,
+    input logic [  NRC*(32-$clog2(BUS_BYTES))-1:0] cand_word,
+    input logic [                         NRC-1:0] head_new,
+    input logic [                         NRC-1:0] haz_hit,
+    input logic [                         NRC-1:0] haz_hit_q,
+    input logic [                        NHAZ-1:0] haz_seen,
+    input logic                                    haz_new,
+    input logic [                            31:0] rtl_slot_len,
+    input logic [                            39:0] rtl_slot_rcvd,
+    input logic [                      NRC*24-1:0] rtl_order_list,
+    input logic [                       NRC*3-1:0] rtl_order_wp,
+    input logic [                       NRC*3-1:0] rtl_order_rp,
+    input logic [                       NRC*4-1:0] rtl_order_count,
+    input logic [                       NRC*4-1:0] rtl_read_beat,
+    input logic [                       NRC*2-1:0] rtl_req_count,
+    input logic [                         NRC-1:0] rtl_req_ready,
+    input logic [                         NRC-1:0] rtl_req_started,
+    input logic [                       NRC*7-1:0] rtl_req_rem,
+    input logic [NRC*2*(32-$clog2(BUS_BYTES))-1:0] rtl_entry_word,
+    input logic [NRC*2*(32-$clog2(BUS_BYTES))-1:0] rtl_entry_end,
+    input logic [                     NRC*2*7-1:0] rtl_entry_beats
 );
 
   localparam int BOFF = $clog2(BUS_BYTES);
@@ -228,6 +254,171 @@ module ldm_gather_fv #(
     end
   end
 
+  // INDUCTION INVARIANTS
+  // These tie the environment's counters and the slot shadow to the design
+  // state, so that k-induction closes. Each one is checked like a property,
+  // and each task takes only the groups its properties need.
+  function automatic logic [3:0] d_len(input int s);
+    d_len = rtl_slot_len[4*s+:4];
+  endfunction
+
+  function automatic logic [4:0] d_rcvd(input int s);
+    d_rcvd = rtl_slot_rcvd[5*s+:5];
+  endfunction
+
+  function automatic logic [2:0] d_list(input int k, input logic [2:0] i);
+    d_list = rtl_order_list[24*k+3*i+:3];
+  endfunction
+
+`ifdef FV_INV_IDS
+  // IDs against slots
+  for (genvar s = 0; s < NSLOT; s++) begin : g_inv_id
+    wire ar_wait = mem_ar_valid && mem_ar_id == 3'(s);
+
+    always_comb begin
+      if (!start) begin
+        ap_inv_open_busy : assert (!id_open[s] || slot_busy[s]);
+        if (id_open[s]) begin
+          ap_inv_open_len : assert (id_len[s] == {1'b0, d_len(s)} + 5'd1);
+          ap_inv_open_beats : assert (id_beats[s] == d_rcvd(s) && id_beats[s] < id_len[s]);
+        end
+        if (slot_busy[s]) begin
+          ap_inv_shadow_len : assert (slot_len[s] == {1'b0, d_len(s)} + 5'd1);
+          if (!id_open[s] && !ar_wait) ap_inv_all_in : assert (d_rcvd(s) == slot_len[s]);
+        end
+        if (ar_wait) begin
+          ap_inv_ar_slot : assert (slot_busy[s] && !id_open[s] && d_rcvd(s) == 5'd0);
+          ap_inv_ar_len : assert (d_len(s) == mem_ar_len);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef FV_INV_LIST
+  // Order queues
+  for (genvar k = 0; k < NRC; k++) begin : g_inv_client
+    wire [3:0] count = rtl_order_count[4*k+:4];
+    wire [2:0] rp = rtl_order_rp[3*k+:3];
+
+    for (genvar i = 0; i < NSLOT; i++) begin : g_place
+      wire [2:0] slot = d_list(k, rp + 3'(i));
+
+      always_comb begin
+        if (!start && 4'(i) < count) begin
+          ap_inv_list_slot : assert (slot_busy[slot] && slot_owner[slot] == CLIW'(k) &&
+              slot_seq[slot] == seq_done[k] + 4'(i));
+        end
+      end
+    end
+
+    always_comb begin
+      if (!start) begin
+        ap_inv_count : assert (count <= 4'd8);
+        ap_inv_wp : assert (rtl_order_wp[3*k+:3] == rp + count[2:0]);
+        ap_inv_seq : assert (4'(seq_take[k] - seq_done[k]) == count);
+        if (count == 4'd0) ap_inv_beat_idle : assert (rtl_read_beat[4*k+:4] == 4'd0);
+      end
+    end
+  end
+
+  // The queues together hold exactly the busy slots. A count per client
+  // would need a counting argument that the solver finds hard.
+  logic [5:0] queued;
+
+  always_comb begin
+    queued = '0;
+    for (int k = 0; k < NRC; k++) queued = queued + 6'(rtl_order_count[4*k+:4]);
+    if (!start) ap_inv_queued : assert (queued + 6'(free_count) == 6'(NSLOT));
+  end
+
+`endif
+
+`ifdef FV_INV_SHADOW
+  // Slot shadow against the order queues
+  for (genvar s = 0; s < NSLOT; s++) begin : g_inv_slot
+    wire [CLIW-1:0] owner = slot_owner[s];
+    wire [3:0] place = slot_seq[s] - seq_done[owner];
+    wire [2:0] list_at = rtl_order_rp[3*owner+:3] + place[2:0];
+
+    always_comb begin
+      if (!start && slot_busy[s]) begin
+        ap_inv_owner : assert (32'(owner) < NRC);
+        ap_inv_shadow_in : assert (slot_in[s] == d_rcvd(s));
+        ap_inv_out_le_in : assert (slot_out[s] <= slot_in[s] &&
+            slot_out[s] <= {1'b0, d_len(s)} && slot_in[s] <= {1'b0, d_len(s)} + 5'd1);
+        ap_inv_in_list : assert ({1'b0, place} < {1'b0, rtl_order_count[4*owner+:4]} &&
+            d_list(owner, list_at) == 3'(s));
+        if (place != 4'd0) ap_inv_out_unread : assert (slot_out[s] == 5'd0);
+        else ap_inv_out_head : assert (slot_out[s] == {1'b0, rtl_read_beat[4*owner+:4]});
+      end
+    end
+  end
+
+  // Read pipeline
+  always_comb begin
+    if (!start) begin
+      ap_inv_op1 : assert (op1_live == op1_valid && (!op1_valid || op1_owner == op1_client));
+      ap_inv_op2 : assert (op2_live == op2_valid && (!op2_valid || op2_owner == op2_client));
+    end
+  end
+
+`endif
+
+`ifdef FV_INV_REQ
+  // Request queues and the splitter
+  localparam int REQ_BEATS = 65;  // bus words of one request at most
+  localparam int WORD_LIMIT = ADDR_LIMIT / BUS_BYTES;
+
+  for (genvar k = 0; k < NRC; k++) begin : g_inv_req
+    wire [1:0] count = rtl_req_count[2*k+:2];
+    wire [WORDW-1:0] word = cand_word[WORDW*k+:WORDW];
+    wire [6:0] rem = rtl_req_rem[7*k+:7];
+    wire [WORDW-1:0] end0 = rtl_entry_end[WORDW*(2*k)+:WORDW];
+    wire [6:0] beats0 = rtl_entry_beats[7*(2*k)+:7];
+
+    for (genvar i = 0; i < 2; i++) begin : g_entry
+      wire [WORDW-1:0] e_word = rtl_entry_word[WORDW*(2*k+i)+:WORDW];
+      wire [WORDW-1:0] e_end = rtl_entry_end[WORDW*(2*k+i)+:WORDW];
+      wire [6:0] e_beats = rtl_entry_beats[7*(2*k+i)+:7];
+
+      always_comb begin
+        if (!start && 2'(i) < count) begin
+          ap_inv_entry : assert (e_beats != 7'd0 && e_beats <= 7'(REQ_BEATS) &&
+              (WORDW + 1)'(e_word) + (WORDW + 1)'(e_beats) == (WORDW + 1)'(e_end) &&
+              e_end <= WORDW'(WORD_LIMIT));
+        end
+      end
+    end
+
+    always_comb begin
+      if (!start) begin
+        ap_inv_req_count : assert (count <= 2'd2 && (!rtl_req_ready[k] || count < 2'd2));
+        ap_inv_cand : assert (cand_valid[k] == (count != 2'd0));
+        if (count == 2'd0) ap_inv_idle : assert (!rtl_req_started[k]);
+        if (rtl_req_started[k]) begin
+          ap_inv_split : assert (rem != 7'd0 && rem < beats0 &&
+              (WORDW + 1)'(word) + (WORDW + 1)'(rem) == (WORDW + 1)'(end0));
+        end
+      end
+    end
+
+`ifdef FV_HAZARD
+    // The registered hazard result of a head that has not just changed covers
+    // every valid entry that is not new.
+    always_comb begin
+      if (!start && cand_valid[k] && !head_new[k] && !haz_new && haz_hit[k]) begin
+        ap_inv_hit_held : assert (haz_hit_q[k]);
+      end
+    end
+`endif
+  end
+
+`ifdef FV_HAZARD
+  always_comb if (checking) ap_inv_seen : assert (haz_seen == haz_valid_q);
+`endif
+`endif
+
 `ifdef FV_IDS
   // ID LIFETIME
   always_comb begin
@@ -266,18 +457,18 @@ module ldm_gather_fv #(
   // beat order, for the slot's owner, and the slot is freed only after its
   // last beat.
   always_comb begin
-    if (checking && beat_in) begin
+    if (!start && beat_in) begin
       ap_beat_to_busy_slot : assert (slot_busy[mem_r_id]);
       ap_beat_within_len : assert (slot_in[mem_r_id] < slot_len[mem_r_id]);
     end
-    if (checking && sched_fire) begin
+    if (!start && sched_fire) begin
       ap_read_busy_slot : assert (slot_busy[sched_slot]);
       ap_read_owner : assert (slot_owner[sched_slot] == sched_client);
       ap_read_once_in_order : assert ({1'b0, sched_beat} == slot_out[sched_slot]);
       ap_read_arrived : assert (slot_out[sched_slot] < slot_in[sched_slot]);
       ap_free_after_last : assert (sched_end == (slot_out[sched_slot] + 5'd1 == slot_len[sched_slot]));
     end
-    if (checking && op2_valid) begin
+    if (!start && op2_valid) begin
       ap_handed_to_reader : assert (op2_live && op2_client == op2_owner);
     end
   end
@@ -297,7 +488,7 @@ module ldm_gather_fv #(
   end
 
   for (genvar c = 0; c < NRC; c++) begin : g_count
-    always_comb if (checking) ap_client_beats : assert (pending[c] == held[c]);
+    always_comb if (!start) ap_client_beats : assert (pending[c] == held[c]);
   end
 `endif
 
@@ -348,17 +539,37 @@ module ldm_gather_fv #(
     end
 
     always_comb begin
-      if (checking && push) ap_request_room : assert (req_count[c] < 2 || pop);
-      if (checking && taken) begin
+      if (!start && push) ap_request_room : assert (req_count[c] < 2 || pop);
+      if (!start && taken) begin
         ap_burst_has_request : assert (req_count[c] != 0);
         ap_burst_word : assert (issue_word == head);
         ap_burst_len : assert (WORDW'(issue_len) + 1'b1 == expect_beats);
         ap_burst_last : assert (issue_last == (expect_beats == left));
       end
-      if (checking && sched_fire && sched_grant[c]) begin
+      if (!start && sched_fire && sched_grant[c]) begin
         ap_slot_order : assert (slot_seq[sched_slot] == seq_done[c]);
       end
     end
+
+`ifdef FV_INV_REQ
+    // The request shadow against the client's queue and splitter
+    always_comb begin
+      if (!start) begin
+        ap_inv_req_shadow : assert (req_count[c] == rtl_req_count[2*c+:2] &&
+            started[c] == rtl_req_started[c]);
+        if (started[c]) ap_inv_cursor : assert (cursor[c] == cand_word[WORDW*c+:WORDW]);
+      end
+    end
+
+    for (genvar i = 0; i < 2; i++) begin : g_inv_entry
+      always_comb begin
+        if (!start && 2'(i) < req_count[c]) begin
+          ap_inv_req_entry : assert (req_start[c][i] == rtl_entry_word[WORDW*(2*c+i)+:WORDW] &&
+              req_end[c][i] == rtl_entry_end[WORDW*(2*c+i)+:WORDW]);
+        end
+      end
+    end
+`endif
   end
 `endif
 
@@ -366,7 +577,7 @@ module ldm_gather_fv #(
   // SLOT RESERVATION
   // A client of the job that holds no slot always finds one it may take.
   for (genvar c = 0; c < NRC; c++) begin : g_reserve
-    always_comb if (checking && lacking[c]) ap_lacking_may_take : assert (slot_ok[c]);
+    always_comb if (!start && lacking[c]) ap_lacking_may_take : assert (slot_ok[c]);
   end
 
   int free_after;
@@ -380,7 +591,7 @@ module ldm_gather_fv #(
   end
 
   always_comb begin
-    if (checking && issue_fire) begin
+    if (!start && issue_fire) begin
       ap_slot_rule : assert (free_after >= lacking_others);
       ap_take_free_slot : assert (!slot_busy[free_slot]);
     end
@@ -443,9 +654,37 @@ module ldm_gather_fv #(
 
 endmodule
 
+// The named connections below list three clients, the size every task runs.
 bind ldm_gather ldm_gather_fv #(
     .NRC        (NRC),
     .BUS_BYTES  (BUS_BYTES),
     .BURST_BOUND(BURST_BOUND),
     .NHAZ       (NHAZ)
-) u_gather_fv (.*);
+) u_gather_fv (
+    .rtl_slot_len   ({slot_len[7], slot_len[6], slot_len[5], slot_len[4],
+                      slot_len[3], slot_len[2], slot_len[1], slot_len[0]}),
+    .rtl_slot_rcvd  ({slot_rcvd[7], slot_rcvd[6], slot_rcvd[5], slot_rcvd[4],
+                      slot_rcvd[3], slot_rcvd[2], slot_rcvd[1], slot_rcvd[0]}),
+    .rtl_order_list ({order_list[2], order_list[1], order_list[0]}),
+    .rtl_order_wp   ({order_wp[2], order_wp[1], order_wp[0]}),
+    .rtl_order_rp   ({order_rp[2], order_rp[1], order_rp[0]}),
+    .rtl_order_count({order_count[2], order_count[1], order_count[0]}),
+    .rtl_read_beat  ({read_beat[2], read_beat[1], read_beat[0]}),
+    .rtl_req_count  ({g_client[2].u_req.count, g_client[1].u_req.count, g_client[0].u_req.count}),
+    .rtl_req_ready  ({g_client[2].u_req.req_ready, g_client[1].u_req.req_ready,
+                      g_client[0].u_req.req_ready}),
+    .rtl_req_started({g_client[2].u_req.started, g_client[1].u_req.started,
+                      g_client[0].u_req.started}),
+    .rtl_req_rem    ({g_client[2].u_req.cur_rem, g_client[1].u_req.cur_rem,
+                      g_client[0].u_req.cur_rem}),
+    .rtl_entry_word ({g_client[2].u_req.entry_word[1], g_client[2].u_req.entry_word[0],
+                      g_client[1].u_req.entry_word[1], g_client[1].u_req.entry_word[0],
+                      g_client[0].u_req.entry_word[1], g_client[0].u_req.entry_word[0]}),
+    .rtl_entry_end  ({g_client[2].u_req.entry_end[1], g_client[2].u_req.entry_end[0],
+                      g_client[1].u_req.entry_end[1], g_client[1].u_req.entry_end[0],
+                      g_client[0].u_req.entry_end[1], g_client[0].u_req.entry_end[0]}),
+    .rtl_entry_beats({g_client[2].u_req.entry_beats[1], g_client[2].u_req.entry_beats[0],
+                      g_client[1].u_req.entry_beats[1], g_client[1].u_req.entry_beats[0],
+                      g_client[0].u_req.entry_beats[1], g_client[0].u_req.entry_beats[0]}),
+    .*
+);
