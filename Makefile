@@ -36,7 +36,7 @@ help:
 	@echo "make synth-fp32  synthesis of each binary32 unit and the LB pooling lane alone (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
-	@echo "make formal   bounded proofs of the read engine and the slot pipeline"
+	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel and slot pipeline"
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
