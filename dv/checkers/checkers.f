@@ -22,3 +22,14 @@ dv/checkers/ldm_topk_chk.sv
 dv/checkers/ldm_upq_chk.sv
 dv/checkers/ldm_wr_chk.sv
 dv/checkers/ldm_wr_hazard_chk.sv
+
+// COVER POINTS OF THE TEST PLAN
+dv/checkers/cover/ldm_core_cov.sv
+dv/checkers/cover/ldm_cmd_cov.sv
+dv/checkers/cover/ldm_gather_cov.sv
+dv/checkers/cover/ldm_idx_dedup_cov.sv
+dv/checkers/cover/ldm_lq_top_cov.sv
+dv/checkers/cover/ldm_pkt_cov.sv
+dv/checkers/cover/ldm_pwr_cov.sv
+dv/checkers/cover/ldm_topk_cov.sv
+dv/checkers/cover/ldm_upq_cov.sv

@@ -1,0 +1,71 @@
+// Cover points of the read engine: reorder slots, reservation, return order and hazard holds.
+module ldm_gather_cov #(
+    parameter integer NRC  = 9,
+    parameter integer CNTW = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [NRC-1:0] cand_valid,
+    input wire [NRC-1:0] slot_ok,
+    input wire [NRC-1:0] haz_hit_q,
+    input wire [    7:0] slot_busy,
+    input wire [CNTW-1:0] free_count,
+
+    input wire       mem_ar_valid,
+    input wire       mem_ar_ready,
+    input wire [2:0] mem_ar_id,
+    input wire       mem_r_valid,
+    input wire       mem_r_ready,
+    input wire [2:0] mem_r_id,
+    input wire       mem_r_last
+);
+
+  localparam integer NSLOT = 8;
+
+  // RETURN ORDER
+  // older[i] holds the IDs whose address was taken before that of ID i and
+  // whose last beat has not returned yet.
+  reg  [NSLOT-1:0] pending;
+  reg  [NSLOT-1:0] older   [0:NSLOT-1];
+  wire             ar_take = mem_ar_valid && mem_ar_ready;
+  wire             r_take = mem_r_valid && mem_r_ready;
+  wire             r_done = r_take && mem_r_last;
+  integer          s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= {NSLOT{1'b0}};
+      for (s = 0; s < NSLOT; s = s + 1) older[s] <= {NSLOT{1'b0}};
+    end else begin
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        if (r_done) older[s][mem_r_id] <= 1'b0;
+      end
+      if (r_done) pending[mem_r_id] <= 1'b0;
+      if (ar_take) begin
+        pending[mem_ar_id] <= 1'b1;
+        older[mem_ar_id]   <= pending & ~(r_done ? (8'd1 << mem_r_id) : 8'd0);
+      end
+    end
+  end
+
+  wire out_of_order = r_take && (older[mem_r_id] != {NSLOT{1'b0}});
+
+  // SLOTS AND RESERVATION
+  wire reserve_hold = |(cand_valid & ~slot_ok & ~haz_hit_q) && (free_count != {CNTW{1'b0}});
+
+  c_gather_slots_all :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_busy == 8'hFF);
+  c_gather_reserve_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) reserve_hold);
+  c_gather_out_of_order :
+  cover property (@(posedge clk) disable iff (!rst_n) out_of_order);
+  c_gather_hazard_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) |(cand_valid & haz_hit_q));
+
+endmodule
+
+bind ldm_gather ldm_gather_cov #(
+    .NRC (NRC),
+    .CNTW(CNTW)
+) u_ldm_gather_cov (.*);
