@@ -3,6 +3,7 @@
 COV_DIR     := $(BUILD)/cov
 COV_TARGET  := 90
 COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_PLAN    := doc/test_plan.rst
 COV_DUMP    := dv/coverage/ldm_cov_dump.sv dv/coverage/ldm_cov_dump.cpp
 VERILATOR_COVERAGE ?= $(VERILATOR)_coverage
 COV_BUILDS  := cov-build-top cov-build-gather cov-build-topk cov-build-pkt cov-build-slot
@@ -58,4 +59,4 @@ $(COV_TOP_BIN) $(COV_GATHER_BIN) $(COV_TOPK_BIN) $(COV_PKT_BIN) $(COV_SLOT_BIN):
 coverage-report:
 	@$(PYTHON) dv/coverage/coverage.py --data $(COV_DIR)/run/points --out $(COV_DIR)/report \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) \
-	  $(LQ_RTL_F)
+	  --plan $(COV_PLAN) --jobs $(COV_DIR)/run/jobs.txt $(LQ_RTL_F)

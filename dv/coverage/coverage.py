@@ -53,6 +53,108 @@ def load_exclusions(path):
     return rules
 
 
+# TEST PLAN
+# The plan's cover points are the first column of every simple table whose
+# header starts with "Cover point", and its exclusions the rows of the table
+# whose header starts with "Excluded point". Every line of such a table must
+# parse. Names in double backquotes in a "Tests" column are tests, bare for the
+# top-level bench and prefixed with the bench (gather:, topk:, pkt:, slot:)
+# otherwise.
+BORDER = re.compile(r"^=+( +=+)+ *$")
+POINT = re.compile(r"^``(c_[a-z0-9_]+)``$")
+TEST = re.compile(r"``([A-Za-z0-9_:]+)``")
+
+
+def read_tables(path):
+    """Yield (line number, header cells, rows) of every simple table, a row being (line number, cells)."""
+    with open(path) as handle:
+        text = handle.read().splitlines()
+    number = 0
+    while number < len(text):
+        if not BORDER.match(text[number]):
+            number += 1
+            continue
+        starts = [m.start() for m in re.finditer(r"=+", text[number])]
+        bounds = list(zip(starts, starts[1:] + [None]))
+
+        def cells(line):
+            return [line[a:b].strip() if b else line[a:].strip() for a, b in bounds]
+
+        first = number
+        header = []
+        number += 1
+        while number < len(text) and not BORDER.match(text[number]):
+            header.append(cells(text[number]))
+            number += 1
+        rows = []
+        number += 1
+        while number < len(text) and not BORDER.match(text[number]):
+            if text[number].strip():
+                rows.append((number + 1, cells(text[number])))
+            number += 1
+        number += 1
+        titles = [" ".join(part[i] for part in header if i < len(part)).strip() for i in range(len(bounds))]
+        yield first + 1, titles, rows
+
+
+def load_plan(path):
+    points = {}
+    exclusions = {}
+    tests = []
+    problems = []
+    if not os.path.isfile(path):
+        return points, exclusions, tests, [f"{path}: the test plan is missing"]
+    for where, titles, rows in read_tables(path):
+        kind = titles[0] if titles else ""
+        test_column = titles.index("Tests") if "Tests" in titles else None
+        if test_column is not None:
+            for number, cells in rows:
+                for name in TEST.findall(cells[test_column]):
+                    tests.append((number, name))
+        if kind not in ("Cover point", "Excluded point"):
+            continue
+        current = None
+        for number, cells in rows:
+            if not cells[0]:
+                if current is None:
+                    problems.append(f"{path}:{number}: a continuation line without a point")
+                elif kind == "Excluded point":
+                    exclusions[current] += " " + " ".join(c for c in cells[1:] if c)
+                continue
+            match = POINT.match(cells[0])
+            if not match:
+                problems.append(f"{path}:{number}: unparsed line in the table at line {where}")
+                current = None
+                continue
+            current = match.group(1)
+            if kind == "Cover point":
+                if current in points:
+                    problems.append(f"{path}:{number}: cover point {current} is listed twice")
+                points[current] = number
+            else:
+                exclusions[current] = " ".join(c for c in cells[1:] if c)
+    for name, reason in exclusions.items():
+        if not reason.strip():
+            problems.append(f"{path}: exclusion of {name} gives no reason")
+        if name not in points:
+            problems.append(f"{path}: exclusion of {name}, which is not a cover point of the plan")
+    if not points:
+        problems.append(f"{path}: no cover point table")
+    return points, exclusions, tests, problems
+
+
+def known_tests(path):
+    names = set()
+    with open(path) as handle:
+        for text in handle:
+            fields = text.split()
+            if len(fields) < 3:
+                continue
+            label = fields[0].split("_")[0]
+            names.add(fields[2] if label == "top" else f"{label}:{fields[2]}")
+    return names
+
+
 def unit_of(path):
     parts = path.split("/")
     if parts[1] in ("wrap", "lq"):
@@ -82,6 +184,8 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--merge-tool", default="verilator_coverage")
+    parser.add_argument("--plan", required=True, help="test plan with the cover points and their exclusions")
+    parser.add_argument("--jobs", required=True, help="job list of the run, for the test names")
     parser.add_argument("filelists", nargs="*", help="RTL file lists whose files must carry points")
     args = parser.parse_args()
 
@@ -101,6 +205,7 @@ def main():
     root = os.getcwd() + "/"
     points = defaultdict(int)
     user_points = defaultdict(int)
+    user_names = defaultdict(int)
     for fields, count in read_points(merged):
         path = fields.get("f", "")
         if path.startswith(root):
@@ -108,6 +213,7 @@ def main():
         path = os.path.normpath(path)
         if fields.get("t") == "user" or fields.get("page", "").startswith("v_user"):
             user_points[(path, fields.get("l"), fields.get("o"))] += count
+            user_names[fields.get("o", "")] += count
             continue
         if not path.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
@@ -218,10 +324,42 @@ def main():
     print(f"cover points of the checkers: {hit_user}/{len(user_points)} hit")
     print(f"per-file figures and gaps: {os.path.join(args.out, 'files.txt')}")
 
+    # COVER POINTS OF THE PLAN
+    plan_points, plan_exclusions, plan_tests, problems = load_plan(args.plan)
+    tests = known_tests(args.jobs)
+    for number, name in plan_tests:
+        if name not in tests:
+            problems.append(f"{args.plan}:{number}: test {name} is not listed by any bench")
+    plan_report = []
+    hit = missed = excluded = 0
+    for name in sorted(plan_points, key=plan_points.get):
+        if name not in user_names:
+            problems.append(f"{args.plan}:{plan_points[name]}: cover point {name} is not in the coverage data")
+            continue
+        count = user_names[name]
+        if name in plan_exclusions:
+            excluded += 1
+            state = f"excluded ({count} hits): {plan_exclusions[name]}"
+        elif count:
+            hit += 1
+            state = f"hit {count}"
+        else:
+            missed += 1
+            state = "NOT HIT"
+            problems.append(f"{args.plan}:{plan_points[name]}: cover point {name} is not hit and not excluded")
+        plan_report.append(f"{name:36} {state}")
+    with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
+        handle.write("\n".join(plan_report) + "\n")
+    for problem in problems:
+        print(f"coverage: {problem}")
+    print(f"cover points of the plan: {hit} hit, {excluded} excluded, {missed} missed, "
+          f"{len(plan_points) - hit - excluded - missed} absent of {len(plan_points)}")
+    print(f"cover point states: {os.path.join(args.out, 'cover_points.txt')}")
+
     line_pct = percent(total[0], total[1])
     arm_pct = percent(total[2], total[3])
     print(f"coverage: lines {line_pct:.1f}% branches {arm_pct:.1f}% (target {args.target:g}%)")
-    return 0 if line_pct >= args.target and arm_pct >= args.target else 1
+    return 0 if line_pct >= args.target and arm_pct >= args.target and not problems else 1
 
 
 if __name__ == "__main__":
