@@ -3,6 +3,11 @@ module ldm_cmd_cov (
     input wire clk,
     input wire rst_n,
 
+    input wire       start_entry,
+    input wire       fe_ok,
+    input wire [3:0] fe_op,
+    input wire       fe_wait,
+
     input wire       wc_req_valid,
     input wire       wc_req_ready,
     input wire [7:0] res_code
@@ -11,6 +16,10 @@ module ldm_cmd_cov (
   `include "ldm_defs.vh"
 
   wire status = wc_req_valid && wc_req_ready;
+
+  // A FENCE without WAIT completes here and never reaches the units.
+  c_job_fence_nowait :
+  cover property (@(posedge clk) disable iff (!rst_n) start_entry && fe_ok && (fe_op == LDM_OP_FENCE) && !fe_wait);
 
   c_status_ok :
   cover property (@(posedge clk) disable iff (!rst_n) status && (res_code == LDM_ST_OK));

@@ -66,8 +66,6 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) go_select && !raw);
   c_job_select_raw :
   cover property (@(posedge clk) disable iff (!rst_n) go_select && raw);
-  c_job_fence_nowait :
-  cover property (@(posedge clk) disable iff (!rst_n) go_fence && !fence_wait);
   c_job_fence_wait :
   cover property (@(posedge clk) disable iff (!rst_n) go_fence && fence_wait);
 

@@ -6,10 +6,10 @@ module ldm_gather_cov #(
     input wire clk,
     input wire rst_n,
 
-    input wire [NRC-1:0] cand_valid,
-    input wire [NRC-1:0] slot_ok,
-    input wire [NRC-1:0] haz_hit_q,
-    input wire [    7:0] slot_busy,
+    input wire [ NRC-1:0] cand_valid,
+    input wire [ NRC-1:0] slot_ok,
+    input wire [ NRC-1:0] haz_hit_q,
+    input wire [     7:0] slot_busy,
     input wire [CNTW-1:0] free_count,
 
     input wire       mem_ar_valid,
@@ -26,12 +26,12 @@ module ldm_gather_cov #(
   // RETURN ORDER
   // older[i] holds the IDs whose address was taken before that of ID i and
   // whose last beat has not returned yet.
-  reg  [NSLOT-1:0] pending;
-  reg  [NSLOT-1:0] older   [0:NSLOT-1];
-  wire             ar_take = mem_ar_valid && mem_ar_ready;
-  wire             r_take = mem_r_valid && mem_r_ready;
-  wire             r_done = r_take && mem_r_last;
-  integer          s;
+  reg     [NSLOT-1:0] pending;
+  reg     [NSLOT-1:0] older                                  [0:NSLOT-1];
+  wire                ar_take = mem_ar_valid && mem_ar_ready;
+  wire                r_take = mem_r_valid && mem_r_ready;
+  wire                r_done = r_take && mem_r_last;
+  integer             s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
