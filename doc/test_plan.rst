@@ -1,0 +1,592 @@
+Test plan
+=========
+
+This plan maps every feature of the Loudi-EMB interface specification to the
+tests that exercise it and to the cover points that show it was reached. It
+covers the LQ build. The LB build has no testbench yet, so its streams,
+AXI ports and bfloat16 datapaths appear only as gaps.
+
+Testbenches
+-----------
+
+Every test is self-checking. Expected values come from the transaction-level
+reference model in ``dv/model`` or, for the selection and the optimizer, from
+an independent NumPy recomputation. The top level runs with the bound
+assertion checkers on, from a random initial state, with wait states and
+injected bus errors where a test asks for them.
+
+============== ==================== ===============================================
+Bench          Make target          Scope
+============== ==================== ===============================================
+``tb_lq``      ``make test-top``    LQ top level through APB, AHB-Lite, interrupts
+                                    and the Q-channel, against the reference model
+``tb_gather``  ``make test-gather`` read engine on 4-byte and 8-byte buses, with
+                                    ID reordering and beat interleaving
+``tb_topk``    ``make test-topk``   top-k selector against the model and NumPy
+``tb_pkt``     ``make test-pkt``    packetizer and upload queue, packets decoded
+                                    and their CRC checked with zlib
+``tb_slot``    ``make test-slot``   deduplicator, accumulator and optimizer
+============== ==================== ===============================================
+
+In the tables below a bare test name is a top-level test. A unit-bench test
+carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``).
+
+Coverage
+--------
+
+``make coverage`` builds every bench again with line and user coverage and
+runs every test. It fails when lines or branches of the RTL fall below 90%,
+and it fails when a cover point of this plan is not hit, unless the table
+Excluded cover points gives it a reason. The cover points are
+``cover property`` statements in the checkers of ``dv/checkers/cover``, bound
+to the unit that sees the event. The run reads this document itself. It
+fails on a line of a cover point table that it cannot parse, on a point
+listed here that is missing from the coverage data, and on a name in a Tests
+column that no bench lists. The state of every point is written to
+``cover_points.txt`` in the coverage report folder.
+
+Features
+--------
+
+Each row is a feature of the specification, named by its section. The cover
+points are described under Cover points.
+
+Registers and command ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================ ========================================== =============================
+Feature                      Tests                                      Cover points
+============================ ========================================== =============================
+Register map, strobes,       ``reg_access`` ``reg_refused_busy``        none
+PSLVERR, refused writes
+IRQ_STATUS W1C, interrupt    ``irq_w1c`` ``q_deny_irq``                 none
+lines
+Doorbell, ring order, wrap   ``ring_queue_doorbell`` ``ring_wrap``      ``c_status_ok``
+Clearing CTRL.ENABLE         ``ring_disable`` ``q_deny_pending``        ``c_q_deny_doorbell``
+Read-ahead discarded on halt ``ring_prefetch_rewrite``                  none
+Halt after a failure, resume ``err_bad_field`` ``err_index_range``      ``c_q_deny_halted``
+                             ``q_deny_halted``
+Field checks and their order ``err_bad_field`` ``err_bad_table``        ``c_status_bad_opcode``
+                             ``select_bad_fields``                      ``c_status_bad_field``
+                                                                        ``c_status_bad_table``
+Status block and ERR         ``err_bus_status`` ``err_bus_random``      ``c_wr_err_status``
+registers                                                               ``c_wr_barrier_status``
+Empty jobs of every kind     ``unsupported_ops`` ``q_deny_pending``     ``c_job_fence_nowait``
+============================ ========================================== =============================
+
+Jobs
+~~~~
+
+============================ ========================================== =============================
+Feature                      Tests                                      Cover points
+============================ ========================================== =============================
+GATHER sum, mean, weighted   ``gather_sum`` ``gather_mean``             ``c_job_gather_sum``
+sum                          ``gather_weighted`` ``gather_random``      ``c_job_gather_mean``
+                                                                        ``c_job_gather_weighted``
+GATHER rows at any 2-byte    ``gather_align`` ``gather:boundary``       none
+alignment, 1 KB boundary     ``gather:align_size_sweep``
+GATHER saturation            ``gather_saturate``                        none
+GATHER from START            ``gather_start``                           none
+GATHER row dimensions        ``gather_random`` ``rounds_short``         ``c_dim_gather_8`` to
+                                                                        ``c_dim_gather_128``
+FENCE wait, interval, limit  ``fence_basic`` ``fence_poll_change``      ``c_job_fence_wait``
+                             ``fence_interval`` ``fence_timeout``       ``c_status_fence_timeout``
+BACKWARD pooling modes and   ``train_modes`` ``train_basic``            ``c_job_backward_sum_sgd`` to
+optimizers                   ``slot:sum_d8`` ``slot:weighted_d13``      ``c_job_backward_weighted_adagrad``
+BACKWARD continued from      ``train_errors`` ``slot:start_mid_bag``    none
+START and LOOKUP
+Deduplication, eviction      ``train_repeat_evict``                     ``c_dedup_hit``
+inside the job               ``slot:thrash_set_d8``                     ``c_dedup_evict``
+                             ``slot:repeat32_d8``                       ``c_dedup_victim_wait``
+UPDATE with SGD and Adagrad  ``train_modes`` ``update_every_dim``       ``c_job_update_sgd``
+                                                                        ``c_job_update_adagrad``
+UPDATE at every row          ``update_every_dim``                       ``c_dim_update_8`` to
+dimension                                                               ``c_dim_update_128``
+Slot buffer of another table ``train_errors``                           ``c_status_table_mismatch``
+SELECT_PACK selection and    ``select_basic`` ``select_invariants``     ``c_topk_passes_1`` to
+passes                       ``topk:random_large`` ``topk:max_k``       ``c_topk_passes_4``
+SELECT_PACK value formats    ``select_invariants`` ``pkt:random_int8``  ``c_job_select_int8``
+                             ``pkt:random_raw``                         ``c_job_select_raw``
+                                                                        ``c_pkt_int8`` ``c_pkt_raw``
+Packet payload limits        ``select_payload`` ``pkt:payload_64``      ``c_pkt_payload_64_full``
+                             ``pkt:payload_1024``                       ``c_pkt_payload_1024_full``
+Upload ring, full ring       ``select_ring_full``                       ``c_upq_full_wait``
+                             ``pkt:ring_full_late_consumer``            ``c_upq_full_resume``
+Producer index publication   ``select_basic`` ``pkt:write_error_prod``  ``c_wr_barrier_publish``
+Rounds of all four jobs      ``rounds_short``                           none
+============================ ========================================== =============================
+
+Read and write engines, bus and power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================ ========================================== =============================
+Feature                      Tests                                      Cover points
+============================ ========================================== =============================
+Bursts, 1 KB boundary, AHB   ``gather_align`` ``bw_lq``                 none
+burst types
+Reorder buffer, return order ``gather:reorder_interleave``              ``c_gather_slots_all``
+                             ``gather:in_order`` ``gather:soak``        ``c_gather_out_of_order``
+Slot reservation             ``gather:reservation``                     ``c_gather_reserve_hold``
+                             ``gather:reservation_join``
+Engine reads after engine    ``gather:hazard_directed``                 ``c_gather_hazard_hold``
+writes                       ``gather:hazard_random`` ``select_equal``
+Write barriers               ``select_basic`` ``err_bus_status``        ``c_wr_barrier_status_wait``
+                                                                        ``c_wr_barrier_publish_wait``
+Q-channel accept and deny    ``q_accept_idle`` ``q_deny_bursts``        ``c_q_accept``
+                             ``q_deny_fence`` ``q_deny_halted``         ``c_q_deny_job`` and the
+                             ``q_deny_irq`` ``train_q_slots``           other ``c_q_deny`` points
+                             ``q_deny_pending``
+Idle power                   ``idle_power``                             none
+Gather bandwidth             ``bw_lq``                                  none
+============================ ========================================== =============================
+
+Corner cases of the requirements
+--------------------------------
+
+================================== ============================================ ============================
+Corner case                        Tests                                        Cover points
+================================== ============================================ ============================
+One row repeated 32 times in a bag ``train_repeat_evict`` ``slot:repeat32_d8``  ``c_dedup_row_32_in_bag``
+and again across the eviction      ``slot:repeat32_d128``                       ``c_dedup_evicted_row_back``
+                                                                                ``c_dedup_victim_row_wanted``
+All magnitudes equal, the boundary ``select_equal`` ``topk:equal_n8``           ``c_topk_bin_holds_all``
+bin holds all N                    ``topk:equal_n1000``
+k of zero                          ``select_k0`` ``topk:k_zero``                ``c_topk_k_zero``
+k above the non-zero count         ``select_k_above`` ``topk:k_above_nonzero``  ``c_topk_k_above_nonzero``
+Index delta beyond two LEB128      ``select_leb_boundary``                      ``c_pkt_leb3_boundary``
+bytes at a packet boundary         ``pkt:wide_delta_boundary``
+Bus error in the middle of a row   ``train_errors``                             ``c_wr_err_orow``
+write-back, the job fails with     ``slot:eviction_write_error``                ``c_status_write_error``
+that row reported                  ``slot:flush_write_error``
+Quiescence request with bursts in  ``q_deny_bursts``                            ``c_q_deny_bursts``
+flight
+================================== ============================================ ============================
+
+Status codes
+------------
+
+Every code that the LQ build can write is reached by a test and counted by
+a cover point on the status block write.
+
+================== ================================================ ============================
+Code               Tests                                            Cover point
+================== ================================================ ============================
+OK                 ``gather_sum`` and most others                   ``c_status_ok``
+BAD_OPCODE         ``err_bad_field``                                ``c_status_bad_opcode``
+BAD_FIELD          ``err_bad_field`` ``select_bad_fields``          ``c_status_bad_field``
+BAD_TABLE          ``err_bad_table`` ``select_bad_fields``          ``c_status_bad_table``
+INDEX_RANGE        ``err_index_range`` ``select_bad_fields``        ``c_status_index_range``
+BAG_TOO_LONG       ``err_bag_too_long``                             ``c_status_bag_too_long``
+TABLE_MISMATCH     ``train_errors``                                 ``c_status_table_mismatch``
+READ_ERROR         ``err_bus_descriptor`` ``err_bus_row``           ``c_status_read_error``
+                   ``fence_bus_error`` ``select_bus_error``
+WRITE_ERROR        ``err_bus_pooled`` ``err_bus_status``            ``c_status_write_error``
+                   ``train_errors`` ``select_bus_error``
+ABORTED            ``abort_gather`` ``abort_fence``                 ``c_status_aborted``
+                   ``abort_update`` ``select_abort``
+                   ``train_errors``
+FENCE_TIMEOUT      ``fence_timeout``                                ``c_status_fence_timeout``
+STREAM_ERROR       none, LB only                                    ``c_status_stream_error``
+UNSUPPORTED        none, every LQ opcode is implemented             ``c_status_unsupported``
+================== ================================================ ============================
+
+Bus errors by client
+--------------------
+
+A bus error is injected on every read and write client, and the job must
+fail with the code, ITEM and ERR_TAG of the failure tables of the
+specification. The top-level cover points see the error response as the
+client takes it.
+
+====== ================================ ============================================ ===================
+Client Read client                      Tests                                        Cover point
+====== ================================ ============================================ ===================
+0      descriptors and FENCE polls      ``err_bus_descriptor`` ``fence_bus_error``   ``c_rd_err_cmd``
+1      offsets, indices and weights     ``err_bus_bag_list``                         ``c_rd_err_bag``
+2      gather rows                      ``err_bus_row`` ``err_bus_random``           ``c_rd_err_row``
+3      pooled gradients                 ``bus_error_gradient``                       ``c_rd_err_grad``
+                                        ``slot:gradient_read_error``
+4      optimizer rows                   ``bus_error_opt_single``                     ``c_rd_err_orow``
+                                        ``bus_error_opt_row``
+5      optimizer state words            ``bus_error_opt_single``                     ``c_rd_err_ostate``
+                                        ``bus_error_opt_state``
+6      current rows                     ``select_bus_error``                         ``c_rd_err_cur``
+7      snapshot rows                    ``select_bus_error``                         ``c_rd_err_snap``
+8      residuals                        ``select_bus_error``                         ``c_rd_err_res``
+====== ================================ ============================================ ===================
+
+====== ================================ ============================================ ===================
+Client Write client                     Tests                                        Cover point
+====== ================================ ============================================ ===================
+0      status blocks                    ``err_bus_status``                           ``c_wr_err_status``
+1      pooled vectors                   ``err_bus_pooled``                           ``c_wr_err_pool``
+2      optimizer rows                   ``train_errors``                             ``c_wr_err_orow``
+3      optimizer state words            ``train_errors``                             ``c_wr_err_ostate``
+4      residual-out, delta pass         ``select_bus_error``                         ``c_wr_err_res``
+5      packets and residual corrections ``select_bus_error``                         ``c_wr_err_pkt``
+6      upload ring producer index       ``select_bus_error``                         ``c_wr_err_upq``
+====== ================================ ============================================ ===================
+
+Reset
+-----
+
+The block has one reset, ``rst_n``, shared with its bus partners. Each test
+below resets the bench's bus models with the engine, so no response owed
+before the reset arrives after it.
+
+============================== ============================================ ============================
+Case                           Tests                                        Cover points
+============================== ============================================ ============================
+Reset with the engine idle     ``reset_mid_gather``                         ``c_reset_idle``
+Reset in mid-traffic           ``reset_mid_gather``                         ``c_reset_mid_job``
+                               ``train_first_after_reset``                  ``c_reset_mid_burst``
+                               ``gather:reset_mid_traffic``
+                               ``slot:reset_mid_update``
+                               ``pkt:reset_mid_job`` ``topk:reset_mid_job``
+Access in the first cycle      ``reset_mid_gather``                         ``c_reset_first_access``
+after reset                    ``gather:first_cycle_after_reset``           ``c_reset_access_waits``
+First job from a random        ``train_first_after_reset``                  none
+initial state                  ``slot:first_job_after_reset``
+============================== ============================================ ============================
+
+Cover points
+------------
+
+A cover point is hit when its event happens at least once in a passing test
+of any bench. A test that fails adds no coverage. The Tests column names the
+tests that reach the point, the directed one first. Most points sit in the
+checkers bound to ``ldm_core`` and to the units. The write engine and the
+optimizer are seen only at their ports from ``ldm_core``.
+
+Jobs
+~~~~
+
+Bound to ``ldm_core``, on ``job_go`` with the job's descriptor and table
+descriptor. A FENCE with WAIT 0 completes in the command processor without
+``job_go``, so ``c_job_fence_nowait`` is bound to ``ldm_cmd``.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_job_gather_sum``                 GATHER starts with POOL sum                  ``gather_sum`` ``gather_random``
+``c_job_gather_mean``                GATHER starts with POOL mean                 ``gather_mean`` ``abort_gather``
+``c_job_gather_weighted``            GATHER starts with POOL weighted sum         ``gather_weighted`` ``gather_align``
+``c_job_backward_sum_sgd``           BACKWARD, sum, SGD table                     ``train_modes`` ``train_basic``
+``c_job_backward_mean_sgd``          BACKWARD, mean, SGD table                    ``train_modes`` ``train_first_after_reset``
+``c_job_backward_weighted_sgd``      BACKWARD, weighted sum, SGD table            ``train_modes`` ``train_errors``
+``c_job_backward_sum_adagrad``       BACKWARD, sum, Adagrad table                 ``train_modes`` ``train_q_slots``
+``c_job_backward_mean_adagrad``      BACKWARD, mean, Adagrad table                ``train_modes`` ``train_errors``
+``c_job_backward_weighted_adagrad``  BACKWARD, weighted sum, Adagrad table        ``train_modes`` ``train_repeat_evict``
+``c_job_update_sgd``                 UPDATE of an SGD table                       ``train_modes`` ``train_basic``
+``c_job_update_adagrad``             UPDATE of an Adagrad table                   ``train_modes`` ``update_every_dim``
+``c_job_select_int8``                SELECT_PACK with FMT INT8                    ``select_basic`` ``select_invariants``
+``c_job_select_raw``                 SELECT_PACK with FMT raw 16-bit              ``select_basic`` ``select_payload``
+                                                                                  ``select_dims``
+``c_job_fence_nowait``               FENCE with WAIT 0                            ``q_deny_pending``
+``c_job_fence_wait``                 FENCE with WAIT 1                            ``fence_basic`` ``fence_timeout``
+==================================== ============================================ ================================================
+
+Row dimensions
+~~~~~~~~~~~~~~
+
+Bound to ``ldm_core``, on ``job_go``, for every job that reads a table.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_dim_gather_8``                   GATHER starts on a table of dim 8            ``gather_sum``
+``c_dim_gather_16``                  GATHER starts on a table of dim 16           ``gather_saturate`` ``ring_wrap``
+``c_dim_gather_32``                  GATHER starts on a table of dim 32           ``gather_start``
+``c_dim_gather_64``                  GATHER starts on a table of dim 64           ``gather_align`` ``bw_lq``
+``c_dim_gather_128``                 GATHER starts on a table of dim 128          ``gather_mean``
+``c_dim_backward_8``                 BACKWARD starts on a table of dim 8          ``train_modes`` ``train_repeat_evict``
+``c_dim_backward_16``                BACKWARD starts on a table of dim 16         ``train_modes`` ``train_first_after_reset``
+``c_dim_backward_32``                BACKWARD starts on a table of dim 32         ``train_modes`` ``train_errors``
+``c_dim_backward_64``                BACKWARD starts on a table of dim 64         ``train_modes`` ``update_every_dim``
+``c_dim_backward_128``               BACKWARD starts on a table of dim 128        ``train_modes`` ``train_repeat_evict``
+``c_dim_update_8``                   UPDATE starts on a table of dim 8            ``train_modes`` ``update_every_dim``
+``c_dim_update_16``                  UPDATE starts on a table of dim 16           ``train_modes`` ``update_every_dim``
+``c_dim_update_32``                  UPDATE starts on a table of dim 32           ``train_modes`` ``update_every_dim``
+``c_dim_update_64``                  UPDATE starts on a table of dim 64           ``train_modes`` ``update_every_dim``
+``c_dim_update_128``                 UPDATE starts on a table of dim 128          ``train_modes`` ``update_every_dim``
+``c_dim_select_8``                   SELECT_PACK starts on a table of dim 8       ``select_basic`` ``select_dims``
+``c_dim_select_16``                  SELECT_PACK starts on a table of dim 16      ``select_equal`` ``select_dims``
+``c_dim_select_32``                  SELECT_PACK starts on a table of dim 32      ``select_k_above`` ``select_dims``
+``c_dim_select_64``                  SELECT_PACK starts on a table of dim 64      ``select_dims``
+``c_dim_select_128``                 SELECT_PACK starts on a table of dim 128     ``select_leb_boundary`` ``select_dims``
+==================================== ============================================ ================================================
+
+Abort
+~~~~~
+
+Bound to ``ldm_core``, on the abort request passed to the units while the job
+runs.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_abort_gather``                   CTRL.ABORT reaches a running GATHER          ``abort_gather``
+``c_abort_backward``                 CTRL.ABORT reaches a running BACKWARD        ``train_errors``
+``c_abort_update``                   CTRL.ABORT reaches a running UPDATE          ``abort_update``
+``c_abort_select``                   CTRL.ABORT reaches a running SELECT_PACK     ``select_abort``
+``c_abort_fence``                    CTRL.ABORT reaches a waiting FENCE           ``abort_fence``
+==================================== ============================================ ================================================
+
+Bus errors
+~~~~~~~~~~
+
+Bound to ``ldm_core``, on ``rd_rsp_valid`` with ``rd_rsp_err`` and on
+``wr_ack_valid`` with ``wr_ack_err`` of each client.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_rd_err_cmd``                     read client 0 takes an error response        ``err_bus_descriptor`` ``fence_bus_error``
+``c_rd_err_bag``                     read client 1 takes an error response        ``err_bus_bag_list``
+``c_rd_err_row``                     read client 2 takes an error response        ``err_bus_row`` ``err_bus_random``
+``c_rd_err_grad``                    read client 3 takes an error response        ``bus_error_gradient``
+``c_rd_err_orow``                    read client 4 takes an error response        ``bus_error_opt_single``
+``c_rd_err_ostate``                  read client 5 takes an error response        ``bus_error_opt_single``
+``c_rd_err_cur``                     read client 6 takes an error response        ``select_dims``
+``c_rd_err_snap``                    read client 7 takes an error response        ``select_bus_error``
+``c_rd_err_res``                     read client 8 takes an error response        ``select_bus_error``
+``c_wr_err_status``                  write client 0 takes an error response       ``err_bus_status``
+``c_wr_err_pool``                    write client 1 takes an error response       ``err_bus_pooled`` ``err_bus_random``
+``c_wr_err_orow``                    write client 2 takes an error response       ``train_errors``
+``c_wr_err_ostate``                  write client 3 takes an error response       ``train_errors``
+``c_wr_err_res``                     write client 4 takes an error response       ``select_bus_error``
+``c_wr_err_pkt``                     write client 5 takes an error response       ``select_bus_error``
+``c_wr_err_upq``                     write client 6 takes an error response       ``select_bus_error``
+==================================== ============================================ ================================================
+
+Write barriers
+~~~~~~~~~~~~~~
+
+Bound to ``ldm_core``, on a request with ``wr_req_barrier`` taken by the write
+engine, against ``haz_valid``.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_wr_barrier_status``              the write engine takes a status block        ``gather_sum`` ``fence_basic``
+                                     barrier
+``c_wr_barrier_status_wait``         the status block barrier is taken while      none
+                                     other writes are in the hazard table
+``c_wr_barrier_publish``             the write engine takes the producer index    ``select_basic`` ``rounds_short``
+                                     barrier
+``c_wr_barrier_publish_wait``        the producer index barrier is taken while    ``select_k0`` ``select_k_above``
+                                     other writes are in the hazard table         ``select_abort``
+==================================== ============================================ ================================================
+
+Status codes
+~~~~~~~~~~~~
+
+Bound to ``ldm_cmd``, on the status block request taken by the write engine.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_status_ok``                      a status block with OK is issued             ``gather_sum`` ``fence_basic``
+``c_status_bad_opcode``              a status block with BAD_OPCODE               ``err_bad_field``
+``c_status_bad_field``               a status block with BAD_FIELD                ``err_bad_field`` ``select_bad_fields``
+``c_status_bad_table``               a status block with BAD_TABLE                ``err_bad_table`` ``select_bad_fields``
+``c_status_index_range``             a status block with INDEX_RANGE              ``err_index_range`` ``select_bad_fields``
+``c_status_bag_too_long``            a status block with BAG_TOO_LONG             ``err_bag_too_long``
+``c_status_table_mismatch``          a status block with TABLE_MISMATCH           ``train_errors``
+``c_status_read_error``              a status block with READ_ERROR               ``err_bus_row`` ``fence_bus_error``
+                                                                                  ``select_bus_error``
+``c_status_write_error``             a status block with WRITE_ERROR              ``err_bus_pooled`` ``train_errors``
+                                                                                  ``select_bus_error``
+``c_status_aborted``                 a status block with ABORTED                  ``abort_gather`` ``abort_fence``
+                                                                                  ``select_abort``
+``c_status_fence_timeout``           a status block with FENCE_TIMEOUT            ``fence_timeout`` ``fence_interval``
+``c_status_stream_error``            a status block with STREAM_ERROR             none
+``c_status_unsupported``             a status block with UNSUPPORTED              none
+==================================== ============================================ ================================================
+
+Read engine
+~~~~~~~~~~~
+
+Bound to ``ldm_gather`` in the top level and in the read-engine bench. The
+return order is tracked from the memory port alone. AHB returns in order, so
+only the read-engine bench, whose memory model reorders IDs, reaches
+``c_gather_out_of_order``.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_gather_slots_all``               all eight reorder slots are busy             ``gather_align`` ``select_cost`` ``gather:soak``
+``c_gather_reserve_hold``            a client with a burst ready is refused a     ``gather_align`` ``gather:reservation``
+                                     free slot, which is held for an active
+                                     client that has none
+``c_gather_out_of_order``            a beat returns on an ID while an ID accepted ``gather:reorder_interleave`` ``gather:soak``
+                                     earlier still owes beats
+``c_gather_hazard_hold``             a client's next burst is held because it     ``select_basic`` ``train_errors``
+                                     overlaps a hazard table entry                ``gather:hazard_directed``
+==================================== ============================================ ================================================
+
+Deduplicator
+~~~~~~~~~~~~
+
+Bound to ``ldm_idx_dedup`` in the top level and in the slot-pipeline bench.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_dedup_hit``                      a lookup hits a valid way                    ``rounds_short`` ``train_repeat_evict``
+                                                                                  ``slot:repeat32_d8``
+``c_dedup_row_32_in_bag``            32 contributions of one bag to one slot in a ``train_repeat_evict`` ``slot:repeat32_d8``
+                                     row                                          ``slot:repeat32_d128``
+``c_dedup_full_set``                 a lookup finds all four ways of its set      ``train_repeat_evict`` ``slot:thrash_set_d8``
+                                     valid
+``c_dedup_evict``                    a lookup evicts the way at the pointer       ``train_repeat_evict`` ``slot:thrash_set_d8``
+``c_dedup_evict_sets64``             an eviction with 64 sets (dim up to 32)      ``slot:thrash_set_d8`` ``slot:mean_d16``
+``c_dedup_evict_sets32``             an eviction with 32 sets (dim 33 to 64)      ``slot:sum_d64`` ``slot:mean_d64``
+``c_dedup_evict_sets16``             an eviction with 16 sets (dim 65 to 128)     ``train_repeat_evict`` ``slot:repeat32_d128``
+``c_dedup_victim_wait``              a lookup waits for its victim's write-back   ``slot:thrash_set_d8``
+                                                                                  ``slot:held_row_evicted_twice``
+``c_dedup_victim_set_wanted``        the next lookup wants the same set while the ``slot:thrash_set_d8``
+                                     victim is in write-back                      ``slot:held_row_evicted_twice``
+``c_dedup_victim_row_wanted``        the next lookup is the victim row itself     ``slot:held_row_evicted_twice``
+                                     while its write-back is outstanding          ``slot:repeat32_d8``
+``c_dedup_evicted_row_back``         the row evicted last is allocated a slot     ``train_repeat_evict`` ``train_modes``
+                                     again
+==================================== ============================================ ================================================
+
+Selection, packets and upload ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bound to ``ldm_topk``, ``ldm_pkt`` and ``ldm_upq`` in the top level and in
+their unit benches.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_topk_passes_1``                  a selection ends after one histogram pass    ``select_basic`` ``select_k0``
+``c_topk_passes_2``                  a selection ends after two histogram passes  ``select_invariants``
+                                                                                  ``topk:alternating_two_bins``
+``c_topk_passes_3``                  a selection ends after three histogram       ``select_basic`` ``topk:alternating_three_bins``
+                                     passes
+``c_topk_passes_4``                  a selection ends after four histogram passes ``select_equal`` ``topk:alternating_low_byte``
+``c_topk_bin_holds_all``             the boundary bin of pass 1 holds every non-  ``select_equal`` ``topk:equal_n8``
+                                     zero key                                     ``topk:equal_n1000``
+``c_topk_k_zero``                    the boundary search starts with k zero       ``select_k0`` ``topk:k_zero``
+``c_topk_k_above_nonzero``           the boundary search starts with k above a    ``select_k_above`` ``topk:k_above_nonzero``
+                                     non-zero count
+==================================== ============================================ ================================================
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_pkt_int8``                       an INT8 packet closes                        ``select_basic`` ``pkt:random_int8``
+``c_pkt_raw``                        a raw 16-bit packet closes                   ``select_payload`` ``pkt:random_raw``
+``c_pkt_payload_64_full``            an entry does not fit a 64-byte payload and  ``pkt:payload_64`` ``select_dims``
+                                     starts the next packet
+``c_pkt_payload_1024_full``          an entry does not fit a 1,024-byte payload   ``select_payload`` ``pkt:payload_1024``
+                                     and starts the next packet
+``c_pkt_leb3_boundary``              an entry whose delta takes three LEB128      ``select_leb_boundary``
+                                     bytes does not fit and starts the next       ``pkt:wide_delta_boundary``
+                                     packet
+==================================== ============================================ ================================================
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_upq_full_wait``                  the packetizer waits for a slot of a full    ``select_ring_full``
+                                     ring                                         ``pkt:ring_full_late_consumer``
+``c_upq_full_resume``                the packetizer gets a slot after waiting on  ``select_ring_full``
+                                     a full ring                                  ``pkt:ring_full_late_consumer``
+==================================== ============================================ ================================================
+
+Q-channel
+~~~~~~~~~
+
+Bound to ``ldm_pwr``. The answer is registered, so the reason of a denial is
+the state of the cycle before ``QDENY`` rises. Several reasons can hold at
+once.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_q_accept``                       QACCEPTn falls                               ``q_accept_idle`` ``train_q_slots``
+``c_q_deny_job``                     QDENY rises with a job running               ``q_deny_bursts`` ``q_deny_fence``
+``c_q_deny_doorbell``                QDENY rises with an entry pending and no job ``q_deny_pending``
+                                     running
+``c_q_deny_bursts``                  QDENY rises with a burst outstanding         ``q_deny_bursts``
+``c_q_deny_slots``                   QDENY rises with the slot buffer holding     ``train_q_slots``
+                                     gradients
+``c_q_deny_halted``                  QDENY rises with the ring halted             ``q_deny_halted``
+``c_q_deny_irq``                     QDENY rises with an enabled interrupt status ``q_deny_irq``
+                                     bit set
+==================================== ============================================ ================================================
+
+Reset
+~~~~~
+
+Bound to ``ldm_lq_top``. These points watch the reset itself, so no reset
+disables them. The power-on reset from the random initial state is left out
+of the first three by requiring an APB access before the reset.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_reset_idle``                     rst_n falls with QACTIVE low, after software ``reset_mid_gather``
+                                     has used the block
+``c_reset_mid_job``                  rst_n falls with QACTIVE high, after         ``reset_mid_gather`` ``train_first_after_reset``
+                                     software has used the block
+``c_reset_mid_burst``                rst_n falls with an AHB data phase           ``reset_mid_gather`` ``train_first_after_reset``
+                                     outstanding
+``c_reset_first_access``             PSEL is high in the first cycle after rst_n  ``reset_mid_gather``
+                                     rises
+``c_reset_access_waits``             an APB access waits with PREADY low while    ``reset_mid_gather``
+                                     the logic is still in reset
+==================================== ============================================ ================================================
+
+Excluded cover points
+---------------------
+
+A point below is reported with its count and reason and does not fail the
+run.
+
+==================================== ==============================================================================================
+Excluded point                       Reason
+==================================== ==============================================================================================
+``c_status_stream_error``            STREAM_ERROR belongs to the LB gradient stream. The LQ build never writes it, and the LB build
+                                     has no testbench yet.
+``c_status_unsupported``             Every opcode of the specification is implemented in LQ, so the code cannot be written on this
+                                     build.
+``c_wr_barrier_status_wait``         The command processor issues the status block only once the write engine is idle, so this
+                                     barrier never finds another write in the hazard table. The barrier is kept for the LB build,
+                                     and the point shows it if that order changes.
+==================================== ==============================================================================================
+
+Gaps
+----
+
+These features of the specification have no test yet:
+
+- The LB build: the AXI4 master and its response reordering on the real
+  bus, the AXI4-Lite slave, the pooled-vector and gradient streams with
+  their flush, STREAM_ERROR and the bfloat16 and binary32 datapaths.
+- A doorbell that meets a Q-channel request in the same cycle.
+- An abort that meets the job's own failure in the same cycle. The ordering
+  rule says the failure that came first is reported, and no test places the
+  two together.
+- Operand isolation of idle pooling lanes is not checked by any test or
+  cover point.
+
+Two tests fail and are listed in the top-level bench's known issues, so they
+do not fail ``make test-top``. Their cover points are reached by
+``bus_error_opt_single`` instead.
+
+- ``bus_error_opt_row`` and ``bus_error_opt_state`` place a read error on an
+  optimizer row or state word while other rows of the UPDATE are in flight.
+  The write-engine checker's ``a_unit_whole`` fails, because it takes
+  ``wr_req_more`` to link requests of one client, as the port table of the
+  microarchitecture says, while the optimizer and the write engine use it to
+  link a row to its state word on the next client. With the checkers off,
+  the reference model expects every row before the failing one to be
+  written back, and the design writes back only the rows whose write-back
+  was already issued and keeps the others in the slot buffer. The UPDATE
+  failure rule of the specification allows the design's outcome, so the
+  model and the port table have to be settled against it.
