@@ -534,7 +534,7 @@ Cover point                          Event                                      
                                      has used the block
 ``c_reset_mid_job``                  rst_n falls with QACTIVE high, after         ``reset_mid_gather`` ``train_first_after_reset``
                                      software has used the block
-``c_reset_mid_burst``                rst_n falls with an AHB data phase           ``reset_mid_gather`` ``train_first_after_reset``
+``c_reset_mid_burst``                rst_n falls with an AHB data phase           ``reset_mid_gather``
                                      outstanding
 ``c_reset_first_access``             PSEL is high in the first cycle after rst_n  ``reset_mid_gather``
                                      rises
