@@ -196,7 +196,7 @@ Bus errors by client
 A bus error is injected on every read and write client, and the job must
 fail with the code, ITEM and ERR_TAG of the failure tables of the
 specification. The top-level cover points see the error response as the
-client takes it.
+read engine or the write engine returns it to the client.
 
 ====== ================================ ============================================ ===================
 Client Read client                      Tests                                        Cover point
