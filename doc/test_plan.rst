@@ -41,7 +41,8 @@ Excluded cover points gives it a reason. The cover points are
 ``cover property`` statements in the checkers of ``dv/checkers/cover``, bound
 to the unit that sees the event. The run reads this document itself. It
 fails on a line of a cover point table that it cannot parse, on a point
-listed here that is missing from the coverage data, and on a name in a Tests
+listed here that is missing from the coverage data, on a point of
+``dv/checkers/cover`` that is not listed here, and on a name in a Tests
 column that no bench lists. The state of every point is written to
 ``cover_points.txt`` in the coverage report folder.
 

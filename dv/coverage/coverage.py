@@ -60,6 +60,7 @@ def load_exclusions(path):
 # parse. Names in double backquotes in a "Tests" column are tests, bare for the
 # top-level bench and prefixed with the bench (gather:, topk:, pkt:, slot:)
 # otherwise.
+PLAN_CHECKERS = "dv/checkers/cover/"
 BORDER = re.compile(r"^=+( +=+)+ *$")
 POINT = re.compile(r"^``(c_[a-z0-9_]+)``$")
 TEST = re.compile(r"``([A-Za-z0-9_:]+)``")
@@ -206,6 +207,7 @@ def main():
     points = defaultdict(int)
     user_points = defaultdict(int)
     user_names = defaultdict(int)
+    plan_files = set()
     for fields, count in read_points(merged):
         path = fields.get("f", "")
         if path.startswith(root):
@@ -214,6 +216,8 @@ def main():
         if fields.get("t") == "user" or fields.get("page", "").startswith("v_user"):
             user_points[(path, fields.get("l"), fields.get("o"))] += count
             user_names[fields.get("o", "")] += count
+            if path.startswith(PLAN_CHECKERS):
+                plan_files.add(fields.get("o", ""))
             continue
         if not path.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
             continue
@@ -330,6 +334,8 @@ def main():
     for number, name in plan_tests:
         if name not in tests:
             problems.append(f"{args.plan}:{number}: test {name} is not listed by any bench")
+    for name in sorted(plan_files - set(plan_points)):
+        problems.append(f"cover point {name} of {PLAN_CHECKERS} is not in the test plan")
     plan_report = []
     hit = missed = excluded = 0
     for name in sorted(plan_points, key=plan_points.get):
