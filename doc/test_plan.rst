@@ -103,6 +103,8 @@ UPDATE with SGD and Adagrad  ``train_modes`` ``update_every_dim``       ``c_job_
                                                                         ``c_job_update_adagrad``
 UPDATE at every row          ``update_every_dim``                       ``c_dim_update_8`` to
 dimension                                                               ``c_dim_update_128``
+Adagrad sum of zero raised   ``update_zero_sum``                        none
+to one
 Slot buffer of another table ``train_errors``                           ``c_status_table_mismatch``
 SELECT_PACK selection and    ``select_basic`` ``select_invariants``     ``c_topk_passes_1`` to
 passes                       ``topk:random_large`` ``topk:max_k``       ``c_topk_passes_4``

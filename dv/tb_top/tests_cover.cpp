@@ -279,3 +279,30 @@ LDM_TEST(select_dims, 805) {
   bench.check(last_code(bench) == ldm::kOk, "rerun: SELECT_PACK status 0x%08x", last_word(bench, 3));
   bench.finish();
 }
+
+// ZERO ADAGRAD SUM
+// Zero state words, zero EPS and zero gradients give v = 0, which the
+// optimizer must raise to 1 before the inverse square root.
+LDM_TEST(update_zero_sum, 809) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  TrainTable table = train_table(bench.rng, 4, 8, 16, 1);
+  table.eps = 0;
+  write_train_table(bench, table);
+  fill_train_table(bench, table);
+  for (uint32_t row : {3u, 4u}) {
+    bench.poke32(table.state_address(row), 0);
+    bench.model.define(table.state_address(row), 4);
+  }
+  Gather lists = lists_for(3, table, ldm::kPoolSum);
+  bags_of_rows(bench, lists, {{3, 4}, {4}});
+  for (uint32_t i = 0; i < lists.bags() * table.dim; i++) bench.poke32(lists.pooled + 4 * i, 0);
+  uint32_t index = bench.producer();
+  write_backward(bench, index, lists, 91);
+  write_update(bench, index + 1, table.number, 92);
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 2, "UPDATE status 0x%08x COUNT %u",
+              last_word(bench, 3), last_word(bench, 1));
+  compare_images(bench, "end");
+  bench.finish();
+}
