@@ -13,13 +13,6 @@ Gather lists_for(uint32_t slot, const TrainTable& table, uint32_t pool) {
   return lists;
 }
 
-void clear_and_resume(Bench& bench) {
-  bench.sync_model();
-  bench.clear_errors();
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
-  bench.resume();
-}
-
 TrainTable error_table(Bench& bench) {
   standard_setup(bench, 4);
   observe_writes(bench);
