@@ -15,6 +15,7 @@ dv/checkers/ldm_opt_fetch_chk.sv
 dv/checkers/ldm_pkt_chk.sv
 dv/checkers/ldm_pool_chk.sv
 dv/checkers/ldm_pool_lane_chk.sv
+dv/checkers/ldm_pool_lane_iso_chk.sv
 dv/checkers/ldm_pwr_chk.sv
 dv/checkers/ldm_qchannel_chk.sv
 dv/checkers/ldm_regs_chk.sv
