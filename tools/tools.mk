@@ -14,6 +14,10 @@ SIM_VERILATE := poppy verilate
 SIM_OPTS     := -I$(INCLUDE) --assert -j $(JOBS) --x-assign unique --x-initial unique
 COV_OPTS     := --coverage-line --coverage-user
 
+# sim_4state runs top $(1) from the files and options $(2) in four states,
+# with the cells' timing paths and checks off.
+sim_4state = poppy sim -nospecify $(2) --top $(1)
+
 # ELABORATION
 ELAB_DIR := $(BUILD)/elab
 
@@ -56,3 +60,10 @@ synth-fp32:
 	  echo "$$top: worst slack $$slack ns, $$cells cells"; \
 	  case $$slack in -*) status=1;; esac; \
 	done; exit $$status
+
+# The netlist of make synth, rebuilt when a source of the synthesis list changes
+SYNTH_NETLIST := $(SYNTH_DIR)/$(LQ_TOP).v
+SYNTH_SOURCES := $(filter %.v %.vh,$(shell cat $(LQ_SYN_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+
+$(SYNTH_NETLIST): $(LQ_SYN_F) $(SYNTH_SOURCES) $(SDC) tools/synth.sh tools/synth.tcl
+	@$(MAKE) --no-print-directory synth
