@@ -22,7 +22,7 @@ MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
 
 SDC := syn/ldm_lq.sdc
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth mutants coverage formal clean
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls mutants coverage formal clean
 
 all: lint elab test
 
@@ -34,6 +34,7 @@ help:
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
 	@echo "make synth-fp32  synthesis of each binary32 unit and the LB pooling lane alone (not in CI)"
+	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
 	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel and slot pipeline"
@@ -72,6 +73,7 @@ $(PYDEPS_STAMP): dv/requirements.txt
 
 # TESTS
 -include $(TEST_FRAGMENTS)
+include dv/gls/gls.mk
 
 test: test-fragments
 	$(MAKE) --no-print-directory test-top test-gather test-topk test-pkt test-slot test-fp32

@@ -1,0 +1,52 @@
+GLS_DIR      := $(BUILD)/gls
+GLS_OBJ      := $(GLS_DIR)/obj
+GLS_BIN      := $(GLS_OBJ)/Vtb_lq_gls
+GLS_ROUNDS   ?= 6
+GLS_CELLS    := $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_udp.v
+GLS_SRAM     := $(SG13G2)/sg13g2_sram/verilog
+GLS_MODELS   := $(GLS_DIR)/models.f
+
+.PHONY: gls gls-round gls-x
+
+# Every model is used in place from the PDK. The macro models are the ones the
+# netlist instantiates, with the kit's functional view of the array.
+$(GLS_MODELS): $(SYNTH_NETLIST)
+	@test -n "$(PDK_ROOT)" || { echo "gls: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(@D)
+	@rm -f $@.tmp
+	@for file in $(GLS_CELLS) $(GLS_SRAM)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	    $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	    $$(grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(SYNTH_NETLIST) | sort -u | sed 's|.*|$(GLS_SRAM)/&.v|'); do \
+	  test -f $$file || { echo "gls: no simulation model $$file"; exit 1; }; \
+	  echo $$file >> $@.tmp; \
+	done
+	@mv $@.tmp $@
+
+# The top-level harness and model checks of the RTL tests, on the netlist
+$(GLS_BIN): $(GLS_MODELS) $(SYNTH_NETLIST) dv/gls/tb_lq_gls.sv $(TOP_CPP) $(TOP_HDR)
+	@mkdir -p $(GLS_OBJ)
+	$(TOP_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_lq_gls \
+	  --prefix Vtb_lq -Mdir $(GLS_OBJ) -o Vtb_lq_gls -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(TOP_LDFLAGS)" \
+	  +define+FUNCTIONAL -f $(GLS_MODELS) $(SYNTH_NETLIST) dv/gls/tb_lq_gls.sv $(abspath $(TOP_CPP)) \
+	  > $(GLS_OBJ)/build.log 2>&1 || (tail -40 $(GLS_OBJ)/build.log; exit 1)
+
+# Seeded rounds of GATHER, BACKWARD, UPDATE and SELECT_PACK
+gls-round: $(GLS_BIN)
+	@mkdir -p $(GLS_DIR)/logs
+	@LDM_ROUNDS=$(GLS_ROUNDS) $(GLS_BIN) +test=rounds_short > $(GLS_DIR)/logs/rounds_short.log 2>&1; status=$$?; \
+	  grep -h -E '^round ' $(GLS_DIR)/logs/rounds_short.log; \
+	  line=$$(grep -h -E '^(PASS|FAIL) ' $(GLS_DIR)/logs/rounds_short.log | tail -1); \
+	  if [ $$status -eq 0 ] && [ -n "$$line" ]; then echo "gls: $$line"; \
+	  else echo "gls: FAIL rounds_short, exit status $$status (see $(GLS_DIR)/logs/rounds_short.log)"; exit 1; fi
+
+# Four-state start from unknown state, every flop and RAM word unknown
+gls-x: $(GLS_MODELS) $(SYNTH_NETLIST)
+	@mkdir -p $(GLS_DIR)/logs
+	@$(call sim_4state,tb_lq_xstart,+define+FUNCTIONAL -f $(GLS_MODELS) $(SYNTH_NETLIST) dv/gls/tb_lq_xstart.sv) \
+	  > $(GLS_DIR)/logs/xstart.log 2>&1; status=$$?; \
+	  grep -h -E '^(ERROR|Error|%Error)' $(GLS_DIR)/logs/xstart.log | head -10; \
+	  line=$$(grep -h -E '^(PASS|FAIL) xstart' $(GLS_DIR)/logs/xstart.log | tail -1); \
+	  if [ $$status -eq 0 ] && [ "$${line%% *}" = PASS ]; then echo "gls: $$line"; \
+	  else echo "gls: $${line:-FAIL xstart, no result line}, exit status $$status (see $(GLS_DIR)/logs/xstart.log)"; exit 1; fi
+
+gls: gls-round gls-x
