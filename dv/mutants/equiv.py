@@ -29,11 +29,35 @@ def top_module(path):
     return match.group(1)
 
 
-def script(files, include, top):
-    return "\n".join([f"read_verilog -sv -I{include} {name}" for name in files] + [f"prep -top {top}", ""])
+def script(files, include, top, unit=None):
+    """Reads one side. With a unit file the other files are black boxes and arrays become flops."""
+    if unit is None:
+        return "\n".join([f"read_verilog -sv -I{include} {name}" for name in files] + [f"prep -top {top}", ""])
+    others = " ".join(name for name in files if name != unit)
+    return "\n".join([f"read_verilog -sv -I{include} -lib {others}", f"read_verilog -sv -I{include} {unit}",
+                      f"prep -top {top}", "memory_map", "opt_clean", ""])
 
 
-def prove(root, work, row, files, include):
+def reset_values(path, source):
+    """Lists the asynchronous reset value of every register in an elaborated design."""
+    values = []
+    with open(path) as handle:
+        cell = {}
+        for line in handle:
+            words = line.split()
+            if words[:1] == ["cell"]:
+                cell = {}
+            elif words[:2] == ["parameter", "\\ARST_VALUE"]:
+                cell["value"] = words[2]
+            elif words[:2] == ["connect", "\\Q"]:
+                cell["q"] = " ".join(words[2:]).replace(source, "UNIT")
+            elif words[:1] == ["end"] and "value" in cell:
+                values.append((cell.get("q", ""), cell["value"]))
+                cell = {}
+    return sorted(values)
+
+
+def prove(root, work, row, files, include, reduced=False):
     """Proves the mutated unit equal to the original with eqy and returns the verdict."""
     folder = os.path.join(work, row["id"])
     shutil.rmtree(folder, ignore_errors=True)
@@ -48,8 +72,12 @@ def prove(root, work, row, files, include):
     gate_files = [mutated if name == original else name for name in files]
     config = os.path.join(folder, "mutant.eqy")
     with open(config, "w") as handle:
-        handle.write("[gold]\n" + script(files, include, top) + "\n")
-        handle.write("[gate]\n" + script(gate_files, include, top) + "\n")
+        if reduced:
+            handle.write("[gold]\n" + script(files, include, top, original) + "\n")
+            handle.write("[gate]\n" + script(gate_files, include, top, mutated) + "\n")
+        else:
+            handle.write("[gold]\n" + script(files, include, top) + "\n")
+            handle.write("[gate]\n" + script(gate_files, include, top) + "\n")
         handle.write("[strategy sat]\nuse sat\ndepth 5\n")
     log = os.path.join(folder, "eqy.log")
     try:
@@ -59,9 +87,19 @@ def prove(root, work, row, files, include):
         return "time-out"
     with open(log, "w") as handle:
         handle.write(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
-        return "equivalent"
-    return f"not proved (exit {result.returncode}, log {log})"
+    if result.returncode != 0 or "Successfully proved designs equivalent" not in result.stdout:
+        return f"not proved (exit {result.returncode}, log {log})"
+    # The proof matches registers by name and does not compare their reset
+    # values, so those are compared here on the designs that it read.
+    folder_eqy = os.path.join(folder, "eqy")
+    try:
+        gold = reset_values(os.path.join(folder_eqy, "gold.il"), original)
+        gate = reset_values(os.path.join(folder_eqy, "gate.il"), mutated)
+    except OSError as error:
+        return f"not proved (no elaborated design: {error})"
+    if not gold or gold != gate:
+        return f"not proved (reset values differ, log {log})"
+    return "equivalent"
 
 
 def main():
@@ -71,6 +109,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--files", default="rtl/ldm_lq.f")
     parser.add_argument("--include", default="rtl/include")
+    parser.add_argument("--reduced", default="", help="rows proved on the unit's own logic, comma separated")
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
 
@@ -82,7 +121,7 @@ def main():
     verdicts = []
     for row in read_table(args.table):
         if row["id"] in args.ids:
-            verdict = prove(root, work, row, files, include)
+            verdict = prove(root, work, row, files, include, row["id"] in args.reduced.split(","))
             verdicts.append(verdict)
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
             sys.stdout.flush()
