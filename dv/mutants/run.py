@@ -203,6 +203,7 @@ def main():
     parser.add_argument("--work", required=True, help="folder for the copies and logs")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
     parser.add_argument("--jobs", type=int, default=0, help="rows run at once, default half the CPUs")
+    parser.add_argument("--build-jobs", type=int, default=0, help="jobs of each bench build, default the CPUs left over")
     parser.add_argument("--settled", default="", help="survivors proved equivalent or waived")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("ids", nargs="*", help="rows to run, default all")
@@ -214,7 +215,7 @@ def main():
     rows = [row for row in read_table(args.table) if not args.ids or row["id"] in args.ids]
     cpus = os.cpu_count() or 2
     parallel = args.jobs or max(1, cpus // 2)
-    build_jobs = max(1, cpus // parallel)
+    build_jobs = args.build_jobs or max(1, cpus // parallel)
     begin = time.time()
 
     # A row that survived its own test may name a test added to kill it, which
