@@ -9,6 +9,7 @@ module ldm_gacc_lane_iso_chk (
     input wire        valid_s2,
     input wire        valid_s3,
     input wire        valid_s4,
+    input wire        valid_s5,
     input wire        readout_s1,
     input wire        readout_s2,
     input wire        readout_s3,
@@ -24,7 +25,8 @@ module ldm_gacc_lane_iso_chk (
     input wire [31:0] product_high_s2,
     input wire [47:0] product_s3,
     input wire [31:0] contrib_s4,
-    input wire [31:0] result_s5
+    input wire [32:0] sum_s5,
+    input wire [31:0] result_s6
 );
 
   localparam [1:0] MODE_MEAN = 2'd2;
@@ -77,14 +79,18 @@ module ldm_gacc_lane_iso_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     !$past(contrib_s2) |-> $stable(g_s3));
 
-  // ADDER OPERAND AND RESULT
+  // ADDER AND SATURATION
   a_contrib_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     !$past(contrib_s3) |-> $stable(contrib_s4));
 
+  a_sum_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    !$past(valid_s4) |-> $stable(sum_s5));
+
   a_result_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(valid_s4) |-> $stable(result_s5));
+    !$past(valid_s5) |-> $stable(result_s6));
 
 endmodule
 
@@ -98,6 +104,7 @@ bind ldm_gacc_lane_i16 ldm_gacc_lane_iso_chk u_ldm_gacc_lane_iso_chk (
     .valid_s2       (valid_s2),
     .valid_s3       (valid_s3),
     .valid_s4       (valid_s4),
+    .valid_s5       (valid_s5),
     .readout_s1     (readout_s1),
     .readout_s2     (readout_s2),
     .readout_s3     (readout_s3),
@@ -113,5 +120,6 @@ bind ldm_gacc_lane_i16 ldm_gacc_lane_iso_chk u_ldm_gacc_lane_iso_chk (
     .product_high_s2(product_high_s2),
     .product_s3     (product_s3),
     .contrib_s4     (contrib_s4),
-    .result_s5      (result_s5)
+    .sum_s5         (sum_s5),
+    .result_s6      (result_s6)
 );
