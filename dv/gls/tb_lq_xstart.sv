@@ -79,11 +79,22 @@ module tb_lq_xstart;
   // CONTROL OUTPUT CHECK
   // Outputs are sampled in the middle of the cycle, after the rising edge has settled.
   wire [17:0] control = {
-    HTRANS, HWRITE, HSIZE, HBURST, HMASTLOCK, PREADY, PSLVERR, irq_done, irq_error, QACCEPTn, QDENY, QACTIVE
+    HTRANS,
+    HWRITE,
+    HSIZE,
+    HBURST,
+    HMASTLOCK,
+    PREADY,
+    PSLVERR,
+    irq_done,
+    irq_error,
+    QACCEPTn,
+    QDENY,
+    QACTIVE
   };
-  reg         checking;
-  integer     checked;
-  integer     unknown;
+  reg checking;
+  integer checked;
+  integer unknown;
 
   always @(negedge clk) begin
     if (checking) begin
@@ -91,9 +102,10 @@ module tb_lq_xstart;
       if ($isunknown(control)) begin
         unknown = unknown + 1;
         if (unknown <= 10) begin
-          $error("cycle %0d after reset: unknown control output HTRANS=%b HWRITE=%b HSIZE=%b HBURST=%b HMASTLOCK=%b PREADY=%b PSLVERR=%b irq_done=%b irq_error=%b QACCEPTn=%b QDENY=%b QACTIVE=%b",
-                 checked, HTRANS, HWRITE, HSIZE, HBURST, HMASTLOCK, PREADY, PSLVERR, irq_done,
-                 irq_error, QACCEPTn, QDENY, QACTIVE);
+          $error(
+              "cycle %0d after reset: unknown control output HTRANS=%b HWRITE=%b HSIZE=%b HBURST=%b HMASTLOCK=%b PREADY=%b PSLVERR=%b irq_done=%b irq_error=%b QACCEPTn=%b QDENY=%b QACTIVE=%b",
+              checked, HTRANS, HWRITE, HSIZE, HBURST, HMASTLOCK, PREADY, PSLVERR, irq_done,
+              irq_error, QACCEPTn, QDENY, QACTIVE);
         end
       end
     end
@@ -116,7 +128,8 @@ module tb_lq_xstart;
         waited = waited + 1;
         @(posedge clk);
       end
-      if (PREADY !== 1'b1) $fatal(1, "APB read of 0x%03x: no PREADY in %0d cycles", addr, APB_LIMIT);
+      if (PREADY !== 1'b1)
+        $fatal(1, "APB read of 0x%03x: no PREADY in %0d cycles", addr, APB_LIMIT);
       data  = PRDATA;
       error = PSLVERR;
       PSEL    <= 1'b0;
@@ -161,16 +174,19 @@ module tb_lq_xstart;
     repeat (IDLE_CYCLES / 2) @(posedge clk);
     apb_read(REG_ID, id_data, id_error);
     if (id_data !== ID_VALUE || id_error !== 1'b0) begin
-      $error("ID read 0x%08x with PSLVERR %b, expected 0x%08x with PSLVERR 0", id_data, id_error, ID_VALUE);
+      $error("ID read 0x%08x with PSLVERR %b, expected 0x%08x with PSLVERR 0", id_data, id_error,
+             ID_VALUE);
     end
     repeat (IDLE_CYCLES / 2) @(posedge clk);
 
     if (start_unknown && unknown == 0 && id_data === ID_VALUE && id_error === 1'b0) begin
-      $display("PASS xstart: unknown before reset, every control output known in the %0d cycles after it, ID 0x%08x",
-               checked, id_data);
+      $display(
+          "PASS xstart: unknown before reset, every control output known in the %0d cycles after it, ID 0x%08x",
+          checked, id_data);
     end else begin
-      $display("FAIL xstart: %0d of %0d cycles after reset with an unknown control output, ID 0x%08x",
-               unknown, checked, id_data);
+      $display(
+          "FAIL xstart: %0d of %0d cycles after reset with an unknown control output, ID 0x%08x",
+          unknown, checked, id_data);
     end
     $finish;
   end
