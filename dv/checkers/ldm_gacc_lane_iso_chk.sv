@@ -1,4 +1,4 @@
-// Bound checker for one LQ accumulator lane: multiplier and adder operands hold while the lane is idle.
+// Bound checker for one LQ accumulator lane: multiplier and adder operands hold while it is idle.
 module ldm_gacc_lane_iso_chk (
     input wire        clk,
     input wire        rst_n,
@@ -33,14 +33,15 @@ module ldm_gacc_lane_iso_chk (
   localparam [1:0] MODE_WSUM = 2'd3;
 
   // The unit's clock is gated and stops during reset, so the first edge after
-  // reset compares against stale samples and is skipped.
-  reg past_valid;
+  // reset compares against stale samples and is skipped. The flag clears
+  // asynchronously with the reset, so it also disables every check in reset.
+  reg armed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      past_valid <= 1'b0;
+      armed <= 1'b0;
     end else begin
-      past_valid <= 1'b1;
+      armed <= 1'b1;
     end
   end
 
@@ -53,44 +54,37 @@ module ldm_gacc_lane_iso_chk (
   wire contrib_s3 = valid_s3 && !readout_s3;
 
   // MULTIPLIER OPERANDS
+  wire [97:0] partial = {low_pp_low, low_pp_high, high_pp_low, high_pp_high};
+  wire [63:0] product_s2 = {product_low_s2, product_high_s2};
+
   a_partial_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(multiply_s0) |->
-      $stable(low_pp_low) && $stable(low_pp_high) && $stable(high_pp_low) && $stable(high_pp_high));
+  assert property (@(posedge clk) disable iff (!armed) !$past(multiply_s0) |-> $stable(partial));
 
   a_product_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(multiply_s1) |-> $stable(product_low_s2) && $stable(product_high_s2));
+  assert property (@(posedge clk) disable iff (!armed) !$past(multiply_s1) |-> $stable(product_s2));
 
   a_wide_product_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(contrib_s2) |-> $stable(product_s3));
+  assert property (@(posedge clk) disable iff (!armed) !$past(contrib_s2) |-> $stable(product_s3));
 
   // GRADIENT OPERAND
   a_gradient_s1_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(contrib_s0) |-> $stable(g_s1));
+  assert property (@(posedge clk) disable iff (!armed) !$past(contrib_s0) |-> $stable(g_s1));
 
   a_gradient_s2_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(contrib_s1) |-> $stable(g_s2));
+  assert property (@(posedge clk) disable iff (!armed) !$past(contrib_s1) |-> $stable(g_s2));
 
   a_gradient_s3_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(contrib_s2) |-> $stable(g_s3));
+  assert property (@(posedge clk) disable iff (!armed) !$past(contrib_s2) |-> $stable(g_s3));
 
   // ADDER AND SATURATION
   a_contrib_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(contrib_s3) |-> $stable(contrib_s4));
+  assert property (@(posedge clk) disable iff (!armed) !$past(contrib_s3) |-> $stable(contrib_s4));
 
   a_sum_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(valid_s4) |-> $stable(sum_s5));
+  assert property (@(posedge clk) disable iff (!armed) !$past(valid_s4) |-> $stable(sum_s5));
 
   a_result_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(valid_s5) |-> $stable(result_s6));
+  assert property (@(posedge clk) disable iff (!armed) !$past(valid_s5) |-> $stable(result_s6));
 
 endmodule
 

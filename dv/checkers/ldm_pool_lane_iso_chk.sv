@@ -15,39 +15,42 @@ module ldm_pool_lane_iso_chk (
 );
 
   // The lane's clock is gated and stops during reset, so the first edge after
-  // reset compares against stale samples and is skipped.
-  reg past_valid;
+  // reset compares against stale samples and is skipped. The flag clears
+  // asynchronously with the reset, so it also disables every check in reset.
+  reg armed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      past_valid <= 1'b0;
+      armed <= 1'b0;
     end else begin
-      past_valid <= 1'b1;
+      armed <= 1'b1;
     end
   end
 
+  // WORK OF EACH STAGE
+  wire        weighted_s0 = in_en && cfg_weighted;
+  wire        weighted_s1 = en_s1 && cfg_weighted;
+  wire        plain_s0 = in_en && !cfg_weighted;
+  wire        plain_s1 = en_s1 && !cfg_weighted;
+  wire [48:0] partial = {pp_low, pp_high};
+
   // MULTIPLIER OPERANDS
   a_partial_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(in_en && cfg_weighted) |-> $stable(pp_low) && $stable(pp_high));
+  assert property (@(posedge clk) disable iff (!armed) !$past(weighted_s0) |-> $stable(partial));
 
   a_product_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(en_s1 && cfg_weighted) |-> $stable(product_s2));
+  assert property (@(posedge clk) disable iff (!armed) !$past(weighted_s1) |-> $stable(product_s2));
 
   // PLAIN TERM
   a_term_s1_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(in_en && !cfg_weighted) |-> $stable(x_s1));
+  assert property (@(posedge clk) disable iff (!armed) !$past(plain_s0) |-> $stable(x_s1));
 
   a_term_s2_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(en_s1 && !cfg_weighted) |-> $stable(x_s2));
+  assert property (@(posedge clk) disable iff (!armed) !$past(plain_s1) |-> $stable(x_s2));
 
   // ADDER RESULT
   a_sum_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    !$past(en_s2) |-> $stable(sum_s3));
+  assert property (@(posedge clk) disable iff (!armed) !$past(en_s2) |-> $stable(sum_s3));
 
 endmodule
 
