@@ -9,7 +9,7 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 BUILD_TIMEOUT_S = 900
-TEST_TIMEOUT_S = 300
+TEST_TIMEOUT_S = 900
 MOVE_LINES = 40
 ADDED = "killed by "
 
