@@ -59,7 +59,11 @@ module ldm_wr_chk #(
     end
   end
 
+  `include "ldm_defs.vh"
+
   localparam integer LB = $clog2(BUS_BYTES);
+  localparam integer ROW_CLIENT = LDM_WC_OROW;
+  localparam integer STATE_CLIENT = LDM_WC_OSTATE;
 
   // RESET
   // The reset is sampled on the clock here only to check the outputs while it is held.
@@ -299,6 +303,13 @@ module ldm_wr_chk #(
           ent_cont[e] = unit_open[c];
           ent_unit[e] = unit_of[c];
           unit_open[c] = wr_req_more[c];
+
+          // an optimizer row whose state word follows continues on the state client
+          if (c == ROW_CLIENT && wr_req_more[c]) begin
+            unit_open[c] = 0;
+            unit_open[STATE_CLIENT] = 1;
+            unit_of[STATE_CLIENT] = unit_of[c];
+          end
           ent_seen_aw[e] = 1'b0;
           ent_err[e] = 1'b0;
           ent_out[e] = 0;
