@@ -231,6 +231,68 @@ slot address as a running sum, checks room against UPQ_CONS, advances
 UPQ_PROD after each packet's acknowledgements and writes the producer index
 at the end.
 
+LB bus adapters
+---------------
+
+The LB build talks to the bus through ``ldm_axi_mst`` and ``ldm_axil_slv``.
+Both only convert the protocol: the engines already split, order and limit
+their requests as the bus requires.
+
+AXI4 master
+~~~~~~~~~~~
+
+``ldm_axi_mst`` places a two-entry register slice (``ldm_skid_buffer``) on
+each of its five channels. A slice drives ready, valid and data from flops
+and passes a beat every cycle while both sides are willing, so no path runs
+from a bus input to a bus output and the read data channel keeps its full
+rate. Its ready is low during reset, so no channel takes or presents a beat
+then. Each slice adds one cycle, which makes a read two cycles longer than
+the memory's own latency.
+
+The memory port maps to AXI4 field by field. ARID is the reorder slot and
+AWID the write engine's hazard entry, the 4-bit ``len`` is widened to ARLEN
+and AWLEN, and the other address fields are the constants of the interface
+specification. Read beats carry RID into ``mem_r_id``, so beats of different
+bursts may arrive in any order and interleave. A response other than OKAY
+becomes ``mem_r_err`` on that beat or ``mem_b_err`` on that response. The
+write address and write data slices are independent, so a data beat that
+the write engine presents first also reaches the bus first, and neither
+valid waits for the other channel's ready.
+
+The adapter holds no limit of its own. The read engine keeps at most eight
+bursts in flight with distinct IDs, and both engines split at
+``BURST_BOUND`` (4096 in LB), so no burst crosses 4 KB. The bound checker
+asserts both, and it also checks WLAST against AWLEN in address order and
+RLAST against ARLEN per ID.
+
+``bus_busy`` is high while the memory port presents a request, while any
+slice holds a beat and while a burst is outstanding on the bus. Two counters
+track the bursts: reads (0 to 8) and writes (up to 127, because one hazard
+entry can have several bursts in flight under one AWID). The adapter's gated
+clock therefore stops only when nothing is owed in either direction.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+``ldm_axil_slv`` holds the write address, the write data and the read
+address in registers from their handshake until their response has been
+taken. Each ready is a flop that is low during reset and while its channel
+holds a transfer, which gives exactly one outstanding write and one
+outstanding read.
+
+Once both halves of the write are held, the write is passed to the register
+port as one ``rg_valid`` pulse, and a held read is passed the same way. The
+register port takes one access at a time, and a waiting write goes ahead of
+a waiting read, so a write that becomes whole in the cycle a read is taken
+takes effect first. ``rg_done`` loads BRESP, or RDATA and RRESP, with SLVERR
+where ``rg_err`` is set. BVALID rises four cycles after the later of the two
+write handshakes, and RVALID four cycles after the read handshake, when the
+register port is free.
+
+AXI4-Lite has no select to follow, so ``rg_sel`` is high from the cycle of
+``rg_valid`` through the cycle of ``rg_done``. The register block's clock
+gate is open for exactly those cycles.
+
 LB streams
 ----------
 
