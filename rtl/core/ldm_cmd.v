@@ -1,7 +1,8 @@
 // Command processor that runs the descriptor ring, dispatches jobs and writes their status.
 module ldm_cmd #(
     parameter integer BUS_W = 32,
-    parameter integer NRC   = 9
+    parameter integer NRC = 9,
+    parameter [15:0] JOBS = 16'h003E  // one bit per opcode that the build implements
 ) (
     input wire clk,
     input wire rst_n,
@@ -59,13 +60,14 @@ module ldm_cmd #(
     input  wire             wc_ack_err,
 
     // JOB CONTEXT
-    output reg           job_go,
-    output reg [    3:0] job_op,
-    output reg [  511:0] job_desc,
-    output reg [  511:0] job_tdesc,
-    output reg           job_abort,
-    output reg           job_stop,
-    output reg [NRC-1:0] job_rd_active,
+    output reg            job_go,
+    output reg  [    3:0] job_op,
+    output reg  [  511:0] job_desc,
+    output reg  [  511:0] job_tdesc,
+    output reg            job_abort,
+    output reg            job_stop,
+    output reg  [NRC-1:0] job_rd_active,
+    output wire           job_failed,     // the running job has a failure recorded
 
     // UNIT REPORTS
     input wire        idx_done,
@@ -130,6 +132,9 @@ module ldm_cmd #(
     input  wire [27:0] wr_err_tag,
     input  wire [31:0] wr_err_addr,
     input  wire [15:0] wr_err_count,
+
+    // POOLED-VECTOR PORT
+    input wire vec_owed,  // the port still completes a packet of an ended job
 
     // ENGINE ACTIVITY
     input  wire gather_busy,
@@ -264,7 +269,11 @@ module ldm_cmd #(
   // runs at the start, not with the fetch's own checks.
   wire fe_mismatch = (fe_code == LDM_ST_OK) && fe_training && dd_table_valid &&
       (dd_table != fe_table);
-  wire [7:0] fe_verdict = fe_mismatch ? LDM_ST_TABLE_MISMATCH : fe_code;
+
+  // A GATHER cannot start its packets behind a cut one that the port still owes.
+  wire fe_owed = (fe_code == LDM_ST_OK) && (fe_op == LDM_OP_GATHER) && vec_owed;
+  wire [7:0] fe_verdict = fe_mismatch ? LDM_ST_TABLE_MISMATCH :
+      fe_owed ? LDM_ST_STREAM_ERROR : fe_code;
   wire fe_ok = (fe_verdict == LDM_ST_OK);
   wire abort_now = (state == J_FETCH) && (abort_pending || cfg_abort);
 
@@ -362,6 +371,8 @@ module ldm_cmd #(
       cur_training ? {16'd0, dd_count} : {16'd0, pool_count};
   wire status_err_now = wc_ack_valid && wc_ack_err;
   wire ack_end = status_acked || wc_ack_valid;
+
+  assign job_failed = res_fail && (state == J_RUN);
 
   // STATUS BLOCK
   wire [31:0] status_word = {1'b1, 19'd0, cur_op, res_code};
@@ -681,7 +692,8 @@ module ldm_cmd #(
   ldm_cmd_fetch #(
       .BUS_W        (BUS_W),
       .POOLED_OUT   (POOLED_OUT),
-      .INT_OPTIMIZER(INT_OPTIMIZER)
+      .INT_OPTIMIZER(INT_OPTIMIZER),
+      .JOBS         (JOBS)
   ) u_fetch (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,7 +1,8 @@
 // Descriptor field checks in the specified order, giving the first failing code.
 module ldm_cmd_check #(
-    parameter integer POOLED_OUT    = 1,  // pooled vectors go to memory (LQ)
-    parameter integer INT_OPTIMIZER = 1   // fixed-point optimizer fields LR and OPTCFG (LQ)
+    parameter integer POOLED_OUT = 1,  // pooled vectors go to memory (LQ)
+    parameter integer INT_OPTIMIZER = 1,  // fixed-point optimizer fields LR and OPTCFG (LQ)
+    parameter [15:0] JOBS = 16'h003E  // one bit per opcode that the build implements
 ) (
     // The checks read a few fields of each descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -116,6 +117,8 @@ module ldm_cmd_check #(
       code = LDM_ST_BAD_OPCODE;
     end else if (ctrl_bad) begin
       code = LDM_ST_BAD_FIELD;
+    end else if (!JOBS[op]) begin
+      code = LDM_ST_UNSUPPORTED;
     end else if (op == LDM_OP_GATHER) begin
       if (gather_bad) begin
         code = LDM_ST_BAD_FIELD;

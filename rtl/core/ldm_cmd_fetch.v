@@ -1,8 +1,9 @@
 // Descriptor fetch and FENCE polls on read client 0.
 module ldm_cmd_fetch #(
-    parameter integer BUS_W         = 32,
-    parameter integer POOLED_OUT    = 1,
-    parameter integer INT_OPTIMIZER = 1
+    parameter integer        BUS_W         = 32,
+    parameter integer        POOLED_OUT    = 1,
+    parameter integer        INT_OPTIMIZER = 1,
+    parameter         [15:0] JOBS          = 16'h003E
 ) (
     input wire clk,
     input wire rst_n,
@@ -220,7 +221,8 @@ module ldm_cmd_fetch #(
 
   ldm_cmd_check #(
       .POOLED_OUT   (POOLED_OUT),
-      .INT_OPTIMIZER(INT_OPTIMIZER)
+      .INT_OPTIMIZER(INT_OPTIMIZER),
+      .JOBS         (JOBS)
   ) u_check (
       .desc    (fe_desc),
       .tdesc   (fe_tdesc),
