@@ -16,6 +16,8 @@ module ldm_pool #(
     input wire [511:0] job_tdesc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire         job_stop,
+    input wire         job_abort,
+    input wire         job_failed,
 
     // LOOKUP STREAM
     input  wire        lk_valid,
@@ -52,6 +54,16 @@ module ldm_pool #(
     input  wire             out_ack_valid,
     input  wire             out_ack_err,
 
+    // POOLED-VECTOR STREAM (LB)
+    output wire                vec_valid,
+    input  wire                vec_ready,
+    output wire [LANES*32-1:0] vec_data,
+    output wire                vec_last,
+    output wire [        15:0] vec_bag,
+    output wire [         7:0] vec_dim,
+    output reg                 vec_cut,    // a failed job ended, complete any open packet
+    input  wire                vec_busy,   // the port holds beats
+
     // REPORT
     output reg         pool_done,
     output reg         pool_fail,
@@ -65,6 +77,7 @@ module ldm_pool #(
 
   `include "ldm_defs.vh"
   `include "ldm_desc.vh"
+  `include "ldm_fp32.vh"
 
   localparam integer DEPTH = LDM_MAX_DIM / LANES;  // elements of one bag per lane
   localparam integer ADDR_W = $clog2(DEPTH);
@@ -73,6 +86,16 @@ module ldm_pool #(
   localparam integer LK_W = 98;
   localparam integer REC_DEPTH = 2;
   localparam integer REC_W = 24;  // empty, buf, count, bag
+  localparam BF16 = (ELEM_FMT == LDM_FMT_BF16);
+
+  // A bag's record follows its last element until the lane has written it.
+  localparam integer LANE_LAT = BF16 ? LDM_POOL_BF16_LAT : 3;
+  localparam integer CLOSE_LAT = LANE_LAT + 1;
+
+  // The binary32 adder takes three cycles, so a row of two words is followed
+  // by an idle cycle before the same lane address comes back.
+  localparam integer GAP_ELEMS = BF16 ? 2 * LANES : 0;
+  localparam [7:0] GAP_DIM = GAP_ELEMS[7:0];
 
   // JOB CONFIGURATION
   wire        go = job_go && (job_op == LDM_OP_GATHER);
@@ -154,8 +177,9 @@ module ldm_pool #(
   reg  [WORD_W-1:0] in_word;
   wire              head_row = !lk_q_empty && !head_empty && !head_end;
   wire              buf_ok = halt || in_open || !buf_busy[in_buf];
+  reg               row_gap;
 
-  assign row_rsp_ready = active && head_row && buf_ok;
+  assign row_rsp_ready = active && head_row && buf_ok && !row_gap;
 
   wire row_take = row_rsp_valid && row_rsp_ready;
   wire row_keep = row_take && !halt && !row_rsp_err;
@@ -187,6 +211,11 @@ module ldm_pool #(
       if (bag_close) in_buf <= !in_buf;
       if (end_take) end_seen <= 1'b1;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_gap <= 1'b0;
+    else row_gap <= BF16 && row_take && row_rsp_last && (cfg_dim <= GAP_DIM);
   end
 
   // STAGE 0, LANE OPERANDS
@@ -229,23 +258,21 @@ module ldm_pool #(
   end
 
   // Finished bags follow their last element through the lane pipeline.
-  reg [      3:0] close_valid;
-  reg [REC_W-1:0] close_rec_s0;
-  reg [REC_W-1:0] close_rec_s1;
-  reg [REC_W-1:0] close_rec_s2;
-  reg [REC_W-1:0] close_rec_s3;
+  reg     [CLOSE_LAT-1:0] close_valid;
+  reg     [    REC_W-1:0] close_rec   [0:CLOSE_LAT-1];
+  integer                 stage;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) close_valid <= 4'd0;
-    else if (go) close_valid <= 4'd0;
-    else close_valid <= {close_valid[2:0], bag_close};
+    if (!rst_n) close_valid <= {CLOSE_LAT{1'b0}};
+    else if (go) close_valid <= {CLOSE_LAT{1'b0}};
+    else close_valid <= {close_valid[CLOSE_LAT-2:0], bag_close};
   end
 
   always @(posedge clk) begin
-    if (bag_close) close_rec_s0 <= {empty_keep, in_buf, head_count, head_bag};
-    if (close_valid[0]) close_rec_s1 <= close_rec_s0;
-    if (close_valid[1]) close_rec_s2 <= close_rec_s1;
-    if (close_valid[2]) close_rec_s3 <= close_rec_s2;
+    if (bag_close) close_rec[0] <= {empty_keep, in_buf, head_count, head_bag};
+    for (stage = 1; stage < CLOSE_LAT; stage = stage + 1) begin
+      if (close_valid[stage-1]) close_rec[stage] <= close_rec[stage-1];
+    end
   end
 
   wire [REC_W-1:0] rec_head;
@@ -259,8 +286,8 @@ module ldm_pool #(
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (go),
-      .push_count(close_valid[3]),
-      .push_data (close_rec_s3),
+      .push_count(close_valid[CLOSE_LAT-1]),
+      .push_data (close_rec[CLOSE_LAT-1]),
       .pop       (rec_pop),
       .head      (rec_head),
       .count     (rec_count),
@@ -275,6 +302,8 @@ module ldm_pool #(
   wire [     31:0] ack_addr;
   wire             wr_idle;
   wire [LANES-1:0] lane_sel;
+  wire             finish;
+  wire             drain = job_abort || job_failed || halt;
 
   generate
     if (ELEM_FMT == LDM_FMT_INT16) begin : g_int16
@@ -346,16 +375,116 @@ module ldm_pool #(
 
       assign out_req_more    = 1'b0;
       assign out_req_barrier = 1'b0;
+
+      // Pooled vectors go to memory, so the stream port stays idle.
+      assign vec_valid       = 1'b0;
+      assign vec_data        = {(LANES * 32) {1'b0}};
+      assign vec_last        = 1'b0;
+      assign vec_bag         = 16'd0;
+
+      wire unused_stream = &{1'b0, vec_ready, vec_busy, drain};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) vec_cut <= 1'b0;
+        else vec_cut <= 1'b0;
+      end
+    end else begin : g_bf16
+      wire [   LANES-1:0] rd_en;
+      wire                rd_buf;
+      wire [  ADDR_W-1:0] rd_addr;
+      wire [LANES*32-1:0] rd_data;
+      wire                bag_sent;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        ldm_pool_lane_bf16 #(
+            .DEPTH(DEPTH)
+        ) u_lane (
+            .clk         (clk),
+            .rst_n       (rst_n),
+            .cfg_weighted(cfg_weighted),
+            .in_en       (el_en_s0[lane]),
+            .in_x        (el_x_s0[lane*16+:16]),
+            .in_weight   (el_weight_s0),
+            .in_addr     (el_addr_s0),
+            .in_buf      (el_buf_s0),
+            .in_first    (el_first_s0),
+            .out_rd_en   (rd_en[lane]),
+            .out_rd_buf  (rd_buf),
+            .out_rd_addr (rd_addr),
+            .out_rd_data (rd_data[lane*32+:32]),
+            .ram_sel     (lane_sel[lane])
+        );
+      end
+
+      ldm_pool_vec #(
+          .LANES (LANES),
+          .ADDR_W(ADDR_W)
+      ) u_vec (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .go       (go),
+          .cfg_dim  (cfg_dim),
+          .cfg_mean (cfg_mean),
+          .drain    (drain),
+          .flush    (finish && drain),
+          .rec_valid(!rec_empty),
+          .rec_bag  (rec_head[15:0]),
+          .rec_count(rec_head[21:16]),
+          .rec_buf  (rec_head[22]),
+          .rec_empty(rec_head[23]),
+          .rec_pop  (rec_pop),
+          .buf_free (buf_free),
+          .rd_en    (rd_en),
+          .rd_buf   (rd_buf),
+          .rd_addr  (rd_addr),
+          .rd_data  (rd_data),
+          .vec_valid(vec_valid),
+          .vec_ready(vec_ready),
+          .vec_data (vec_data),
+          .vec_last (vec_last),
+          .vec_bag  (vec_bag),
+          .vec_busy (vec_busy),
+          .bag_sent (bag_sent),
+          .out_idle (wr_idle)
+      );
+
+      // A packet counts once its last beat is on the port, because the port
+      // then delivers it whole whatever happens to the job.
+      assign bag_done = bag_sent;
+      assign bag_error = 1'b0;
+      assign ack_bag = vec_bag;
+      assign ack_addr = 32'd0;
+
+      // The pooled vectors leave on the stream, so the write client stays idle.
+      assign out_req_valid = 1'b0;
+      assign out_req_addr = 32'd0;
+      assign out_req_bytes = 9'd0;
+      assign out_req_item = 24'd0;
+      assign out_req_more = 1'b0;
+      assign out_req_barrier = 1'b0;
+      assign out_dat_valid = 1'b0;
+      assign out_dat_data = {BUS_W{1'b0}};
+      assign out_dat_last = 1'b0;
+
+      wire unused_write = &{1'b0, out_req_ready, out_dat_ready, out_ack_valid, out_ack_err,
+          cfg_pooled};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) vec_cut <= 1'b0;
+        else vec_cut <= finish && drain;
+      end
     end
   endgenerate
+
+  assign vec_dim = cfg_dim;
 
   assign pool_ram_sel = |lane_sel;
 
   // REPORT
   // Bags complete in order, so the count stops at the first write error.
   reg  count_frozen;
-  wire pipe_idle = !el_valid_s0 && (close_valid == 4'd0) && rec_empty;
-  wire finish = active && end_seen && pipe_idle && wr_idle && lk_q_empty;
+  wire pipe_idle = !el_valid_s0 && (close_valid == {CLOSE_LAT{1'b0}}) && rec_empty;
+  assign finish = active && end_seen && pipe_idle && wr_idle && lk_q_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
