@@ -53,6 +53,18 @@ module ldm_core #(
     input  wire bus_busy,
     output wire clk_bus,
 
+    // POOLED-VECTOR STREAM PORT
+    output wire                vec_valid,
+    input  wire                vec_ready,
+    output wire [LANES*32-1:0] vec_data,
+    output wire                vec_last,
+    output wire [        15:0] vec_bag,
+    output wire [         7:0] vec_dim,
+    output wire                vec_cut,
+    input  wire                vec_busy,
+    input  wire                vec_owed,
+    output wire                clk_vec,
+
     // INTERRUPTS
     output wire irq_done,
     output wire irq_error,
@@ -70,6 +82,17 @@ module ldm_core #(
   localparam integer NWC = LDM_NWC;
   localparam integer NGATE = 13;
   localparam integer KEY_LANES = BUS_BYTES / 4;
+
+  // JOBS OF THE BUILD
+  // The LB build runs GATHER and FENCE until its training and selection
+  // datapaths are built. Other jobs end with UNSUPPORTED and their units are
+  // left out.
+  localparam [15:0] JOBS_ALL = (16'd1 << LDM_OP_GATHER) | (16'd1 << LDM_OP_BACKWARD) |
+      (16'd1 << LDM_OP_UPDATE) | (16'd1 << LDM_OP_SELECT_PACK) | (16'd1 << LDM_OP_FENCE);
+  localparam [15:0] JOBS_LB = (16'd1 << LDM_OP_GATHER) | (16'd1 << LDM_OP_FENCE);
+  localparam [15:0] JOBS = (ELEM_FMT == LDM_FMT_INT16) ? JOBS_ALL : JOBS_LB;
+  localparam TRAIN_BUILT = JOBS[LDM_OP_BACKWARD];
+  localparam SELECT_BUILT = JOBS[LDM_OP_SELECT_PACK];
 
   // GATED CLOCKS
   wire                    clk_regs;
@@ -124,6 +147,7 @@ module ldm_core #(
   wire [           511:0] job_tdesc;
   wire                    job_abort;
   wire                    job_stop;
+  wire                    job_failed;
   wire [         NRC-1:0] job_rd_active;
 
   // UNIT REPORTS
@@ -304,6 +328,7 @@ module ldm_core #(
   wire                    cmd_busy;
   wire                    idx_busy;
   wire                    pool_busy;
+  wire                    pool_unit_busy;
   wire                    gather_busy;
   wire                    wr_busy;
   wire                    dfb_busy;
@@ -443,7 +468,8 @@ module ldm_core #(
   // COMMAND PROCESSOR
   ldm_cmd #(
       .BUS_W(BUS_W),
-      .NRC  (NRC)
+      .NRC  (NRC),
+      .JOBS (JOBS)
   ) u_cmd (
       .clk           (clk_cmd),
       .rst_n         (rst_n),
@@ -498,6 +524,7 @@ module ldm_core #(
       .job_abort     (job_abort),
       .job_stop      (job_stop),
       .job_rd_active (job_rd_active),
+      .job_failed    (job_failed),
       .idx_done      (idx_done),
       .idx_fail      (idx_fail),
       .idx_code      (idx_code),
@@ -556,6 +583,7 @@ module ldm_core #(
       .wr_err_tag    (wr_err_tag),
       .wr_err_addr   (wr_err_addr),
       .wr_err_count  (wr_err_count),
+      .vec_owed      (vec_owed),
       .gather_busy   (gather_busy),
       .wr_busy       (wr_busy),
       .cmd_busy      (cmd_busy)
@@ -637,145 +665,243 @@ module ldm_core #(
       .idx_ram_sel   (idx_ram_sel)
   );
 
-  // GRADIENT ACCUMULATOR
-  ldm_gacc #(
-      .ELEM_FMT(ELEM_FMT),
-      .LANES   (LANES),
-      .BUS_W   (BUS_W)
-  ) u_gacc (
-      .clk           (clk_gacc),
-      .rst_n         (rst_n),
-      .job_go        (job_go),
-      .job_op        (job_op),
-      .job_desc      (job_desc),
-      .job_tdesc     (job_tdesc),
-      .job_abort     (job_abort),
-      .job_stop      (job_stop),
-      .grad_req_valid(rd_req_valid[LDM_RC_GRAD]),
-      .grad_req_ready(rd_req_ready[LDM_RC_GRAD]),
-      .grad_req_addr (rd_req_addr[LDM_RC_GRAD*32+:32]),
-      .grad_req_bytes(rd_req_bytes[LDM_RC_GRAD*9+:9]),
-      .grad_rsp_valid(rd_rsp_valid[LDM_RC_GRAD]),
-      .grad_rsp_ready(rd_rsp_ready[LDM_RC_GRAD]),
-      .grad_rsp_data (rd_rsp_data[LDM_RC_GRAD*BUS_W+:BUS_W]),
-      .grad_rsp_last (rd_rsp_last[LDM_RC_GRAD]),
-      .grad_rsp_err  (rd_rsp_err[LDM_RC_GRAD]),
-      .gq_valid      (gq_valid),
-      .gq_ready      (gq_ready),
-      .gq_bag        (gq_bag),
-      .gr_valid      (gr_valid),
-      .gr_err        (gr_err),
-      .so_valid      (so_valid),
-      .so_ready      (so_ready),
-      .so_kind       (so_kind),
-      .so_slot       (so_slot),
-      .so_row        (so_row),
-      .so_first      (so_first),
-      .so_flush      (so_flush),
-      .so_weight     (so_weight),
-      .so_count      (so_count),
-      .so_bag        (so_bag),
-      .so_pos        (so_pos),
-      .so_last       (so_last),
-      .so_end        (so_end),
-      .ro_valid      (ro_valid),
-      .ro_ready      (ro_ready),
-      .ro_row        (ro_row),
-      .ro_slot       (ro_slot),
-      .ro_data       (ro_data),
-      .ro_first      (ro_first),
-      .ro_last       (ro_last),
-      .ro_flush      (ro_flush),
-      .ro_end        (ro_end),
-      .gacc_done     (gacc_done),
-      .gacc_fail     (gacc_fail),
-      .gacc_code     (gacc_code),
-      .gacc_item     (gacc_item),
-      .gacc_addr     (gacc_addr),
-      .gacc_busy     (gacc_busy),
-      .gacc_ram_sel  (gacc_ram_sel)
-  );
+  // TRAINING UNITS
+  generate
+    if (TRAIN_BUILT) begin : g_train
+      // GRADIENT ACCUMULATOR
+      ldm_gacc #(
+          .ELEM_FMT(ELEM_FMT),
+          .LANES   (LANES),
+          .BUS_W   (BUS_W)
+      ) u_gacc (
+          .clk           (clk_gacc),
+          .rst_n         (rst_n),
+          .job_go        (job_go),
+          .job_op        (job_op),
+          .job_desc      (job_desc),
+          .job_tdesc     (job_tdesc),
+          .job_abort     (job_abort),
+          .job_stop      (job_stop),
+          .grad_req_valid(rd_req_valid[LDM_RC_GRAD]),
+          .grad_req_ready(rd_req_ready[LDM_RC_GRAD]),
+          .grad_req_addr (rd_req_addr[LDM_RC_GRAD*32+:32]),
+          .grad_req_bytes(rd_req_bytes[LDM_RC_GRAD*9+:9]),
+          .grad_rsp_valid(rd_rsp_valid[LDM_RC_GRAD]),
+          .grad_rsp_ready(rd_rsp_ready[LDM_RC_GRAD]),
+          .grad_rsp_data (rd_rsp_data[LDM_RC_GRAD*BUS_W+:BUS_W]),
+          .grad_rsp_last (rd_rsp_last[LDM_RC_GRAD]),
+          .grad_rsp_err  (rd_rsp_err[LDM_RC_GRAD]),
+          .gq_valid      (gq_valid),
+          .gq_ready      (gq_ready),
+          .gq_bag        (gq_bag),
+          .gr_valid      (gr_valid),
+          .gr_err        (gr_err),
+          .so_valid      (so_valid),
+          .so_ready      (so_ready),
+          .so_kind       (so_kind),
+          .so_slot       (so_slot),
+          .so_row        (so_row),
+          .so_first      (so_first),
+          .so_flush      (so_flush),
+          .so_weight     (so_weight),
+          .so_count      (so_count),
+          .so_bag        (so_bag),
+          .so_pos        (so_pos),
+          .so_last       (so_last),
+          .so_end        (so_end),
+          .ro_valid      (ro_valid),
+          .ro_ready      (ro_ready),
+          .ro_row        (ro_row),
+          .ro_slot       (ro_slot),
+          .ro_data       (ro_data),
+          .ro_first      (ro_first),
+          .ro_last       (ro_last),
+          .ro_flush      (ro_flush),
+          .ro_end        (ro_end),
+          .gacc_done     (gacc_done),
+          .gacc_fail     (gacc_fail),
+          .gacc_code     (gacc_code),
+          .gacc_item     (gacc_item),
+          .gacc_addr     (gacc_addr),
+          .gacc_busy     (gacc_busy),
+          .gacc_ram_sel  (gacc_ram_sel)
+      );
 
-  // OPTIMIZER
-  ldm_opt #(
-      .ELEM_FMT(ELEM_FMT),
-      .LANES   (LANES),
-      .BUS_W   (BUS_W)
-  ) u_opt (
-      .clk                (clk_opt),
-      .rst_n              (rst_n),
-      .job_go             (job_go),
-      .job_op             (job_op),
-      .job_desc           (job_desc),
-      .job_tdesc          (job_tdesc),
-      .job_abort          (job_abort),
-      .job_stop           (job_stop),
-      .ro_valid           (ro_valid),
-      .ro_ready           (ro_ready),
-      .ro_row             (ro_row),
-      .ro_slot            (ro_slot),
-      .ro_data            (ro_data),
-      .ro_first           (ro_first),
-      .ro_last            (ro_last),
-      .ro_flush           (ro_flush),
-      .ro_end             (ro_end),
-      .sf_valid           (sf_valid),
-      .sf_slot            (sf_slot),
-      .sf_ok              (sf_ok),
-      .orow_req_valid     (rd_req_valid[LDM_RC_OROW]),
-      .orow_req_ready     (rd_req_ready[LDM_RC_OROW]),
-      .orow_req_addr      (rd_req_addr[LDM_RC_OROW*32+:32]),
-      .orow_req_bytes     (rd_req_bytes[LDM_RC_OROW*9+:9]),
-      .orow_rsp_valid     (rd_rsp_valid[LDM_RC_OROW]),
-      .orow_rsp_ready     (rd_rsp_ready[LDM_RC_OROW]),
-      .orow_rsp_data      (rd_rsp_data[LDM_RC_OROW*BUS_W+:BUS_W]),
-      .orow_rsp_last      (rd_rsp_last[LDM_RC_OROW]),
-      .orow_rsp_err       (rd_rsp_err[LDM_RC_OROW]),
-      .ostate_req_valid   (rd_req_valid[LDM_RC_OSTATE]),
-      .ostate_req_ready   (rd_req_ready[LDM_RC_OSTATE]),
-      .ostate_req_addr    (rd_req_addr[LDM_RC_OSTATE*32+:32]),
-      .ostate_req_bytes   (rd_req_bytes[LDM_RC_OSTATE*9+:9]),
-      .ostate_rsp_valid   (rd_rsp_valid[LDM_RC_OSTATE]),
-      .ostate_rsp_ready   (rd_rsp_ready[LDM_RC_OSTATE]),
-      .ostate_rsp_data    (rd_rsp_data[LDM_RC_OSTATE*BUS_W+:BUS_W]),
-      .ostate_rsp_last    (rd_rsp_last[LDM_RC_OSTATE]),
-      .ostate_rsp_err     (rd_rsp_err[LDM_RC_OSTATE]),
-      .orow_wreq_valid    (wr_req_valid[LDM_WC_OROW]),
-      .orow_wreq_ready    (wr_req_ready[LDM_WC_OROW]),
-      .orow_wreq_addr     (wr_req_addr[LDM_WC_OROW*32+:32]),
-      .orow_wreq_bytes    (wr_req_bytes[LDM_WC_OROW*9+:9]),
-      .orow_wreq_item     (wr_req_item[LDM_WC_OROW*24+:24]),
-      .orow_wreq_more     (wr_req_more[LDM_WC_OROW]),
-      .orow_wreq_barrier  (wr_req_barrier[LDM_WC_OROW]),
-      .orow_wdat_valid    (wr_dat_valid[LDM_WC_OROW]),
-      .orow_wdat_ready    (wr_dat_ready[LDM_WC_OROW]),
-      .orow_wdat_data     (wr_dat_data[LDM_WC_OROW*BUS_W+:BUS_W]),
-      .orow_wdat_last     (wr_dat_last[LDM_WC_OROW]),
-      .orow_wack_valid    (wr_ack_valid[LDM_WC_OROW]),
-      .orow_wack_err      (wr_ack_err[LDM_WC_OROW]),
-      .ostate_wreq_valid  (wr_req_valid[LDM_WC_OSTATE]),
-      .ostate_wreq_ready  (wr_req_ready[LDM_WC_OSTATE]),
-      .ostate_wreq_addr   (wr_req_addr[LDM_WC_OSTATE*32+:32]),
-      .ostate_wreq_bytes  (wr_req_bytes[LDM_WC_OSTATE*9+:9]),
-      .ostate_wreq_item   (wr_req_item[LDM_WC_OSTATE*24+:24]),
-      .ostate_wreq_more   (wr_req_more[LDM_WC_OSTATE]),
-      .ostate_wreq_barrier(wr_req_barrier[LDM_WC_OSTATE]),
-      .ostate_wdat_valid  (wr_dat_valid[LDM_WC_OSTATE]),
-      .ostate_wdat_ready  (wr_dat_ready[LDM_WC_OSTATE]),
-      .ostate_wdat_data   (wr_dat_data[LDM_WC_OSTATE*BUS_W+:BUS_W]),
-      .ostate_wdat_last   (wr_dat_last[LDM_WC_OSTATE]),
-      .ostate_wack_valid  (wr_ack_valid[LDM_WC_OSTATE]),
-      .ostate_wack_err    (wr_ack_err[LDM_WC_OSTATE]),
-      .opt_done           (opt_done),
-      .opt_fail           (opt_fail),
-      .opt_code           (opt_code),
-      .opt_item           (opt_item),
-      .opt_addr           (opt_addr),
-      .opt_client         (opt_client),
-      .opt_count          (opt_count),
-      .opt_busy           (opt_busy),
-      .opt_ram_sel        (opt_ram_sel)
-  );
+      // OPTIMIZER
+      ldm_opt #(
+          .ELEM_FMT(ELEM_FMT),
+          .LANES   (LANES),
+          .BUS_W   (BUS_W)
+      ) u_opt (
+          .clk                (clk_opt),
+          .rst_n              (rst_n),
+          .job_go             (job_go),
+          .job_op             (job_op),
+          .job_desc           (job_desc),
+          .job_tdesc          (job_tdesc),
+          .job_abort          (job_abort),
+          .job_stop           (job_stop),
+          .ro_valid           (ro_valid),
+          .ro_ready           (ro_ready),
+          .ro_row             (ro_row),
+          .ro_slot            (ro_slot),
+          .ro_data            (ro_data),
+          .ro_first           (ro_first),
+          .ro_last            (ro_last),
+          .ro_flush           (ro_flush),
+          .ro_end             (ro_end),
+          .sf_valid           (sf_valid),
+          .sf_slot            (sf_slot),
+          .sf_ok              (sf_ok),
+          .orow_req_valid     (rd_req_valid[LDM_RC_OROW]),
+          .orow_req_ready     (rd_req_ready[LDM_RC_OROW]),
+          .orow_req_addr      (rd_req_addr[LDM_RC_OROW*32+:32]),
+          .orow_req_bytes     (rd_req_bytes[LDM_RC_OROW*9+:9]),
+          .orow_rsp_valid     (rd_rsp_valid[LDM_RC_OROW]),
+          .orow_rsp_ready     (rd_rsp_ready[LDM_RC_OROW]),
+          .orow_rsp_data      (rd_rsp_data[LDM_RC_OROW*BUS_W+:BUS_W]),
+          .orow_rsp_last      (rd_rsp_last[LDM_RC_OROW]),
+          .orow_rsp_err       (rd_rsp_err[LDM_RC_OROW]),
+          .ostate_req_valid   (rd_req_valid[LDM_RC_OSTATE]),
+          .ostate_req_ready   (rd_req_ready[LDM_RC_OSTATE]),
+          .ostate_req_addr    (rd_req_addr[LDM_RC_OSTATE*32+:32]),
+          .ostate_req_bytes   (rd_req_bytes[LDM_RC_OSTATE*9+:9]),
+          .ostate_rsp_valid   (rd_rsp_valid[LDM_RC_OSTATE]),
+          .ostate_rsp_ready   (rd_rsp_ready[LDM_RC_OSTATE]),
+          .ostate_rsp_data    (rd_rsp_data[LDM_RC_OSTATE*BUS_W+:BUS_W]),
+          .ostate_rsp_last    (rd_rsp_last[LDM_RC_OSTATE]),
+          .ostate_rsp_err     (rd_rsp_err[LDM_RC_OSTATE]),
+          .orow_wreq_valid    (wr_req_valid[LDM_WC_OROW]),
+          .orow_wreq_ready    (wr_req_ready[LDM_WC_OROW]),
+          .orow_wreq_addr     (wr_req_addr[LDM_WC_OROW*32+:32]),
+          .orow_wreq_bytes    (wr_req_bytes[LDM_WC_OROW*9+:9]),
+          .orow_wreq_item     (wr_req_item[LDM_WC_OROW*24+:24]),
+          .orow_wreq_more     (wr_req_more[LDM_WC_OROW]),
+          .orow_wreq_barrier  (wr_req_barrier[LDM_WC_OROW]),
+          .orow_wdat_valid    (wr_dat_valid[LDM_WC_OROW]),
+          .orow_wdat_ready    (wr_dat_ready[LDM_WC_OROW]),
+          .orow_wdat_data     (wr_dat_data[LDM_WC_OROW*BUS_W+:BUS_W]),
+          .orow_wdat_last     (wr_dat_last[LDM_WC_OROW]),
+          .orow_wack_valid    (wr_ack_valid[LDM_WC_OROW]),
+          .orow_wack_err      (wr_ack_err[LDM_WC_OROW]),
+          .ostate_wreq_valid  (wr_req_valid[LDM_WC_OSTATE]),
+          .ostate_wreq_ready  (wr_req_ready[LDM_WC_OSTATE]),
+          .ostate_wreq_addr   (wr_req_addr[LDM_WC_OSTATE*32+:32]),
+          .ostate_wreq_bytes  (wr_req_bytes[LDM_WC_OSTATE*9+:9]),
+          .ostate_wreq_item   (wr_req_item[LDM_WC_OSTATE*24+:24]),
+          .ostate_wreq_more   (wr_req_more[LDM_WC_OSTATE]),
+          .ostate_wreq_barrier(wr_req_barrier[LDM_WC_OSTATE]),
+          .ostate_wdat_valid  (wr_dat_valid[LDM_WC_OSTATE]),
+          .ostate_wdat_ready  (wr_dat_ready[LDM_WC_OSTATE]),
+          .ostate_wdat_data   (wr_dat_data[LDM_WC_OSTATE*BUS_W+:BUS_W]),
+          .ostate_wdat_last   (wr_dat_last[LDM_WC_OSTATE]),
+          .ostate_wack_valid  (wr_ack_valid[LDM_WC_OSTATE]),
+          .ostate_wack_err    (wr_ack_err[LDM_WC_OSTATE]),
+          .opt_done           (opt_done),
+          .opt_fail           (opt_fail),
+          .opt_code           (opt_code),
+          .opt_item           (opt_item),
+          .opt_addr           (opt_addr),
+          .opt_client         (opt_client),
+          .opt_count          (opt_count),
+          .opt_busy           (opt_busy),
+          .opt_ram_sel        (opt_ram_sel)
+      );
+    end else begin : g_no_train
+      assign rd_req_valid[LDM_RC_GRAD]               = 1'b0;
+      assign rd_req_addr[LDM_RC_GRAD*32+:32]         = 32'd0;
+      assign rd_req_bytes[LDM_RC_GRAD*9+:9]          = 9'd0;
+      assign rd_rsp_ready[LDM_RC_GRAD]               = 1'b0;
+      assign rd_req_valid[LDM_RC_OROW]               = 1'b0;
+      assign rd_req_addr[LDM_RC_OROW*32+:32]         = 32'd0;
+      assign rd_req_bytes[LDM_RC_OROW*9+:9]          = 9'd0;
+      assign rd_rsp_ready[LDM_RC_OROW]               = 1'b0;
+      assign rd_req_valid[LDM_RC_OSTATE]             = 1'b0;
+      assign rd_req_addr[LDM_RC_OSTATE*32+:32]       = 32'd0;
+      assign rd_req_bytes[LDM_RC_OSTATE*9+:9]        = 9'd0;
+      assign rd_rsp_ready[LDM_RC_OSTATE]             = 1'b0;
+      assign wr_req_valid[LDM_WC_OROW]               = 1'b0;
+      assign wr_req_addr[LDM_WC_OROW*32+:32]         = 32'd0;
+      assign wr_req_bytes[LDM_WC_OROW*9+:9]          = 9'd0;
+      assign wr_req_item[LDM_WC_OROW*24+:24]         = 24'd0;
+      assign wr_req_more[LDM_WC_OROW]                = 1'b0;
+      assign wr_req_barrier[LDM_WC_OROW]             = 1'b0;
+      assign wr_dat_valid[LDM_WC_OROW]               = 1'b0;
+      assign wr_dat_data[LDM_WC_OROW*BUS_W+:BUS_W]   = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_OROW]                = 1'b0;
+      assign wr_req_valid[LDM_WC_OSTATE]             = 1'b0;
+      assign wr_req_addr[LDM_WC_OSTATE*32+:32]       = 32'd0;
+      assign wr_req_bytes[LDM_WC_OSTATE*9+:9]        = 9'd0;
+      assign wr_req_item[LDM_WC_OSTATE*24+:24]       = 24'd0;
+      assign wr_req_more[LDM_WC_OSTATE]              = 1'b0;
+      assign wr_req_barrier[LDM_WC_OSTATE]           = 1'b0;
+      assign wr_dat_valid[LDM_WC_OSTATE]             = 1'b0;
+      assign wr_dat_data[LDM_WC_OSTATE*BUS_W+:BUS_W] = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_OSTATE]              = 1'b0;
+      assign gq_ready                                = 1'b0;
+      assign gr_valid                                = 1'b0;
+      assign gr_err                                  = 1'b0;
+      assign so_ready                                = 1'b0;
+      assign ro_valid                                = 1'b0;
+      assign ro_ready                                = 1'b0;
+      assign ro_row                                  = 16'd0;
+      assign ro_slot                                 = 8'd0;
+      assign ro_data                                 = {(LANES * 32) {1'b0}};
+      assign ro_first                                = 1'b0;
+      assign ro_last                                 = 1'b0;
+      assign ro_flush                                = 1'b0;
+      assign ro_end                                  = 1'b0;
+      assign sf_valid                                = 1'b0;
+      assign sf_slot                                 = 8'd0;
+      assign sf_ok                                   = 1'b0;
+      assign gacc_done                               = 1'b0;
+      assign gacc_fail                               = 1'b0;
+      assign gacc_code                               = LDM_ST_OK;
+      assign gacc_item                               = 24'd0;
+      assign gacc_addr                               = 32'd0;
+      assign gacc_busy                               = 1'b0;
+      assign gacc_ram_sel                            = 1'b0;
+      assign opt_done                                = 1'b0;
+      assign opt_fail                                = 1'b0;
+      assign opt_code                                = LDM_ST_OK;
+      assign opt_item                                = 24'd0;
+      assign opt_addr                                = 32'd0;
+      assign opt_client                              = 4'd0;
+      assign opt_count                               = 16'd0;
+      assign opt_busy                                = 1'b0;
+      assign opt_ram_sel                             = 1'b0;
+
+      // The deduplicator offers no slot work, because no training job starts.
+      wire unused_slot_channels = &{
+        1'b0,
+        gq_valid,
+        gq_bag,
+        so_valid,
+        so_kind,
+        so_slot,
+        so_row,
+        so_first,
+        so_flush,
+        so_weight,
+        so_count,
+        so_bag,
+        so_pos,
+        so_last,
+        so_end,
+        ro_valid,
+        ro_ready,
+        ro_row,
+        ro_slot,
+        ro_data,
+        ro_first,
+        ro_last,
+        ro_flush,
+        ro_end,
+        clk_gacc,
+        clk_opt
+      };
+    end
+  endgenerate
 
   // POOLING LANES
   ldm_pool #(
@@ -790,6 +916,8 @@ module ldm_core #(
       .job_desc       (job_desc),
       .job_tdesc      (job_tdesc),
       .job_stop       (job_stop),
+      .job_abort      (job_abort),
+      .job_failed     (job_failed),
       .lk_valid       (lk_valid),
       .lk_ready       (lk_ready),
       .lk_weight      (lk_weight),
@@ -819,224 +947,375 @@ module ldm_core #(
       .out_dat_last   (wr_dat_last[LDM_WC_POOL]),
       .out_ack_valid  (wr_ack_valid[LDM_WC_POOL]),
       .out_ack_err    (wr_ack_err[LDM_WC_POOL]),
+      .vec_valid      (vec_valid),
+      .vec_ready      (vec_ready),
+      .vec_data       (vec_data),
+      .vec_last       (vec_last),
+      .vec_bag        (vec_bag),
+      .vec_dim        (vec_dim),
+      .vec_cut        (vec_cut),
+      .vec_busy       (vec_busy),
       .pool_done      (pool_done),
       .pool_fail      (pool_fail),
       .pool_code      (pool_code),
       .pool_item      (pool_item),
       .pool_addr      (pool_addr),
       .pool_count     (pool_count),
-      .pool_busy      (pool_busy),
+      .pool_busy      (pool_unit_busy),
       .pool_ram_sel   (pool_ram_sel)
   );
 
-  // DELTA AND FEEDBACK UNIT
-  ldm_dfb #(
-      .ELEM_FMT (ELEM_FMT),
-      .BUS_BYTES(BUS_BYTES)
-  ) u_dfb (
-      .clk             (clk_dfb),
-      .rst_n           (rst_n),
-      .job_go          (job_go),
-      .job_op          (job_op),
-      .job_desc        (job_desc),
-      .job_tdesc       (job_tdesc),
-      .job_abort       (job_abort),
-      .job_stop        (job_stop),
-      .cur_req_valid   (rd_req_valid[LDM_RC_CUR]),
-      .cur_req_ready   (rd_req_ready[LDM_RC_CUR]),
-      .cur_req_addr    (rd_req_addr[LDM_RC_CUR*32+:32]),
-      .cur_req_bytes   (rd_req_bytes[LDM_RC_CUR*9+:9]),
-      .cur_rsp_valid   (rd_rsp_valid[LDM_RC_CUR]),
-      .cur_rsp_ready   (rd_rsp_ready[LDM_RC_CUR]),
-      .cur_rsp_data    (rd_rsp_data[LDM_RC_CUR*BUS_W+:BUS_W]),
-      .cur_rsp_last    (rd_rsp_last[LDM_RC_CUR]),
-      .cur_rsp_err     (rd_rsp_err[LDM_RC_CUR]),
-      .snap_req_valid  (rd_req_valid[LDM_RC_SNAP]),
-      .snap_req_ready  (rd_req_ready[LDM_RC_SNAP]),
-      .snap_req_addr   (rd_req_addr[LDM_RC_SNAP*32+:32]),
-      .snap_req_bytes  (rd_req_bytes[LDM_RC_SNAP*9+:9]),
-      .snap_rsp_valid  (rd_rsp_valid[LDM_RC_SNAP]),
-      .snap_rsp_ready  (rd_rsp_ready[LDM_RC_SNAP]),
-      .snap_rsp_data   (rd_rsp_data[LDM_RC_SNAP*BUS_W+:BUS_W]),
-      .snap_rsp_last   (rd_rsp_last[LDM_RC_SNAP]),
-      .snap_rsp_err    (rd_rsp_err[LDM_RC_SNAP]),
-      .res_req_valid   (rd_req_valid[LDM_RC_RES]),
-      .res_req_ready   (rd_req_ready[LDM_RC_RES]),
-      .res_req_addr    (rd_req_addr[LDM_RC_RES*32+:32]),
-      .res_req_bytes   (rd_req_bytes[LDM_RC_RES*9+:9]),
-      .res_rsp_valid   (rd_rsp_valid[LDM_RC_RES]),
-      .res_rsp_ready   (rd_rsp_ready[LDM_RC_RES]),
-      .res_rsp_data    (rd_rsp_data[LDM_RC_RES*BUS_W+:BUS_W]),
-      .res_rsp_last    (rd_rsp_last[LDM_RC_RES]),
-      .res_rsp_err     (rd_rsp_err[LDM_RC_RES]),
-      .rout_req_valid  (wr_req_valid[LDM_WC_RES]),
-      .rout_req_ready  (wr_req_ready[LDM_WC_RES]),
-      .rout_req_addr   (wr_req_addr[LDM_WC_RES*32+:32]),
-      .rout_req_bytes  (wr_req_bytes[LDM_WC_RES*9+:9]),
-      .rout_req_item   (wr_req_item[LDM_WC_RES*24+:24]),
-      .rout_req_more   (wr_req_more[LDM_WC_RES]),
-      .rout_req_barrier(wr_req_barrier[LDM_WC_RES]),
-      .rout_dat_valid  (wr_dat_valid[LDM_WC_RES]),
-      .rout_dat_ready  (wr_dat_ready[LDM_WC_RES]),
-      .rout_dat_data   (wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W]),
-      .rout_dat_last   (wr_dat_last[LDM_WC_RES]),
-      .rout_ack_valid  (wr_ack_valid[LDM_WC_RES]),
-      .rout_ack_err    (wr_ack_err[LDM_WC_RES]),
-      .kv_valid        (kv_valid),
-      .kv_ready        (kv_ready),
-      .kv_end          (kv_end),
-      .kv_pass         (kv_pass),
-      .kv_last         (kv_last),
-      .kv_mask         (kv_mask),
-      .kv_index        (kv_index),
-      .kv_key          (kv_key),
-      .kv_acc          (kv_acc),
-      .tk_granted      (tk_granted),
-      .tk_final_known  (tk_final_known),
-      .tk_final        (tk_final),
-      .dfb_done        (dfb_done),
-      .dfb_fail        (dfb_fail),
-      .dfb_code        (dfb_code),
-      .dfb_item        (dfb_item),
-      .dfb_addr        (dfb_addr),
-      .dfb_client      (dfb_client),
-      .dfb_nan         (dfb_nan),
-      .dfb_busy        (dfb_busy),
-      .dfb_ram_sel     (dfb_ram_sel)
-  );
+  // The stream port runs on the pooling clock, which stays on while the
+  // port holds beats.
+  assign pool_busy = pool_unit_busy | vec_busy;
+  assign clk_vec   = clk_pool;
 
-  // TOP-K SELECTOR
-  ldm_topk #(
-      .BUS_BYTES(BUS_BYTES)
-  ) u_topk (
-      .clk           (clk_topk),
-      .rst_n         (rst_n),
-      .job_go        (job_go),
-      .job_op        (job_op),
-      .job_desc      (job_desc),
-      .job_tdesc     (job_tdesc),
-      .job_abort     (job_abort),
-      .job_stop      (job_stop),
-      .kv_valid      (kv_valid),
-      .kv_ready      (kv_ready),
-      .kv_end        (kv_end),
-      .kv_pass       (kv_pass),
-      .kv_last       (kv_last),
-      .kv_mask       (kv_mask),
-      .kv_index      (kv_index),
-      .kv_key        (kv_key),
-      .kv_acc        (kv_acc),
-      .tk_granted    (tk_granted),
-      .tk_final_known(tk_final_known),
-      .tk_final      (tk_final),
-      .se_valid      (se_valid),
-      .se_ready      (se_ready),
-      .se_index      (se_index),
-      .se_acc        (se_acc),
-      .se_end        (se_end),
-      .topk_done     (topk_done),
-      .topk_fail     (topk_fail),
-      .topk_code     (topk_code),
-      .topk_item     (topk_item),
-      .topk_addr     (topk_addr),
-      .topk_passes   (topk_passes),
-      .topk_busy     (topk_busy),
-      .topk_ram_sel  (topk_ram_sel)
-  );
+  // SELECTION UNITS
+  generate
+    if (SELECT_BUILT) begin : g_select
+      // DELTA AND FEEDBACK UNIT
+      ldm_dfb #(
+          .ELEM_FMT (ELEM_FMT),
+          .BUS_BYTES(BUS_BYTES)
+      ) u_dfb (
+          .clk             (clk_dfb),
+          .rst_n           (rst_n),
+          .job_go          (job_go),
+          .job_op          (job_op),
+          .job_desc        (job_desc),
+          .job_tdesc       (job_tdesc),
+          .job_abort       (job_abort),
+          .job_stop        (job_stop),
+          .cur_req_valid   (rd_req_valid[LDM_RC_CUR]),
+          .cur_req_ready   (rd_req_ready[LDM_RC_CUR]),
+          .cur_req_addr    (rd_req_addr[LDM_RC_CUR*32+:32]),
+          .cur_req_bytes   (rd_req_bytes[LDM_RC_CUR*9+:9]),
+          .cur_rsp_valid   (rd_rsp_valid[LDM_RC_CUR]),
+          .cur_rsp_ready   (rd_rsp_ready[LDM_RC_CUR]),
+          .cur_rsp_data    (rd_rsp_data[LDM_RC_CUR*BUS_W+:BUS_W]),
+          .cur_rsp_last    (rd_rsp_last[LDM_RC_CUR]),
+          .cur_rsp_err     (rd_rsp_err[LDM_RC_CUR]),
+          .snap_req_valid  (rd_req_valid[LDM_RC_SNAP]),
+          .snap_req_ready  (rd_req_ready[LDM_RC_SNAP]),
+          .snap_req_addr   (rd_req_addr[LDM_RC_SNAP*32+:32]),
+          .snap_req_bytes  (rd_req_bytes[LDM_RC_SNAP*9+:9]),
+          .snap_rsp_valid  (rd_rsp_valid[LDM_RC_SNAP]),
+          .snap_rsp_ready  (rd_rsp_ready[LDM_RC_SNAP]),
+          .snap_rsp_data   (rd_rsp_data[LDM_RC_SNAP*BUS_W+:BUS_W]),
+          .snap_rsp_last   (rd_rsp_last[LDM_RC_SNAP]),
+          .snap_rsp_err    (rd_rsp_err[LDM_RC_SNAP]),
+          .res_req_valid   (rd_req_valid[LDM_RC_RES]),
+          .res_req_ready   (rd_req_ready[LDM_RC_RES]),
+          .res_req_addr    (rd_req_addr[LDM_RC_RES*32+:32]),
+          .res_req_bytes   (rd_req_bytes[LDM_RC_RES*9+:9]),
+          .res_rsp_valid   (rd_rsp_valid[LDM_RC_RES]),
+          .res_rsp_ready   (rd_rsp_ready[LDM_RC_RES]),
+          .res_rsp_data    (rd_rsp_data[LDM_RC_RES*BUS_W+:BUS_W]),
+          .res_rsp_last    (rd_rsp_last[LDM_RC_RES]),
+          .res_rsp_err     (rd_rsp_err[LDM_RC_RES]),
+          .rout_req_valid  (wr_req_valid[LDM_WC_RES]),
+          .rout_req_ready  (wr_req_ready[LDM_WC_RES]),
+          .rout_req_addr   (wr_req_addr[LDM_WC_RES*32+:32]),
+          .rout_req_bytes  (wr_req_bytes[LDM_WC_RES*9+:9]),
+          .rout_req_item   (wr_req_item[LDM_WC_RES*24+:24]),
+          .rout_req_more   (wr_req_more[LDM_WC_RES]),
+          .rout_req_barrier(wr_req_barrier[LDM_WC_RES]),
+          .rout_dat_valid  (wr_dat_valid[LDM_WC_RES]),
+          .rout_dat_ready  (wr_dat_ready[LDM_WC_RES]),
+          .rout_dat_data   (wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W]),
+          .rout_dat_last   (wr_dat_last[LDM_WC_RES]),
+          .rout_ack_valid  (wr_ack_valid[LDM_WC_RES]),
+          .rout_ack_err    (wr_ack_err[LDM_WC_RES]),
+          .kv_valid        (kv_valid),
+          .kv_ready        (kv_ready),
+          .kv_end          (kv_end),
+          .kv_pass         (kv_pass),
+          .kv_last         (kv_last),
+          .kv_mask         (kv_mask),
+          .kv_index        (kv_index),
+          .kv_key          (kv_key),
+          .kv_acc          (kv_acc),
+          .tk_granted      (tk_granted),
+          .tk_final_known  (tk_final_known),
+          .tk_final        (tk_final),
+          .dfb_done        (dfb_done),
+          .dfb_fail        (dfb_fail),
+          .dfb_code        (dfb_code),
+          .dfb_item        (dfb_item),
+          .dfb_addr        (dfb_addr),
+          .dfb_client      (dfb_client),
+          .dfb_nan         (dfb_nan),
+          .dfb_busy        (dfb_busy),
+          .dfb_ram_sel     (dfb_ram_sel)
+      );
 
-  // QUANTIZER AND PACKETIZER
-  ldm_pkt #(
-      .ELEM_FMT (ELEM_FMT),
-      .BUS_BYTES(BUS_BYTES)
-  ) u_pkt (
-      .clk             (clk_pkt),
-      .rst_n           (rst_n),
-      .job_go          (job_go),
-      .job_op          (job_op),
-      .job_desc        (job_desc),
-      .job_tdesc       (job_tdesc),
-      .job_abort       (job_abort),
-      .job_stop        (job_stop),
-      .se_valid        (se_valid),
-      .se_ready        (se_ready),
-      .se_index        (se_index),
-      .se_acc          (se_acc),
-      .se_end          (se_end),
-      .pkt_req_valid   (wr_req_valid[LDM_WC_PKT]),
-      .pkt_req_ready   (wr_req_ready[LDM_WC_PKT]),
-      .pkt_req_addr    (wr_req_addr[LDM_WC_PKT*32+:32]),
-      .pkt_req_bytes   (wr_req_bytes[LDM_WC_PKT*9+:9]),
-      .pkt_req_item    (wr_req_item[LDM_WC_PKT*24+:24]),
-      .pkt_req_more    (wr_req_more[LDM_WC_PKT]),
-      .pkt_req_barrier (wr_req_barrier[LDM_WC_PKT]),
-      .pkt_dat_valid   (wr_dat_valid[LDM_WC_PKT]),
-      .pkt_dat_ready   (wr_dat_ready[LDM_WC_PKT]),
-      .pkt_dat_data    (wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]),
-      .pkt_dat_last    (wr_dat_last[LDM_WC_PKT]),
-      .pkt_ack_valid   (wr_ack_valid[LDM_WC_PKT]),
-      .pkt_ack_err     (wr_ack_err[LDM_WC_PKT]),
-      .upq_grant_valid (upq_grant_valid),
-      .pkt_grant_ready (pkt_grant_ready),
-      .upq_grant_addr  (upq_grant_addr),
-      .pkt_commit_valid(pkt_commit_valid),
-      .upq_commit_ready(upq_commit_ready),
-      .pkt_commit_end  (pkt_commit_end),
-      .upq_full        (upq_full),
-      .pkt_done        (pkt_done),
-      .pkt_fail        (pkt_fail),
-      .pkt_code        (pkt_code),
-      .pkt_item        (pkt_item),
-      .pkt_addr        (pkt_addr),
-      .pkt_busy        (pkt_busy),
-      .pkt_ram_sel     (pkt_ram_sel)
-  );
+      // TOP-K SELECTOR
+      ldm_topk #(
+          .BUS_BYTES(BUS_BYTES)
+      ) u_topk (
+          .clk           (clk_topk),
+          .rst_n         (rst_n),
+          .job_go        (job_go),
+          .job_op        (job_op),
+          .job_desc      (job_desc),
+          .job_tdesc     (job_tdesc),
+          .job_abort     (job_abort),
+          .job_stop      (job_stop),
+          .kv_valid      (kv_valid),
+          .kv_ready      (kv_ready),
+          .kv_end        (kv_end),
+          .kv_pass       (kv_pass),
+          .kv_last       (kv_last),
+          .kv_mask       (kv_mask),
+          .kv_index      (kv_index),
+          .kv_key        (kv_key),
+          .kv_acc        (kv_acc),
+          .tk_granted    (tk_granted),
+          .tk_final_known(tk_final_known),
+          .tk_final      (tk_final),
+          .se_valid      (se_valid),
+          .se_ready      (se_ready),
+          .se_index      (se_index),
+          .se_acc        (se_acc),
+          .se_end        (se_end),
+          .topk_done     (topk_done),
+          .topk_fail     (topk_fail),
+          .topk_code     (topk_code),
+          .topk_item     (topk_item),
+          .topk_addr     (topk_addr),
+          .topk_passes   (topk_passes),
+          .topk_busy     (topk_busy),
+          .topk_ram_sel  (topk_ram_sel)
+      );
 
-  // UPLOAD QUEUE
-  ldm_upq #(
-      .BUS_W(BUS_W)
-  ) u_upq (
-      .clk             (clk_upq),
-      .rst_n           (rst_n),
-      .job_go          (job_go),
-      .job_op          (job_op),
-      .job_desc        (job_desc),
-      .job_tdesc       (job_tdesc),
-      .job_abort       (job_abort),
-      .job_stop        (job_stop),
-      .cfg_upq_base    (cfg_upq_base),
-      .cfg_upq_slot    (cfg_upq_slot),
-      .cfg_upq_log     (cfg_upq_log),
-      .cfg_upq_cons    (cfg_upq_cons),
-      .cfg_upq_paddr   (cfg_upq_paddr),
-      .st_upq_prod     (st_upq_prod),
-      .upq_grant_valid (upq_grant_valid),
-      .pkt_grant_ready (pkt_grant_ready),
-      .upq_grant_addr  (upq_grant_addr),
-      .pkt_commit_valid(pkt_commit_valid),
-      .upq_commit_ready(upq_commit_ready),
-      .pkt_commit_end  (pkt_commit_end),
-      .upq_full        (upq_full),
-      .upq_req_valid   (wr_req_valid[LDM_WC_UPQ]),
-      .upq_req_ready   (wr_req_ready[LDM_WC_UPQ]),
-      .upq_req_addr    (wr_req_addr[LDM_WC_UPQ*32+:32]),
-      .upq_req_bytes   (wr_req_bytes[LDM_WC_UPQ*9+:9]),
-      .upq_req_item    (wr_req_item[LDM_WC_UPQ*24+:24]),
-      .upq_req_more    (wr_req_more[LDM_WC_UPQ]),
-      .upq_req_barrier (wr_req_barrier[LDM_WC_UPQ]),
-      .upq_dat_valid   (wr_dat_valid[LDM_WC_UPQ]),
-      .upq_dat_ready   (wr_dat_ready[LDM_WC_UPQ]),
-      .upq_dat_data    (wr_dat_data[LDM_WC_UPQ*BUS_W+:BUS_W]),
-      .upq_dat_last    (wr_dat_last[LDM_WC_UPQ]),
-      .upq_ack_valid   (wr_ack_valid[LDM_WC_UPQ]),
-      .upq_ack_err     (wr_ack_err[LDM_WC_UPQ]),
-      .upq_done        (upq_done),
-      .upq_fail        (upq_fail),
-      .upq_code        (upq_code),
-      .upq_item        (upq_item),
-      .upq_addr        (upq_addr),
-      .upq_count       (upq_count),
-      .upq_busy        (upq_busy)
-  );
+      // QUANTIZER AND PACKETIZER
+      ldm_pkt #(
+          .ELEM_FMT (ELEM_FMT),
+          .BUS_BYTES(BUS_BYTES)
+      ) u_pkt (
+          .clk             (clk_pkt),
+          .rst_n           (rst_n),
+          .job_go          (job_go),
+          .job_op          (job_op),
+          .job_desc        (job_desc),
+          .job_tdesc       (job_tdesc),
+          .job_abort       (job_abort),
+          .job_stop        (job_stop),
+          .se_valid        (se_valid),
+          .se_ready        (se_ready),
+          .se_index        (se_index),
+          .se_acc          (se_acc),
+          .se_end          (se_end),
+          .pkt_req_valid   (wr_req_valid[LDM_WC_PKT]),
+          .pkt_req_ready   (wr_req_ready[LDM_WC_PKT]),
+          .pkt_req_addr    (wr_req_addr[LDM_WC_PKT*32+:32]),
+          .pkt_req_bytes   (wr_req_bytes[LDM_WC_PKT*9+:9]),
+          .pkt_req_item    (wr_req_item[LDM_WC_PKT*24+:24]),
+          .pkt_req_more    (wr_req_more[LDM_WC_PKT]),
+          .pkt_req_barrier (wr_req_barrier[LDM_WC_PKT]),
+          .pkt_dat_valid   (wr_dat_valid[LDM_WC_PKT]),
+          .pkt_dat_ready   (wr_dat_ready[LDM_WC_PKT]),
+          .pkt_dat_data    (wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]),
+          .pkt_dat_last    (wr_dat_last[LDM_WC_PKT]),
+          .pkt_ack_valid   (wr_ack_valid[LDM_WC_PKT]),
+          .pkt_ack_err     (wr_ack_err[LDM_WC_PKT]),
+          .upq_grant_valid (upq_grant_valid),
+          .pkt_grant_ready (pkt_grant_ready),
+          .upq_grant_addr  (upq_grant_addr),
+          .pkt_commit_valid(pkt_commit_valid),
+          .upq_commit_ready(upq_commit_ready),
+          .pkt_commit_end  (pkt_commit_end),
+          .upq_full        (upq_full),
+          .pkt_done        (pkt_done),
+          .pkt_fail        (pkt_fail),
+          .pkt_code        (pkt_code),
+          .pkt_item        (pkt_item),
+          .pkt_addr        (pkt_addr),
+          .pkt_busy        (pkt_busy),
+          .pkt_ram_sel     (pkt_ram_sel)
+      );
+
+      // UPLOAD QUEUE
+      ldm_upq #(
+          .BUS_W(BUS_W)
+      ) u_upq (
+          .clk             (clk_upq),
+          .rst_n           (rst_n),
+          .job_go          (job_go),
+          .job_op          (job_op),
+          .job_desc        (job_desc),
+          .job_tdesc       (job_tdesc),
+          .job_abort       (job_abort),
+          .job_stop        (job_stop),
+          .cfg_upq_base    (cfg_upq_base),
+          .cfg_upq_slot    (cfg_upq_slot),
+          .cfg_upq_log     (cfg_upq_log),
+          .cfg_upq_cons    (cfg_upq_cons),
+          .cfg_upq_paddr   (cfg_upq_paddr),
+          .st_upq_prod     (st_upq_prod),
+          .upq_grant_valid (upq_grant_valid),
+          .pkt_grant_ready (pkt_grant_ready),
+          .upq_grant_addr  (upq_grant_addr),
+          .pkt_commit_valid(pkt_commit_valid),
+          .upq_commit_ready(upq_commit_ready),
+          .pkt_commit_end  (pkt_commit_end),
+          .upq_full        (upq_full),
+          .upq_req_valid   (wr_req_valid[LDM_WC_UPQ]),
+          .upq_req_ready   (wr_req_ready[LDM_WC_UPQ]),
+          .upq_req_addr    (wr_req_addr[LDM_WC_UPQ*32+:32]),
+          .upq_req_bytes   (wr_req_bytes[LDM_WC_UPQ*9+:9]),
+          .upq_req_item    (wr_req_item[LDM_WC_UPQ*24+:24]),
+          .upq_req_more    (wr_req_more[LDM_WC_UPQ]),
+          .upq_req_barrier (wr_req_barrier[LDM_WC_UPQ]),
+          .upq_dat_valid   (wr_dat_valid[LDM_WC_UPQ]),
+          .upq_dat_ready   (wr_dat_ready[LDM_WC_UPQ]),
+          .upq_dat_data    (wr_dat_data[LDM_WC_UPQ*BUS_W+:BUS_W]),
+          .upq_dat_last    (wr_dat_last[LDM_WC_UPQ]),
+          .upq_ack_valid   (wr_ack_valid[LDM_WC_UPQ]),
+          .upq_ack_err     (wr_ack_err[LDM_WC_UPQ]),
+          .upq_done        (upq_done),
+          .upq_fail        (upq_fail),
+          .upq_code        (upq_code),
+          .upq_item        (upq_item),
+          .upq_addr        (upq_addr),
+          .upq_count       (upq_count),
+          .upq_busy        (upq_busy)
+      );
+    end else begin : g_no_select
+      assign rd_req_valid[LDM_RC_CUR]             = 1'b0;
+      assign rd_req_addr[LDM_RC_CUR*32+:32]       = 32'd0;
+      assign rd_req_bytes[LDM_RC_CUR*9+:9]        = 9'd0;
+      assign rd_rsp_ready[LDM_RC_CUR]             = 1'b0;
+      assign rd_req_valid[LDM_RC_SNAP]            = 1'b0;
+      assign rd_req_addr[LDM_RC_SNAP*32+:32]      = 32'd0;
+      assign rd_req_bytes[LDM_RC_SNAP*9+:9]       = 9'd0;
+      assign rd_rsp_ready[LDM_RC_SNAP]            = 1'b0;
+      assign rd_req_valid[LDM_RC_RES]             = 1'b0;
+      assign rd_req_addr[LDM_RC_RES*32+:32]       = 32'd0;
+      assign rd_req_bytes[LDM_RC_RES*9+:9]        = 9'd0;
+      assign rd_rsp_ready[LDM_RC_RES]             = 1'b0;
+      assign wr_req_valid[LDM_WC_RES]             = 1'b0;
+      assign wr_req_addr[LDM_WC_RES*32+:32]       = 32'd0;
+      assign wr_req_bytes[LDM_WC_RES*9+:9]        = 9'd0;
+      assign wr_req_item[LDM_WC_RES*24+:24]       = 24'd0;
+      assign wr_req_more[LDM_WC_RES]              = 1'b0;
+      assign wr_req_barrier[LDM_WC_RES]           = 1'b0;
+      assign wr_dat_valid[LDM_WC_RES]             = 1'b0;
+      assign wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W] = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_RES]              = 1'b0;
+      assign wr_req_valid[LDM_WC_PKT]             = 1'b0;
+      assign wr_req_addr[LDM_WC_PKT*32+:32]       = 32'd0;
+      assign wr_req_bytes[LDM_WC_PKT*9+:9]        = 9'd0;
+      assign wr_req_item[LDM_WC_PKT*24+:24]       = 24'd0;
+      assign wr_req_more[LDM_WC_PKT]              = 1'b0;
+      assign wr_req_barrier[LDM_WC_PKT]           = 1'b0;
+      assign wr_dat_valid[LDM_WC_PKT]             = 1'b0;
+      assign wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W] = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_PKT]              = 1'b0;
+      assign wr_req_valid[LDM_WC_UPQ]             = 1'b0;
+      assign wr_req_addr[LDM_WC_UPQ*32+:32]       = 32'd0;
+      assign wr_req_bytes[LDM_WC_UPQ*9+:9]        = 9'd0;
+      assign wr_req_item[LDM_WC_UPQ*24+:24]       = 24'd0;
+      assign wr_req_more[LDM_WC_UPQ]              = 1'b0;
+      assign wr_req_barrier[LDM_WC_UPQ]           = 1'b0;
+      assign wr_dat_valid[LDM_WC_UPQ]             = 1'b0;
+      assign wr_dat_data[LDM_WC_UPQ*BUS_W+:BUS_W] = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_UPQ]              = 1'b0;
+      assign kv_valid                             = 1'b0;
+      assign kv_ready                             = 1'b0;
+      assign kv_end                               = 1'b0;
+      assign kv_pass                              = 3'd0;
+      assign kv_last                              = 1'b0;
+      assign kv_mask                              = {KEY_LANES{1'b0}};
+      assign kv_index                             = 21'd0;
+      assign kv_key                               = {(KEY_LANES * 32) {1'b0}};
+      assign kv_acc                               = {(KEY_LANES * 32) {1'b0}};
+      assign tk_granted                           = 3'd0;
+      assign tk_final_known                       = 1'b0;
+      assign tk_final                             = 3'd0;
+      assign se_valid                             = 1'b0;
+      assign se_ready                             = 1'b0;
+      assign se_index                             = 21'd0;
+      assign se_acc                               = 32'd0;
+      assign se_end                               = 1'b0;
+      assign upq_grant_valid                      = 1'b0;
+      assign pkt_grant_ready                      = 1'b0;
+      assign upq_grant_addr                       = 32'd0;
+      assign pkt_commit_valid                     = 1'b0;
+      assign upq_commit_ready                     = 1'b0;
+      assign pkt_commit_end                       = 1'b0;
+      assign upq_full                             = 1'b0;
+      assign st_upq_prod                          = 16'd0;
+      assign dfb_done                             = 1'b0;
+      assign dfb_fail                             = 1'b0;
+      assign dfb_code                             = LDM_ST_OK;
+      assign dfb_item                             = 24'd0;
+      assign dfb_addr                             = 32'd0;
+      assign dfb_client                           = 4'd0;
+      assign dfb_nan                              = 21'd0;
+      assign dfb_busy                             = 1'b0;
+      assign dfb_ram_sel                          = 1'b0;
+      assign topk_done                            = 1'b0;
+      assign topk_fail                            = 1'b0;
+      assign topk_code                            = LDM_ST_OK;
+      assign topk_item                            = 24'd0;
+      assign topk_addr                            = 32'd0;
+      assign topk_passes                          = 3'd0;
+      assign topk_busy                            = 1'b0;
+      assign topk_ram_sel                         = 1'b0;
+      assign pkt_done                             = 1'b0;
+      assign pkt_fail                             = 1'b0;
+      assign pkt_code                             = LDM_ST_OK;
+      assign pkt_item                             = 24'd0;
+      assign pkt_addr                             = 32'd0;
+      assign pkt_busy                             = 1'b0;
+      assign pkt_ram_sel                          = 1'b0;
+      assign upq_done                             = 1'b0;
+      assign upq_fail                             = 1'b0;
+      assign upq_code                             = LDM_ST_OK;
+      assign upq_item                             = 24'd0;
+      assign upq_addr                             = 32'd0;
+      assign upq_count                            = 16'd0;
+      assign upq_busy                             = 1'b0;
+
+      // The upload ring registers have no reader, because no SELECT_PACK starts.
+      wire unused_upload = &{
+        1'b0,
+        cfg_upq_base,
+        cfg_upq_log,
+        cfg_upq_cons,
+        cfg_upq_paddr,
+        kv_valid,
+        kv_ready,
+        kv_end,
+        kv_pass,
+        kv_last,
+        kv_mask,
+        kv_index,
+        kv_key,
+        kv_acc,
+        tk_granted,
+        tk_final_known,
+        tk_final,
+        se_valid,
+        se_ready,
+        se_index,
+        se_acc,
+        se_end,
+        upq_grant_valid,
+        pkt_grant_ready,
+        upq_grant_addr,
+        pkt_commit_valid,
+        upq_commit_ready,
+        pkt_commit_end,
+        upq_full,
+        clk_dfb,
+        clk_topk,
+        clk_pkt,
+        clk_upq
+      };
+    end
+  endgenerate
 
   // READ ENGINE
   ldm_gather #(

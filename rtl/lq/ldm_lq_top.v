@@ -115,6 +115,7 @@ module ldm_lq_top (
   );
 
   // ENGINE CORE
+  // LQ writes pooled vectors to memory, so the stream port is left open.
   ldm_core #(
       .ELEM_FMT   (0),
       .LANES      (2),
@@ -159,6 +160,16 @@ module ldm_lq_top (
       .mem_b_err   (mem_b_err),
       .bus_busy    (bus_busy),
       .clk_bus     (clk_bus),
+      .vec_valid   (),
+      .vec_ready   (1'b0),
+      .vec_data    (),
+      .vec_last    (),
+      .vec_bag     (),
+      .vec_dim     (),
+      .vec_cut     (),
+      .vec_busy    (1'b0),
+      .vec_owed    (1'b0),
+      .clk_vec     (),
       .irq_done    (irq_done),
       .irq_error   (irq_error),
       .qreq_n      (QREQn),
