@@ -4,8 +4,9 @@ Microarchitecture
 Loudi-EMB is one synchronous block on one clock (``clk``) with one active-low
 asynchronous reset. The build-independent core ``ldm_core`` holds every unit.
 The LQ top level ``ldm_lq_top`` adds the reset synchronizer, the APB slave
-and the AHB-Lite master. The LB top level ``ldm_lb_top`` will add the AXI4-Lite
-slave, the AXI4 master and the two AXI4-Stream adapters around the same core.
+and the AHB-Lite master. The LB top level ``ldm_lb_top`` adds the AXI4-Lite
+slave, the AXI4 master and the pooled-vector stream adapter around the same
+core.
 
 The core takes four parameters:
 
@@ -17,6 +18,13 @@ Parameter       Meaning                  LQ        LB
 ``BUS_BYTES``   memory port data width   4         8
 ``BURST_BOUND`` burst boundary in bytes  1024      4096
 =============== ======================== ========= =========
+
+The core derives from ``ELEM_FMT`` the set of jobs the build runs, one bit
+per opcode, and passes it to the command processor. LB runs GATHER and FENCE
+for now, so the core leaves out the accumulator, the optimizer and the
+selection units (``g_train`` and ``g_select`` generate blocks) and ties their
+channels idle. The command processor ends the other jobs with UNSUPPORTED
+after their table descriptor has been read.
 
 Shared constants sit in ``rtl/include``: ``ldm_defs.vh`` (opcodes, status
 codes, client numbers, channel widths), ``ldm_desc.vh`` (descriptor word and
@@ -296,13 +304,59 @@ gate is open for exactly those cycles.
 LB streams
 ----------
 
-``ldm_axis_out`` packs four binary32 elements per 128-bit beat, drives TKEEP
-for the last beat and TUSER with the bag number, and sets INVALID on the last
-beat of a vector that a failure cut short. ``ldm_axis_in`` holds two bags of
-gradient, checks TLAST against ``ceil(dim / 4)`` and hands whole bags to the
-accumulator. A failed BACKWARD never waits for gradient beats. It ends at once
-and sets STATUS.FLUSH, and the adapter then drops beats until software clears
-the flag, so a stalled accelerator cannot hold an abort.
+In LB the pooling unit reads each finished bag out of its four lanes one
+beat at a time, all lanes at one address, so a beat holds elements 4a to
+4a + 3. ``ldm_pool_vec`` multiplies by RB[n] for the mean (four
+``ldm_fp32_mul``, or a delay line of the same length for the other modes),
+zeroes the elements past dim and queues the beat with its bag number and
+last flag in an 8-entry queue. The lane pipeline is longer than in LQ, so a
+bag's record follows its last element for ``LDM_POOL_BF16_LAT`` + 1 cycles
+before the read-out may take it, and rows of 8 elements get one idle cycle
+after each row at the intake.
+
+``ldm_axis_out`` sits in the top level on the pooling clock. It has an
+output register and one skid register, so the core sees a ready from a flop
+and the receiver's TREADY reaches no core logic. It counts the beats of the
+open packet, drives TKEEP from dim and zeroes the bytes it drops. The core's
+port has these signals:
+
+============== ========= ===================================================
+Signal         Direction Meaning
+============== ========= ===================================================
+``vec_valid``  core out  a beat, four binary32 elements, with ``vec_last``
+                         and ``vec_bag``
+``vec_ready``  core in   the port takes the beat
+``vec_dim``    core out  dim of the running or last GATHER
+``vec_cut``    core out  a failed or aborted GATHER has ended
+``vec_busy``   core in   the port holds a beat or owes one, which keeps the
+                         pooling clock on and the Q-channel denying
+``vec_owed``   core in   a cut packet is not yet delivered
+``clk_vec``    core out  the pooling unit's gated clock
+============== ========= ===================================================
+
+A successful GATHER ends when the read-out is idle, its queue is empty and
+the port holds nothing. A GATHER that has failed or is being aborted
+(``job_abort``, the command processor's ``job_failed`` or the unit's own
+stop) keeps sending until the port first refuses a beat. From then on the
+read-out drops every finished bag and gives its buffer back, so the intake
+can finish without the receiver. The unit then ends without waiting for the
+queue or the port, clears the queue and pulses ``vec_cut``. COUNT counts the
+packets whose last beat reached the port, because the port delivers every
+beat it holds. On ``vec_cut`` the port finishes an open packet with zero data
+and INVALID on its last beat, and ``vec_owed`` makes the command processor
+fail the next GATHER with STREAM_ERROR until that packet has gone.
+
+The adapter cannot withdraw a beat once TVALID is high, as AXI4-Stream
+requires, so the cut packet is the one whose first beats had reached the
+port, and a packet whose last beat had reached it is delivered whole and
+counted.
+
+``ldm_axis_in`` is not built yet, and ``S_AXIS_TREADY`` is tied low in the
+LB top level. It will hold two bags of gradient, check TLAST against
+``ceil(dim / 4)`` and hand whole bags to the accumulator. A failed BACKWARD
+never waits for gradient beats. It ends at once and sets STATUS.FLUSH, and
+the adapter then drops beats until software clears the flag, so a stalled
+accelerator cannot hold an abort.
 
 Errors and abort
 ----------------

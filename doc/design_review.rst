@@ -251,3 +251,16 @@ Second review
        after the resume (Loudi-EMB interface specification, Command ring).
      - Top-level ``ring_prefetch_rewrite`` (a pending entry rewritten while the
        ring is halted).
+   * - S7
+     - An LB GATHER is aborted while the receiver has stopped taking beats.
+       The job waited for the rest of its packets, so only a reset ended
+       it, and the receiver could not tell a packet cut by the abort.
+     - high
+     - A failed or aborted GATHER ends without waiting for the stream.
+       COUNT covers the packets that reached the port whole, the port
+       completes a started packet with INVALID on its last beat, and a
+       GATHER that starts while that packet is owed fails with
+       STREAM_ERROR (Loudi-EMB interface specification, Pooled-vector
+       stream).
+     - LB abort and index error with a stalled receiver, then a GATHER
+       behind the owed packet: not yet written.

@@ -304,7 +304,7 @@ Code Name             Meaning
 0x08 WRITE_ERROR      a bus error on a write
 0x09 ABORTED          ended by CTRL.ABORT
 0x0A FENCE_TIMEOUT    the FENCE word did not match within LIMIT reads
-0x0B STREAM_ERROR     a malformed gradient stream packet (LB)
+0x0B STREAM_ERROR     a malformed gradient packet, or a stream port not ready for the job (LB)
 0x0C UNSUPPORTED      this build does not implement the job
 ==== ================ =========================================================
 
@@ -394,6 +394,10 @@ Checks:
 - START above B, non-zero START[20:16] or a non-zero BAGS[31:16] give BAD_FIELD.
 - OFFSETS or INDICES not 4-byte aligned, WEIGHTS not 2-byte aligned with POOL
   2, or POOLED not 4-byte aligned (LQ) give BAD_FIELD.
+- In LB, a GATHER that starts while the pooled-vector port still owes the
+  rest of a cut packet (see Pooled-vector stream) fails with STREAM_ERROR,
+  ITEM zero and ERR_TAG[31:24] zero, and reads nothing but its descriptor and
+  table descriptor. This is its last check, after BAD_TABLE.
 - A bag with n above 32 fails the job with BAG_TOO_LONG, ITEM = *b*.
 - An index not below ROWS fails the job with INDEX_RANGE, ITEM = *j*, the
   lowest such position of the bag.
@@ -456,6 +460,14 @@ written. After an abort they are untouched. An abort takes effect at a bag
 boundary: bags already released to the row fetch are completed, and COUNT
 names the first bag that was not. An abort that arrives after the last bag
 was released has no effect, and the job completes with OK.
+
+In LB the pooled vectors go to the stream, and a failed or aborted GATHER
+does not wait for the receiver (see Pooled-vector stream). COUNT is then the
+first bag whose packet had not reached the port whole when the job ended, so
+it can be lower than the rules above give. An abort that arrives after the
+last bag was released still ends the job without waiting, and the job
+completes with OK only if every packet had reached the port by then
+(COUNT = B). Otherwise it fails with ABORTED.
 
 A bus error on the bag list is charged to the first bag that uses a word of
 the failing burst. Offset word *k* is first used by bag *k* - 1, or by bag
@@ -571,6 +583,11 @@ While the logic is in reset, ``S_AXIL_AWREADY``, ``S_AXIL_WREADY``,
 ``S_AXIL_ARREADY``, ``M_AXI_RREADY``, ``M_AXI_BREADY`` and ``S_AXIS_TREADY``
 are low, and so is every valid output.
 
+The LB build runs GATHER and FENCE. BACKWARD, UPDATE and SELECT_PACK are not
+built in LB yet: they pass the control word's checks, have their table
+descriptor read and then end with UNSUPPORTED. No job takes gradients, so
+``S_AXIS_TREADY`` stays low and STATUS.FLUSH stays zero.
+
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
@@ -615,14 +632,30 @@ TUSER[16]     INVALID: low on every beat except the last beat of a vector
 ============= =================================================================
 
 A packet always has ``ceil(dim / 4)`` beats. The engine may leave idle cycles
-between beats. When GATHER fails, the stream carries a valid vector for each
-bag from START to COUNT - 1 and then at most one more packet, for bag COUNT,
-with INVALID set and unspecified data. An abort never makes a vector invalid,
-because it takes effect at a bag boundary.
+between beats. A successful GATHER ends only after the receiver has taken
+every packet of the job.
 
-A job ends only after the stream has taken every packet that the job started,
-because AXI4-Stream cannot end a packet early. A receiver that stops taking
-beats therefore holds the job, and only a reset recovers from that.
+A GATHER that fails or is aborted does not wait for the receiver. Its bags
+are processed as for any failure or abort, but once the job has nothing else
+to do it ends, whether or not the receiver takes beats. What the stream then
+carries is this:
+
+- A valid and exact packet for every bag from START to COUNT - 1. The port
+  holds up to two beats ahead of the receiver, so the receiver may take the
+  end of the last of these packets after the status block has been written.
+- Then at most one more packet, for bag COUNT, whose first beats had reached
+  the port when the job ended. The port completes it on its own
+  as soon as the receiver takes beats again, with unspecified data and
+  INVALID set on its last beat. The packet keeps ``ceil(dim / 4)`` beats,
+  TKEEP as above, TLAST on its last beat and the bag number in TUSER[15:0].
+- Nothing else of the job. Every other vector is dropped.
+
+An abort or a failure while the receiver keeps taking beats can therefore
+cut a vector too. The only promise is that the packets of bags START to
+COUNT - 1 are exact. While the port still owes the rest of a cut packet, an
+LB GATHER fails with STREAM_ERROR (see GATHER, Checks). The next GATHER after
+the packet has been completed runs normally. Other jobs are not held back by
+the owed packet.
 
 Gradient stream
 ~~~~~~~~~~~~~~~
@@ -1070,8 +1103,9 @@ Quiescence
 The chip's power controller uses the AMBA Q-channel. ``QREQn`` passes a
 two-flop synchronizer. The engine is busy when any of these holds: a job is
 running, CMD_CONS differs from CMD_PROD, a burst is outstanding on the bus,
-the slot buffer holds gradients, the ring is halted, or an enabled interrupt
-status bit is set. ``QACTIVE`` is high exactly while the engine is busy.
+the pooled-vector port holds a beat (LB), the slot buffer holds gradients,
+the ring is halted, or an enabled interrupt status bit is set. ``QACTIVE`` is
+high exactly while the engine is busy.
 
 When ``QREQn`` falls the engine answers once: with ``QDENY`` high if it is
 busy, or with ``QACCEPTn`` low if it is not. A denial holds ``QDENY`` until
