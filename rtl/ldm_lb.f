@@ -46,3 +46,4 @@ rtl/lb/ldm_axi_mst.v
 rtl/lb/ldm_axil_slv.v
 rtl/lb/ldm_axis_out.v
 rtl/lb/ldm_lb_top.v
+rtl/lb/ldm_skid_buffer.v

@@ -1,0 +1,18 @@
+// Bound assertion checkers for the LB build
+dv/checkers/ldm_axi_mst_chk.sv
+dv/checkers/ldm_axil_slv_chk.sv
+dv/checkers/ldm_axis_out_chk.sv
+dv/checkers/ldm_cmd_chk.sv
+dv/checkers/ldm_fp32_add_chk.sv
+dv/checkers/ldm_fp32_mul_chk.sv
+dv/checkers/ldm_gather_chk.sv
+dv/checkers/ldm_idx_chk.sv
+dv/checkers/ldm_idx_dedup_chk.sv
+dv/checkers/ldm_idx_fifo_chk.sv
+dv/checkers/ldm_pool_chk.sv
+dv/checkers/ldm_pool_lane_bf16_chk.sv
+dv/checkers/ldm_pool_vec_chk.sv
+dv/checkers/ldm_pwr_chk.sv
+dv/checkers/ldm_regs_chk.sv
+dv/checkers/ldm_skid_buffer_chk.sv
+dv/checkers/ldm_wr_chk.sv
