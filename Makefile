@@ -10,6 +10,11 @@ LQ_SYN_F   := rtl/ldm_lq_syn.f
 CHECKERS_F := dv/checkers/checkers.f
 INCLUDE    := rtl/include
 
+LB_TOP        := ldm_lb_top
+LB_RTL_F      := rtl/ldm_lb.f
+LB_SYN_F      := rtl/ldm_lb_syn.f
+LB_CHECKERS_F := dv/checkers/checkers_lb.f
+
 # LINT WAIVERS
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.args
@@ -27,8 +32,8 @@ SDC := syn/ldm_lq.sdc
 all: lint elab test
 
 help:
-	@echo "make lint     Verilator -Wall and slang on the LQ build and the binary32 units, with checkers"
-	@echo "make elab     design-rule elaboration (latches, loops, drivers)"
+	@echo "make lint     Verilator -Wall and slang on the LQ and LB builds and the binary32 units, with checkers"
+	@echo "make elab     design-rule elaboration of both builds (latches, loops, drivers)"
 	@echo "make test     unit and top-level tests"
 	@echo "make pydeps   Python packages of the tests, under $(BUILD)/pydeps"
 	@echo "make model    Murphi protocol models (not in CI)"
@@ -50,10 +55,14 @@ lint: lint-verilator lint-slang lint-fp32
 lint-verilator: $(VERILATOR_WAIVERS)
 	$(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $(LQ_TOP) \
 	  $(VERILATOR_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
+	$(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $(LB_TOP) \
+	  $(VERILATOR_WAIVERS) -f $(LB_RTL_F) -f $(LB_CHECKERS_F)
 
 lint-slang: $(SLANG_WAIVERS)
 	$(SLANG) --top $(LQ_TOP) -I $(INCLUDE) -Wextra -Werror \
 	  -f $(SLANG_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
+	$(SLANG) --top $(LB_TOP) -I $(INCLUDE) -Wextra -Werror \
+	  -f $(SLANG_WAIVERS) -f $(LB_RTL_F) -f $(LB_CHECKERS_F)
 
 # PYTHON PACKAGES
 # Pinned in dv/requirements.txt and installed under the build tree with no
