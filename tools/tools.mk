@@ -23,8 +23,9 @@ ELAB_DIR := $(BUILD)/elab
 
 .PHONY: elab synth
 elab:
-	@mkdir -p $(ELAB_DIR)
+	@mkdir -p $(ELAB_DIR) $(ELAB_DIR)/lb
 	tools/elab.sh $(ELAB_DIR) $(LQ_TOP) $(LQ_RTL_F)
+	tools/elab.sh $(ELAB_DIR)/lb $(LB_TOP) $(LB_RTL_F)
 
 # SYNTHESIS
 # PDK_ROOT comes from the environment and holds the ihp-sg13g2 PDK.
