@@ -25,7 +25,8 @@ TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk d
 # PROTOCOL MODELS
 MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
 
-SDC := syn/ldm_lq.sdc
+SDC    := syn/ldm_lq.sdc
+LB_SDC := syn/ldm_lb.sdc
 
 .PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls mutants coverage formal clean
 
@@ -38,6 +39,7 @@ help:
 	@echo "make pydeps   Python packages of the tests, under $(BUILD)/pydeps"
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
+	@echo "make synth-lb synthesis of $(LB_TOP) with timing report (not in CI)"
 	@echo "make synth-fp32  synthesis of each binary32 unit and the LB pooling lane alone (not in CI)"
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
