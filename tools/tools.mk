@@ -37,6 +37,15 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	tools/synth.sh $(SYNTH_DIR) $(LQ_TOP) $(LQ_SYN_F) $(SDC) $(SG13G2)
 
+# SYNTHESIS OF THE LB BUILD
+LB_SYNTH_DIR := $(BUILD)/synth_lb
+
+.PHONY: synth-lb
+synth-lb:
+	@test -n "$(PDK_ROOT)" || { echo "synth-lb: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(LB_SYNTH_DIR)
+	tools/synth.sh $(LB_SYNTH_DIR) $(LB_TOP) $(LB_SYN_F) $(LB_SDC) $(SG13G2)
+
 # SYNTHESIS OF THE BINARY32 UNITS
 # Each unit, and the LB pooling lane built on them, alone at the slow corner.
 # The target fails on a missing report or a negative worst slack.
