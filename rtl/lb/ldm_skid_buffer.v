@@ -46,8 +46,10 @@ module ldm_skid_buffer #(
   end
 
   // SPARE ENTRY
+  // Loaded on every push, so its enable does not wait for out_ready. The copy
+  // only counts when the output entry cannot take the beat.
   always @(posedge clk) begin
-    if (push && !load) spare_data <= in_data;
+    if (push) spare_data <= in_data;
   end
 
 endmodule
