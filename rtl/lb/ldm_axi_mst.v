@@ -101,11 +101,8 @@ module ldm_axi_mst (
   localparam integer RD_OUT_W = 4;
   localparam integer WR_OUT_W = 7;
 
-  wire [ADDR_REC-1:0] ar_rec;
-  wire [ADDR_REC-1:0] aw_rec;
-  wire [   W_REC-1:0] w_rec;
-  wire [   R_REC-1:0] r_rec;
-  wire [   B_REC-1:0] b_rec;
+  wire [   LEN_W-1:0] ar_len;
+  wire [   LEN_W-1:0] aw_len;
 
   reg  [RD_OUT_W-1:0] rd_out_q;
   reg  [WR_OUT_W-1:0] wr_out_q;
@@ -126,12 +123,10 @@ module ldm_axi_mst (
       .in_data  ({mem_ar_id, mem_ar_addr, mem_ar_len}),
       .out_valid(m_axi_arvalid),
       .out_ready(m_axi_arready),
-      .out_data (ar_rec)
+      .out_data ({m_axi_arid, m_axi_araddr, ar_len})
   );
 
-  assign m_axi_arid    = ar_rec[38:36];
-  assign m_axi_araddr  = ar_rec[35:4];
-  assign m_axi_arlen   = {4'd0, ar_rec[3:0]};
+  assign m_axi_arlen   = {4'd0, ar_len};
   assign m_axi_arsize  = SIZE_8_BYTES;
   assign m_axi_arburst = BURST_INCR;
   assign m_axi_arlock  = 1'b0;
@@ -149,13 +144,8 @@ module ldm_axi_mst (
       .in_data  ({m_axi_rid, m_axi_rresp != RESP_OKAY, m_axi_rlast, m_axi_rdata}),
       .out_valid(mem_r_valid),
       .out_ready(mem_r_ready),
-      .out_data (r_rec)
+      .out_data ({mem_r_id, mem_r_err, mem_r_last, mem_r_data})
   );
-
-  assign mem_r_id   = r_rec[68:66];
-  assign mem_r_err  = r_rec[65];
-  assign mem_r_last = r_rec[64];
-  assign mem_r_data = r_rec[63:0];
 
   // WRITE ADDRESS
   ldm_skid_buffer #(
@@ -168,12 +158,10 @@ module ldm_axi_mst (
       .in_data  ({mem_aw_id, mem_aw_addr, mem_aw_len}),
       .out_valid(m_axi_awvalid),
       .out_ready(m_axi_awready),
-      .out_data (aw_rec)
+      .out_data ({m_axi_awid, m_axi_awaddr, aw_len})
   );
 
-  assign m_axi_awid    = aw_rec[38:36];
-  assign m_axi_awaddr  = aw_rec[35:4];
-  assign m_axi_awlen   = {4'd0, aw_rec[3:0]};
+  assign m_axi_awlen   = {4'd0, aw_len};
   assign m_axi_awsize  = SIZE_8_BYTES;
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awlock  = 1'b0;
@@ -193,12 +181,8 @@ module ldm_axi_mst (
       .in_data  ({mem_w_last, mem_w_strb, mem_w_data}),
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
-      .out_data (w_rec)
+      .out_data ({m_axi_wlast, m_axi_wstrb, m_axi_wdata})
   );
-
-  assign m_axi_wlast = w_rec[72];
-  assign m_axi_wstrb = w_rec[71:64];
-  assign m_axi_wdata = w_rec[63:0];
 
   // WRITE RESPONSE
   ldm_skid_buffer #(
@@ -211,11 +195,8 @@ module ldm_axi_mst (
       .in_data  ({m_axi_bid, m_axi_bresp != RESP_OKAY}),
       .out_valid(mem_b_valid),
       .out_ready(mem_b_ready),
-      .out_data (b_rec)
+      .out_data ({mem_b_id, mem_b_err})
   );
-
-  assign mem_b_id  = b_rec[3:1];
-  assign mem_b_err = b_rec[0];
 
   // OUTSTANDING COUNTS
   always @(posedge clk or negedge rst_n) begin
