@@ -372,7 +372,9 @@ module ldm_cmd #(
   wire status_err_now = wc_ack_valid && wc_ack_err;
   wire ack_end = status_acked || wc_ack_valid;
 
-  assign job_failed = res_fail && (state == J_RUN);
+  // The index fetcher's failure only reaches the report at its done, which
+  // waits for the pooling unit to take the bags before it.
+  assign job_failed = (res_fail || idx_fail) && (state == J_RUN);
 
   // STATUS BLOCK
   wire [31:0] status_word = {1'b1, 19'd0, cur_op, res_code};
