@@ -650,8 +650,11 @@ carries is this:
   TKEEP as above, TLAST on its last beat and the bag number in TUSER[15:0].
 - Nothing else of the job. Every other vector is dropped.
 
-An abort or a failure while the receiver keeps taking beats can therefore
-cut a vector too. The only promise is that the packets of bags START to
+A failure is found only when the job reaches the failing bag or request,
+and reaching it can need the receiver to take the packets before it. A
+receiver that stops taking beats therefore holds a GATHER that has not yet
+failed, and CTRL.ABORT ends such a job. An abort or a failure while the
+receiver keeps taking beats can cut a vector too. The only promise is that the packets of bags START to
 COUNT - 1 are exact. While the port still owes the rest of a cut packet, an
 LB GATHER fails with STREAM_ERROR (see GATHER, Checks). The next GATHER after
 the packet has been completed runs normally. Other jobs are not held back by
