@@ -61,7 +61,7 @@ module ldm_pool #(
     output wire                vec_last,
     output wire [        15:0] vec_bag,
     output wire [         7:0] vec_dim,
-    output reg                 vec_cut,    // a failed job ended, complete any open packet
+    output wire                vec_cut,    // a failed job ended, complete any open packet
     input  wire                vec_busy,   // the port holds beats
 
     // REPORT
@@ -381,13 +381,9 @@ module ldm_pool #(
       assign vec_data        = {(LANES * 32) {1'b0}};
       assign vec_last        = 1'b0;
       assign vec_bag         = 16'd0;
+      assign vec_cut         = 1'b0;
 
       wire unused_stream = &{1'b0, vec_ready, vec_busy, drain};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) vec_cut <= 1'b0;
-        else vec_cut <= 1'b0;
-      end
     end else begin : g_bf16
       wire [   LANES-1:0] rd_en;
       wire                rd_buf;
@@ -469,10 +465,14 @@ module ldm_pool #(
       wire unused_write = &{1'b0, out_req_ready, out_dat_ready, out_ack_valid, out_ack_err,
           cfg_pooled};
 
+      reg cut_q;
+
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) vec_cut <= 1'b0;
-        else vec_cut <= finish && drain;
+        if (!rst_n) cut_q <= 1'b0;
+        else cut_q <= finish && drain;
       end
+
+      assign vec_cut = cut_q;
     end
   endgenerate
 
