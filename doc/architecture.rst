@@ -351,12 +351,16 @@ requires, so the cut packet is the one whose first beats had reached the
 port, and a packet whose last beat had reached it is delivered whole and
 counted.
 
-``ldm_axis_in`` is not built yet, and ``S_AXIS_TREADY`` is tied low in the
-LB top level. It will hold two bags of gradient, check TLAST against
-``ceil(dim / 4)`` and hand whole bags to the accumulator. A failed BACKWARD
-never waits for gradient beats. It ends at once and sets STATUS.FLUSH, and
-the adapter then drops beats until software clears the flag, so a stalled
-accelerator cannot hold an abort.
+``ldm_axis_in`` holds two bags of gradient in a 64 x 128 two-port RAM,
+checks TLAST against ``ceil(dim / 4)`` and hands whole bags to the
+accumulator, beat by beat with the bag number. It takes beats only for bags
+below B and only into a free buffer, and while ``flush`` (STATUS.FLUSH) is
+high it takes and drops every beat. A malformed packet pulses ``stream_err``
+with its bag, and the adapter takes nothing more of that job. A failed
+BACKWARD never waits for gradient beats. It ends at once and sets
+STATUS.FLUSH, so a stalled accelerator cannot hold an abort. The adapter is
+written but not yet connected, because LB does not run BACKWARD yet, so
+``S_AXIS_TREADY`` is tied low in the LB top level.
 
 Errors and abort
 ----------------
