@@ -187,9 +187,11 @@ row and state reads with the row-value buffer (``ldm_opt_fetch``), the
 write-back sequencing (``ldm_opt_wb``) and the job state and failure report
 (``ldm_opt_report``). After a read error of its own, the optimizer issues no
 further read but still writes back every row ahead of the failing one, and
-the failing row ends the write-backs. The command processor's stop for that
-error is ignored by the decision until then, while a write error or any
-other stop ends the decisions at once.
+the failing row ends the write-backs. The error is reported only when the
+failing row leaves its entry, after every row ahead of it has been
+acknowledged, because the stop that follows the report makes the write
+engine drop the write-backs it has not issued. A write error or any other
+stop ends the decisions at once.
 
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the

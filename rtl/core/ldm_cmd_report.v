@@ -68,9 +68,10 @@ module ldm_cmd_report (
 
   // REPORT TIMING
   // GATHER and SELECT_PACK units report at their done. In BACKWARD and UPDATE
-  // the fetcher and the optimizer hold their failure from the cycle it happens,
-  // so the job stops at once. Those levels still show the previous job's
-  // failure in the job_go cycle.
+  // the fetcher and the optimizer hold their failure from the cycle it is
+  // reported, so the job stops at once. The optimizer reports a read error only
+  // once the rows ahead of the failing one are written back. Those levels
+  // still show the previous job's failure in the job_go cycle.
   wire backward = (cur_op == LDM_OP_BACKWARD);
   wire training = backward || (cur_op == LDM_OP_UPDATE);
 

@@ -237,6 +237,7 @@ module ldm_opt #(
   wire [      31:0] row_ack_addr;
   wire [      15:0] state_ack_row;
   wire              free_good;
+  wire              free_cut;
 
   // READ-OUT INPUT
   wire              in_valid;
@@ -737,6 +738,7 @@ module ldm_opt #(
       .row_ack_addr   (row_ack_addr),
       .state_ack_row  (state_ack_row),
       .free_good      (free_good),
+      .free_cut       (free_cut),
       .sf_valid       (sf_valid),
       .sf_slot        (sf_slot),
       .sf_ok          (sf_ok)
@@ -751,6 +753,7 @@ module ldm_opt #(
       .cfg_state      (cfg_state),
       .finish         (end_seen && (ent_valid == {NENT{1'b0}})),
       .free_good      (free_good),
+      .free_cut       (free_cut),
       .read_cut       (decide && comp_read && comp_rd_err),
       .active         (active),
       .halt           (halt),

@@ -84,6 +84,7 @@ module ldm_opt_entries #(
 
     // SLOT FREES TO THE DEDUPLICATOR
     output wire       free_good,  // a row written back without error leaves
+    output wire       free_cut,   // a row whose read failed leaves
     output reg        sf_valid,
     output reg  [7:0] sf_slot,
     output reg        sf_ok
@@ -191,6 +192,7 @@ module ldm_opt_entries #(
   wire free_ok = ent_write[free_ptr] && !ent_wr_err[free_ptr];
 
   assign free_good = free_ready && free_ok;
+  assign free_cut  = free_ready && ent_rd_err[free_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,6 +8,7 @@ module ldm_opt_report (
     input  wire [31:0] cfg_state,
     input  wire        finish,
     input  wire        free_good,
+    input  wire        free_cut,   // a row whose read failed left its entry
     input  wire        read_cut,   // a row whose read failed reached the decision
     output reg         active,
     output wire        halt,
@@ -41,18 +42,18 @@ module ldm_opt_report (
 
   // STOP AND FAILURE
   // After a stop, rows already decided are written back and no further row is
-  // decided. A read error of the unit's own stops new reads at once, but rows
-  // ahead of the failing one are still written back, so the stop that the
-  // command processor raises for that error is ignored by the decision until
-  // the failing row reaches it.
+  // decided. A read error stops new reads at once and the failing row ends the
+  // decisions. Its report waits until that row leaves its entry, when every row
+  // ahead of it has been acknowledged, because the stop that the command
+  // processor raises for it makes the write engine drop write-backs not yet
+  // issued.
   reg fail_q;
   reg stopped_q;
-  reg read_fail_q;
   reg write_fail_q;
   reg cut_q;
 
   assign halt    = stopped_q || job_stop || fail_q;
-  assign wb_halt = stopped_q || (job_stop && !read_fail_q) || write_fail_q || cut_q;
+  assign wb_halt = stopped_q || job_stop || write_fail_q || cut_q;
 
   // FAILURE CAPTURE
   // The first bus error of the job is reported with its row and request address.
@@ -114,15 +115,12 @@ module ldm_opt_report (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_fail_q  <= 1'b0;
       write_fail_q <= 1'b0;
       cut_q        <= 1'b0;
     end else if (go) begin
-      read_fail_q  <= 1'b0;
       write_fail_q <= 1'b0;
       cut_q        <= 1'b0;
     end else begin
-      if (row_rsp_bad || state_rsp_bad) read_fail_q <= 1'b1;
       if ((row_ack_valid && row_ack_err) || (state_ack_valid && state_ack_err))
         write_fail_q <= 1'b1;
       if (read_cut) cut_q <= 1'b1;
@@ -155,16 +153,17 @@ module ldm_opt_report (
     end else begin
       opt_done <= finished;
       if (finished) active <= 1'b0;
-      if (active && job_stop && !read_fail_q) stopped_q <= 1'b1;
+      if (active && job_stop) stopped_q <= 1'b1;
       if (free_good) opt_count <= opt_count + 16'd1;
       if (err_now && !fail_q) begin
         fail_q     <= 1'b1;
-        opt_fail   <= 1'b1;
+        opt_fail   <= err_code == LDM_ST_WRITE_ERROR;
         opt_code   <= err_code;
         opt_item   <= err_item;
         opt_addr   <= err_addr;
         opt_client <= err_client;
       end
+      if (free_cut) opt_fail <= 1'b1;
     end
   end
 
