@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdarg>
 
+#include "ldm_fp32.h"
 #include "ldm_select.h"
 
 namespace ldm {
@@ -140,7 +141,7 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
   uint32_t v = 0;
   switch (addr & 0xFFC) {
     case kRegId: v = kIdValue; break;
-    case kRegBuild: v = 0x00010000u | (4u << 8) | (2u << 4); break;
+    case kRegBuild: v = lb_ ? 0x00010000u | (8u << 8) | (4u << 4) | 1u : 0x00010000u | (4u << 8) | (2u << 4); break;
     case kRegCtrl: v = regs.enable ? kCtrlEnable : 0; break;
     case kRegStatus: v = status_idle(false); break;
     case kRegIrqStatus: v = regs.irq_status; break;
@@ -244,6 +245,11 @@ size_t Model::compare(const SparseMem& design, std::vector<std::string>& errors,
     }
   }
   return mismatches;
+}
+
+void Model::set_lb() {
+  lb_ = true;
+  implemented_ops = {kOpGather, kOpFence};
 }
 
 // RING
@@ -372,6 +378,19 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
   } else if (implemented_ops.count(result.op) == 0) {
     result.code = kUnsupported;
     expect.count_open = true;
+    if (lb_) {
+      // Only the control word is checked and the table descriptor read.
+      uint32_t tdesc = regs.tdesc_base + ((desc[0] >> 4) & 7) * kDescBytes;
+      expect.count_open = false;
+      if (((desc[0] >> 8) & 3) == 3) {
+        result.code = kBadField;
+      } else if (read_fault(tdesc, kDescBytes, &fault_at)) {
+        result.code = kReadError;
+        expect.tag_high = 0x80;
+        expect.err_addr_low = tdesc;
+        expect.err_addr_high = fault_at & ~3u;
+      }
+    }
   } else {
     errors.push_back(format("job %u: opcode %u is not modelled", result.ring_index, result.op));
   }
@@ -459,7 +478,7 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
     return;
   }
   if ((desc[2] >> 16) != 0 || ((desc[3] >> 16) & 0x1F) != 0 || start > bags || (offsets & 3) || (indices & 3) ||
-      (pool == kPoolWeighted && (weights & 1)) || (pooled & 3)) {
+      (pool == kPoolWeighted && (weights & 1)) || (!lb_ && (pooled & 3))) {
     result.code = kBadField;
     return;
   }
@@ -483,12 +502,16 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
     return;
   }
   expect.count_open = false;
+  if (lb_ && seen.stream_owed) {
+    result.code = kStreamError;
+    return;
+  }
 
   // BAGS IN ORDER UNTIL THE FIRST FAILURE
   enum class Stop { kNone, kCheck, kBus };
   Stop stop = Stop::kNone;
   uint32_t stop_bag = bags;
-  std::vector<std::vector<int32_t>> vectors;
+  std::vector<std::vector<uint32_t>> vectors;
   for (uint32_t b = start; b < bags && stop == Stop::kNone; b++) {
     uint32_t offset_addr = offsets + 4 * b;
     if (read_fault(offset_addr, 8, &fault_at)) {
@@ -540,6 +563,7 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
     if (range_failed) break;
 
     std::vector<int64_t> acc(dim, 0);
+    std::vector<uint32_t> acc_lb(dim, 0);  // binary32 +0
     bool row_failed = false;
     for (uint32_t i = 0; i < lookups; i++) {
       uint32_t position = first + i;
@@ -557,6 +581,15 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
         break;
       }
       int32_t weight = pool == kPoolWeighted ? static_cast<int16_t>(mem.read16(weights + 2 * position)) : 1;
+      if (lb_) {
+        // Binary32 pooling of bfloat16 rows
+        uint32_t wf = fp32::weight(static_cast<int16_t>(weight));
+        for (uint32_t e = 0; e < dim; e++) {
+          uint32_t x = fp32::widen(mem.read16(row_addr + 2 * e));
+          acc_lb[e] = fp32::add(acc_lb[e], pool == kPoolWeighted ? fp32::mul(x, wf) : x);
+        }
+        continue;
+      }
       for (uint32_t e = 0; e < dim; e++) {
         int32_t x = static_cast<int16_t>(mem.read16(row_addr + 2 * e));
         int64_t term = pool == kPoolWeighted ? static_cast<int64_t>(x) * weight : x;
@@ -565,14 +598,18 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
     }
     if (row_failed) break;
 
-    std::vector<int32_t> vector(dim);
+    std::vector<uint32_t> vector(dim);
     for (uint32_t e = 0; e < dim; e++) {
+      if (lb_) {
+        vector[e] = (pool == kPoolMean && lookups != 0) ? fp32::mul(acc_lb[e], fp32::reciprocal(lookups)) : acc_lb[e];
+        continue;
+      }
       int32_t sum = static_cast<int32_t>(acc[e]);
-      vector[e] = (pool == kPoolMean && lookups != 0) ? mean_of(sum, lookups) : sum;
+      vector[e] = static_cast<uint32_t>((pool == kPoolMean && lookups != 0) ? mean_of(sum, lookups) : sum);
     }
 
     uint32_t vector_addr = pooled + b * dim * 4;
-    if (write_fault(vector_addr, dim * 4, &fault_at)) {
+    if (!lb_ && write_fault(vector_addr, dim * 4, &fault_at)) {
       result.code = kWriteError;
       result.item = b;
       expect.tag_high = 0xC1;
@@ -604,7 +641,9 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
     expect.err_addr_high = 0;
     expect.err_count = 0;
     stop = Stop::kCheck;
-  } else if (stop == Stop::kBus) {
+  } else if (stop == Stop::kBus || (lb_ && stop == Stop::kCheck)) {
+    // An LB job that fails ends without waiting for the receiver, so COUNT
+    // can be any bag up to the failing one.
     expect.count_seen = true;
     expect.count_low = start;
     expect.count_high = stop_bag;
@@ -615,8 +654,37 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
   result.count = done_bags;
 
   // POOLED VECTORS
+  if (lb_) {
+    for (uint32_t b = start; b < done_bags; b++) {
+      StreamPacket packet;
+      packet.job = history_.size();
+      packet.bag = b;
+      packet.dim = dim;
+      packet.pool = pool;
+      packet.data = vectors[b - start];
+      uint32_t first = mem.read32(offsets + 4 * b);
+      uint32_t lookups = mem.read32(offsets + 4 * b + 4) - first;
+      for (uint32_t i = 0; i < lookups; i++) {
+        uint32_t row_addr = base + mem.read32(indices + 4 * (first + i)) * stride;
+        std::vector<uint16_t> row(dim);
+        for (uint32_t e = 0; e < dim; e++) row[e] = mem.read16(row_addr + 2 * e);
+        packet.rows.push_back(row);
+        packet.weights.push_back(pool == kPoolWeighted ? static_cast<int16_t>(mem.read16(weights + 2 * (first + i))) : 0);
+      }
+      stream.push_back(packet);
+    }
+    if (result.code != kOk && done_bags < bags) {
+      StreamPacket packet;
+      packet.job = history_.size();
+      packet.bag = done_bags;
+      packet.dim = dim;
+      packet.may_cut = true;
+      stream.push_back(packet);
+    }
+    return;
+  }
   for (uint32_t b = start; b < done_bags; b++)
-    for (uint32_t e = 0; e < dim; e++) store32(pooled + (b * dim + e) * 4, static_cast<uint32_t>(vectors[b - start][e]));
+    for (uint32_t e = 0; e < dim; e++) store32(pooled + (b * dim + e) * 4, vectors[b - start][e]);
   if (stop == Stop::kBus && done_bags < bags) set_undefined(pooled + done_bags * dim * 4, (bags - done_bags) * dim * 4);
 }
 

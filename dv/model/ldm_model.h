@@ -132,6 +132,21 @@ struct JobObservation {
   bool fence_word_changed = false;
   uint32_t fence_reads = 0;
   uint32_t fence_read_errors = 0;
+  bool stream_owed = false;  // LB: the pooled-vector port owed part of a cut packet at the job's start
+};
+
+// One pooled-vector packet that an LB GATHER must send. A packet marked
+// may_cut is the one packet that the job's failure may have cut: it need not
+// appear, and when it does its last beat carries INVALID.
+struct StreamPacket {
+  size_t job = 0;  // position of the job in the model's history
+  uint32_t bag = 0;
+  uint32_t dim = 0;
+  uint32_t pool = 0;
+  bool may_cut = false;
+  std::vector<uint32_t> data;               // binary32 elements
+  std::vector<std::vector<uint16_t>> rows;  // bfloat16 rows in lookup order
+  std::vector<int16_t> weights;             // weights of the lookups
 };
 
 // One write data phase seen on the bus, fed by a testbench that wants the
@@ -163,6 +178,13 @@ class Model {
   std::vector<BusFault> faults;
   std::set<uint32_t> implemented_ops{kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence};
   train::Trainer trainer;  // tag store and slot buffer, carried from job to job
+
+  // LB BUILD
+  // The LB model sends pooled vectors to the stream list instead of memory
+  // and implements GATHER and FENCE only.
+  void set_lb();
+  bool lb() const { return lb_; }
+  std::vector<StreamPacket> stream;
 
   // REGISTERS
   // Returns the PSLVERR the write must see. engine_busy is STATUS.BUSY at the
@@ -235,6 +257,7 @@ class Model {
   uint32_t err_addr_high_ = 0;
   bool err_item_open_ = false;
   bool err_op_open_ = false;
+  bool lb_ = false;
 
   std::vector<WriteSeen> write_log_;
   std::vector<WriteSeen> job_writes_;

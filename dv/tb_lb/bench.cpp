@@ -1,0 +1,634 @@
+#include "bench.h"
+
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+
+#include "Vtb_lb.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
+namespace {
+
+std::string vformat(const char* pattern, va_list args) {
+  char text[1024];
+  std::vsnprintf(text, sizeof text, pattern, args);
+  return text;
+}
+
+}  // namespace
+
+Bench::Bench(const std::string& name, uint32_t seed, int argc, char** argv) : rng(seed), name_(name) {
+  context_ = std::make_unique<VerilatedContext>();
+  std::vector<std::string> args(argv, argv + argc);
+  args.push_back("+verilator+rand+reset+2");
+  args.push_back("+verilator+seed+" + std::to_string(seed == 0 ? 1 : seed));
+  std::vector<const char*> pointers;
+  for (const std::string& arg : args) pointers.push_back(arg.c_str());
+  context_->commandArgs(static_cast<int>(pointers.size()), pointers.data());
+  context_->assertOn(false);
+  dut_ = std::make_unique<Vtb_lb>(context_.get(), "tb");
+#if VM_TRACE
+  if (const char* path = std::getenv("LDM_VCD")) {
+    context_->traceEverOn(true);
+    trace_ = new VerilatedVcdC;
+    dut_->trace(trace_, 99);
+    trace_->open(path);
+  }
+#endif
+  if (const char* dir = std::getenv("LDM_DUMP_DIR")) {
+    std::string path = std::string(dir) + "/" + name + ".txt";
+    dump_ = std::fopen(path.c_str(), "w");
+    if (!dump_) fail("cannot write the pooled-vector dump %s", path.c_str());
+  }
+
+  model.set_lb();
+  axi.seed(seed * 7919u + 1);
+  axil.seed(seed * 104729u + 3);
+  sink.seed(seed * 15485863u + 5);
+  verbose_ = std::getenv("LDM_VERBOSE") != nullptr;
+  axi.on_read_beat = [this](const axi::ReadBeat& beat) {
+    reads.push_back({beat.cycle, beat.addr, beat.resp != axi::kOkay});
+    if (read_hook) read_hook(beat);
+  };
+  axi.on_write_beat = [this](const axi::WriteBeat& beat) {
+    if (verbose_ && (beat.resp || std::getenv("LDM_BEATS")))
+      std::printf("  write beat cycle %llu 0x%08x strb 0x%02x data 0x%016llx resp %u\n",
+                  static_cast<unsigned long long>(beat.cycle), beat.addr, beat.strb,
+                  static_cast<unsigned long long>(beat.data), beat.resp);
+    on_write_beat(beat);
+    if (write_hook) write_hook(beat);
+  };
+  axi.on_request = [this](const axi::Request& request) {
+    if (!bus_stray_reported_ && (!bus_allowed_ || request.addr >= kMemoryLimit)) {
+      fail("%s at 0x%08x %s", request.write ? "write" : "read", request.addr,
+           bus_allowed_ ? "outside the memory the test set up" : "before any doorbell since reset");
+      bus_stray_reported_ = true;
+    }
+    requests.push_back(request);
+    if (request_hook) request_hook(request);
+  };
+
+  // Power-on reset from the random initial state, as on the LQ bench: two
+  // clocks with rst_n high bring the reset synchronizer high, so the fall of
+  // rst_n that follows reaches every flop.
+  dut_->clk = 0;
+  dut_->QREQn = 1;
+  dut_->rst_n = 1;
+  dut_->eval();
+  rst_n_ = true;
+  power_on_ = true;
+  tick(2);
+  power_on_ = false;
+  rst_n_ = false;
+  dut_->rst_n = 0;
+  context_->timeInc(1);
+  dut_->eval();
+  context_->assertOn(true);
+  axi.reset();
+  tick(3);
+  rst_n_ = true;
+  tick(2);
+}
+
+Bench::~Bench() {
+  dut_->final();
+  if (dump_) std::fclose(dump_);
+#if VM_TRACE
+  if (trace_) {
+    trace_->close();
+    delete trace_;
+  }
+#endif
+}
+
+// TIME
+void Bench::sample_and_clock() {
+  Vtb_lb& d = *dut_;
+
+  // Inputs of this cycle
+  axi::SlaveOut slave = axi.outputs();
+  d.M_AXI_AWREADY = slave.awready;
+  d.M_AXI_WREADY = slave.wready;
+  d.M_AXI_BVALID = slave.bvalid;
+  d.M_AXI_BID = slave.bid;
+  d.M_AXI_BRESP = slave.bresp;
+  d.M_AXI_ARREADY = slave.arready;
+  d.M_AXI_RVALID = slave.rvalid;
+  d.M_AXI_RID = slave.rid;
+  d.M_AXI_RDATA = slave.rdata;
+  d.M_AXI_RRESP = slave.rresp;
+  d.M_AXI_RLAST = slave.rlast;
+  axil::MasterOut host = axil.outputs();
+  d.S_AXIL_AWVALID = host.awvalid;
+  d.S_AXIL_AWADDR = host.awaddr;
+  d.S_AXIL_AWPROT = host.awprot;
+  d.S_AXIL_WVALID = host.wvalid;
+  d.S_AXIL_WDATA = host.wdata;
+  d.S_AXIL_WSTRB = host.wstrb;
+  d.S_AXIL_BREADY = host.bready;
+  d.S_AXIL_ARVALID = host.arvalid;
+  d.S_AXIL_ARADDR = host.araddr;
+  d.S_AXIL_ARPROT = host.arprot;
+  d.S_AXIL_RREADY = host.rready;
+  d.M_AXIS_TREADY = sink.tready();
+  d.S_AXIS_TVALID = source.tvalid();
+  for (int i = 0; i < 4; i++) d.S_AXIS_TDATA[i] = 0;
+  d.S_AXIS_TLAST = 0;
+  d.QREQn = rst_n_ ? q.qreqn() : 1;
+  d.rst_n = rst_n_;
+  d.clk = 0;
+  context_->timeInc(5);
+  d.eval();
+#if VM_TRACE
+  if (trace_) trace_->dump(context_->time());
+#endif
+
+  // Pins seen before the edge
+  axi::MasterOut master;
+  master.awvalid = d.M_AXI_AWVALID;
+  master.awid = d.M_AXI_AWID;
+  master.awaddr = d.M_AXI_AWADDR;
+  master.awlen = d.M_AXI_AWLEN;
+  master.awsize = d.M_AXI_AWSIZE;
+  master.awburst = d.M_AXI_AWBURST;
+  master.awlock = d.M_AXI_AWLOCK;
+  master.awcache = d.M_AXI_AWCACHE;
+  master.awprot = d.M_AXI_AWPROT;
+  master.wvalid = d.M_AXI_WVALID;
+  master.wdata = d.M_AXI_WDATA;
+  master.wstrb = d.M_AXI_WSTRB;
+  master.wlast = d.M_AXI_WLAST;
+  master.bready = d.M_AXI_BREADY;
+  master.arvalid = d.M_AXI_ARVALID;
+  master.arid = d.M_AXI_ARID;
+  master.araddr = d.M_AXI_ARADDR;
+  master.arlen = d.M_AXI_ARLEN;
+  master.arsize = d.M_AXI_ARSIZE;
+  master.arburst = d.M_AXI_ARBURST;
+  master.arlock = d.M_AXI_ARLOCK;
+  master.arcache = d.M_AXI_ARCACHE;
+  master.arprot = d.M_AXI_ARPROT;
+  master.rready = d.M_AXI_RREADY;
+  axil::SlaveOut regs;
+  regs.awready = d.S_AXIL_AWREADY;
+  regs.wready = d.S_AXIL_WREADY;
+  regs.bvalid = d.S_AXIL_BVALID;
+  regs.bresp = d.S_AXIL_BRESP;
+  regs.arready = d.S_AXIL_ARREADY;
+  regs.rvalid = d.S_AXIL_RVALID;
+  regs.rdata = d.S_AXIL_RDATA;
+  regs.rresp = d.S_AXIL_RRESP;
+  bool tvalid = d.M_AXIS_TVALID;
+  axis::Beat beat;
+  for (int i = 0; i < 4; i++) beat.data[i] = d.M_AXIS_TDATA[i];
+  beat.keep = d.M_AXIS_TKEEP;
+  beat.last = d.M_AXIS_TLAST;
+  beat.user = d.M_AXIS_TUSER;
+  bool tready_out = d.S_AXIS_TREADY;
+  bool done = d.irq_done;
+  bool error = d.irq_error;
+  bool qacceptn = d.QACCEPTn;
+  bool qdeny = d.QDENY;
+  bool qactive = d.QACTIVE;
+  if (cycle_hook) cycle_hook();
+  if (power_on_) {
+    done = error = false;
+    qacceptn = true;
+    qdeny = qactive = false;
+    tvalid = false;
+    tready_out = false;
+    master = axi::MasterOut();
+    regs = axil::SlaveOut();
+  }
+
+  // Rising edge
+  d.clk = 1;
+  context_->timeInc(5);
+  d.eval();
+#if VM_TRACE
+  if (trace_) trace_->dump(context_->time());
+#endif
+  axi.clock(master, rst_n_);
+  axil.clock(rst_n_, regs);
+  sink.clock(rst_n_, tvalid, beat, cycle_);
+  source.clock(tready_out, cycle_);
+  irq.clock(rst_n_, done, error, cycle_);
+  q.clock(rst_n_, qacceptn, qdeny, qactive, cycle_);
+  cycle_++;
+}
+
+void Bench::tick(int count) {
+  for (int i = 0; i < count; i++) {
+    sample_and_clock();
+    if (context_->gotFinish()) throw TestAbort("the simulation finished early (assertion or $finish)");
+    if (cycle_ > cycle_limit_) throw TestAbort("watchdog: cycle limit " + std::to_string(cycle_limit_) + " reached");
+  }
+}
+
+void Bench::wait_until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start > max_cycles)
+      throw TestAbort("watchdog: no " + what + " within " + std::to_string(max_cycles) + " cycles");
+    tick();
+  }
+}
+
+// RESET
+void Bench::assert_reset() {
+  sync_model();
+  check_stream(false);
+  model.reset(model.regs.cmd_cons != model.regs.cmd_prod && model.regs.enable && !model.regs.halted);
+  // Packets of the job lost to the reset are not compared.
+  model.stream.clear();
+  stream_matched_ = 0;
+  sink.reset();
+  sink.clear();
+  sink_matched_ = 0;
+  rst_n_ = false;
+  bus_allowed_ = false;
+  pending_open_ = false;
+  synced_ = status_writes_.size();
+  axil.reset();
+  q.release();
+  dut_->rst_n = 0;
+  dut_->eval();
+}
+
+void Bench::release_reset() { rst_n_ = true; }
+
+void Bench::reset(int low_cycles) {
+  assert_reset();
+  tick(low_cycles);
+  release_reset();
+}
+
+// REGISTERS
+void Bench::start_reg_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  if ((addr & 0xFFC) == ldm::kRegCmdProd) bus_allowed_ = true;
+  axil.start_write(addr, data, strb);
+}
+
+uint32_t Bench::reg_read(uint32_t addr, bool* slverr) {
+  axil.start_read(addr);
+  wait_until([this] { return axil.done(); }, 2000, "AXI4-Lite read completion");
+  if (slverr) *slverr = axil.result().slverr;
+  return axil.result().rdata;
+}
+
+bool Bench::reg_write(uint32_t addr, uint32_t data, uint8_t strb, bool engine_busy) {
+  bool expected = model.reg_write(addr, data, strb, engine_busy);
+  if ((addr & 0xFFC) == ldm::kRegCmdProd) bus_allowed_ = true;
+  axil.start_write(addr, data, strb);
+  wait_until([this] { return axil.done(); }, 2000, "AXI4-Lite write completion");
+  bool slverr = axil.result().slverr;
+  check(slverr == expected, "write 0x%08x to offset 0x%03x: SLVERR %d, expected %d", data, addr, slverr, expected);
+  return slverr;
+}
+
+void Bench::reg_expect(uint32_t addr, uint32_t expected, const std::string& name) {
+  bool slverr = false;
+  uint32_t value = reg_read(addr, &slverr);
+  check(!slverr, "read of %s: SLVERR", name.c_str());
+  check(value == expected, "%s 0x%08x, expected 0x%08x", name.c_str(), value, expected);
+}
+
+// MEMORY
+void Bench::poke32(uint32_t addr, uint32_t value) {
+  memory.write32(addr, value);
+  model.write32(addr, value);
+}
+
+void Bench::poke16(uint32_t addr, uint16_t value) {
+  memory.write16(addr, value);
+  model.mem.write16(addr, value);
+}
+
+void Bench::inject_read_error(uint32_t addr, uint32_t bytes, uint8_t resp) {
+  axi.inject_read_error(addr, bytes, resp);
+  model.faults.push_back({addr, bytes, false});
+}
+
+void Bench::inject_write_error(uint32_t addr, uint32_t bytes, uint8_t resp) {
+  axi.inject_write_error(addr, bytes, resp);
+  model.faults.push_back({addr, bytes, true});
+}
+
+void Bench::clear_errors() {
+  axi.clear_errors();
+  model.faults.clear();
+}
+
+// RING
+bool Bench::in_ring(uint32_t addr) const {
+  uint32_t bytes = ldm::kDescBytes << model.regs.cmd_size;
+  return addr >= model.regs.cmd_base && addr - model.regs.cmd_base < bytes;
+}
+
+void Bench::on_write_beat(const axi::WriteBeat& beat) {
+  if (!beat.strb || !in_ring(beat.addr)) return;
+  uint32_t first_byte = 0;
+  while (!((beat.strb >> first_byte) & 1)) first_byte++;
+  uint32_t offset = (beat.addr + first_byte) & 63u;
+  if (offset < ldm::kStatusOffset) {
+    fail("write to descriptor word %u at 0x%08x", offset / 4, beat.addr + first_byte);
+    return;
+  }
+  uint32_t block = (beat.addr & ~63u) + ldm::kStatusOffset;
+  if (!pending_open_ || pending_status_.addr != block) {
+    if (pending_open_) fail("status block at 0x%08x left incomplete", pending_status_.addr);
+    pending_status_ = StatusWrite();
+    pending_status_.addr = block;
+    pending_open_ = true;
+  }
+  for (uint32_t i = 0; i < 8; i++) {
+    if (!((beat.strb >> i) & 1)) continue;
+    uint32_t at = beat.addr + i - block;
+    if (at >= 16) continue;
+    uint32_t byte = static_cast<uint32_t>(beat.data >> (8 * i)) & 0xFFu;
+    uint32_t& word = pending_status_.words[at / 4];
+    word = (word & ~(0xFFu << (8 * (at & 3)))) | (byte << (8 * (at & 3)));
+    pending_status_.bytes_seen |= 1u << at;
+  }
+  pending_status_.cycle = beat.cycle;
+  if (beat.resp != axi::kOkay) pending_status_.error = true;
+  if (beat.resp != axi::kOkay || pending_status_.bytes_seen == 0xFFFFu) {
+    pending_status_.sink_mid = sink.mid_packet();
+    pending_status_.sink_bag = sink.mid_packet() ? sink.packets().back().bag : 0;
+    status_writes_.push_back(pending_status_);
+    pending_open_ = false;
+  }
+}
+
+void Bench::configure(uint32_t cmd_base, uint32_t cmd_size, uint32_t tdesc_base, uint32_t irq_enable) {
+  reg_write(ldm::kRegCmdBase, cmd_base);
+  reg_write(ldm::kRegCmdSize, cmd_size);
+  reg_write(ldm::kRegTdescBase, tdesc_base);
+  reg_write(ldm::kRegIrqEnable, irq_enable);
+  reg_write(ldm::kRegCtrl, ldm::kCtrlEnable);
+}
+
+void Bench::doorbell(uint32_t jobs, bool engine_busy) {
+  reg_write(ldm::kRegCmdProd, (model.regs.cmd_prod + jobs) & 0xFFFF, 0xF, engine_busy);
+}
+
+void Bench::wait_jobs(size_t total, uint64_t max_cycles) {
+  wait_until([&] { return status_writes_.size() >= total; }, max_cycles,
+             "status block of job " + std::to_string(total));
+  sync_model();
+  uint32_t expected = model.regs.cmd_cons;
+  uint32_t seen = 0;
+  for (int poll = 0; poll < 64; poll++) {
+    seen = reg_read(ldm::kRegCmdCons);
+    if (seen == expected) break;
+  }
+  check(seen == expected, "CMD_CONS %u, expected %u after job %zu", seen, expected, total);
+}
+
+void Bench::abort_job() {
+  reg_write(ldm::kRegCtrl, ldm::kCtrlEnable | ldm::kCtrlAbort, 0xF, true);
+  abort_cycles_.push_back(cycle_);
+}
+
+void Bench::resume() {
+  sync_model();
+  reg_write(ldm::kRegCtrl, ldm::kCtrlEnable | ldm::kCtrlResume);
+}
+
+// Whether the pooled-vector port still owed the cut packet of the job before
+// this one when this one started. open is set where the bench cannot tell,
+// because the receiver completed that packet while this job ran.
+bool Bench::owed_before(size_t job, const uint32_t* status, bool* open) const {
+  (void)status;
+  *open = false;
+  if (job == 0 || job > job_op_.size()) return false;
+  size_t previous = job - 1;
+  if (job_op_[previous] != ldm::kOpGather || job_code_[previous] == ldm::kOk) return false;
+  uint32_t cut_bag = job_count_[previous];
+  const StatusWrite& write = status_writes_[synced_];
+  if (write.sink_mid && write.sink_bag == cut_bag) return true;
+  for (const axis::Packet& packet : sink.packets()) {
+    if (!packet.complete || !packet.invalid || packet.bag != cut_bag) continue;
+    if (packet.last_cycle <= job_cycle_[previous]) continue;
+    if (packet.last_cycle > write.cycle) return true;
+    *open = true;
+  }
+  return false;
+}
+
+void Bench::sync_model() {
+  while (synced_ < status_writes_.size()) {
+    const StatusWrite& write = status_writes_[synced_];
+    uint64_t since = synced_ == 0 ? 0 : status_writes_[synced_ - 1].cycle;
+    ldm::JobObservation seen;
+    seen.status_addr = write.addr;
+    for (int i = 0; i < 4; i++) seen.status[i] = write.words[i];
+    seen.status_write_error = write.error;
+    for (uint64_t at : abort_cycles_)
+      if (at > since && at <= write.cycle) seen.abort_requested = true;
+
+    size_t job = model.history().size();
+    bool open = false;
+    seen.stream_owed = owed_before(job, write.words, &open);
+    if (open) seen.stream_owed = (write.words[3] & 0xFF) == ldm::kStreamError;
+
+    uint32_t entry = model.entry_address(model.regs.cmd_cons);
+    uint32_t fence_addr = model.mem.read32(entry + 8);
+    for (const ReadSeen& read : reads) {
+      if (read.cycle <= since || read.cycle > write.cycle || read.addr != (fence_addr & ~7u)) continue;
+      seen.fence_reads++;
+      if (read.error) seen.fence_read_errors++;
+    }
+    seen.fence_word_changed = fence_changed_;
+
+    std::vector<std::string> messages;
+    ldm::JobResult result = model.run_next(seen, messages);
+    if (result.op == ldm::kOpFence) fence_changed_ = false;
+    for (const std::string& message : messages) fail("%s", message.c_str());
+    note("job %u op %u: status 0x%08x item %u count %u (model code 0x%02x count %u)", result.ring_index, result.op,
+         write.words[3], write.words[0], write.words[1], result.code, result.count);
+    job_cycle_.push_back(write.cycle);
+    job_code_.push_back(write.words[3] & 0xFF);
+    job_count_.push_back(write.words[1]);
+    job_op_.push_back(result.op);
+    synced_++;
+  }
+}
+
+// STREAM
+void Bench::dump_packet(const ldm::StreamPacket& expected, const axis::Packet& seen) {
+  if (!dump_) return;
+  std::fprintf(dump_, "packet %u %u %zu\n", expected.pool, expected.dim, expected.rows.size());
+  std::fprintf(dump_, "w");
+  for (int16_t w : expected.weights) std::fprintf(dump_, " %04x", static_cast<uint16_t>(w));
+  std::fprintf(dump_, "\n");
+  for (const std::vector<uint16_t>& row : expected.rows) {
+    std::fprintf(dump_, "r");
+    for (uint16_t h : row) std::fprintf(dump_, " %04x", h);
+    std::fprintf(dump_, "\n");
+  }
+  std::fprintf(dump_, "got");
+  for (uint32_t e = 0; e < expected.dim; e++) {
+    size_t beat = e / 4;
+    uint32_t value = beat < seen.beats.size() ? seen.beats[beat].data[e % 4] : 0;
+    std::fprintf(dump_, " %08x", value);
+  }
+  std::fprintf(dump_, "\n");
+}
+
+void Bench::check_stream(bool final) {
+  const std::vector<axis::Packet>& got = sink.packets();
+  while (stream_matched_ < model.stream.size()) {
+    const ldm::StreamPacket& want = model.stream[stream_matched_];
+    if (sink_matched_ >= got.size() || !got[sink_matched_].complete) {
+      if (!final) break;
+      if (!want.may_cut)
+        fail("pooled vector of bag %u of job %zu never arrived", want.bag, want.job);
+      stream_matched_++;
+      continue;
+    }
+    const axis::Packet& packet = got[sink_matched_];
+    size_t beats = (want.dim + 3) / 4;
+    if (want.may_cut) {
+      stream_matched_++;
+      if (packet.bag != want.bag || !packet.invalid) continue;
+      sink_matched_++;
+      check(packet.beats.size() == beats, "cut packet of bag %u: %zu beats, expected %zu", want.bag,
+            packet.beats.size(), beats);
+      continue;
+    }
+    stream_matched_++;
+    sink_matched_++;
+    if (packet.bag != want.bag || packet.invalid) {
+      fail("packet of bag %u%s received where job %zu owes bag %u", packet.bag, packet.invalid ? " (INVALID)" : "",
+           want.job, want.bag);
+      continue;
+    }
+    if (packet.beats.size() != beats) {
+      fail("packet of bag %u: %zu beats, expected %zu", want.bag, packet.beats.size(), beats);
+      continue;
+    }
+    uint16_t last_keep = static_cast<uint16_t>((want.dim % 4 == 0) ? 0xFFFF : (1u << (4 * (want.dim % 4))) - 1);
+    check(packet.beats.back().keep == last_keep, "packet of bag %u: last TKEEP 0x%04x, expected 0x%04x", want.bag,
+          packet.beats.back().keep, last_keep);
+    int reported = 0;
+    for (uint32_t e = 0; e < want.dim; e++) {
+      uint32_t value = packet.beats[e / 4].data[e % 4];
+      if (value != want.data[e] && reported++ < 4)
+        fail("job %zu bag %u element %u: 0x%08x, expected 0x%08x", want.job, want.bag, e, value, want.data[e]);
+    }
+    if (want.job < job_code_.size() && job_code_[want.job] == ldm::kOk && packet.last_cycle > job_cycle_[want.job])
+      fail("job %zu completed at cycle %llu before the receiver took bag %u (cycle %llu)", want.job,
+           static_cast<unsigned long long>(job_cycle_[want.job]), want.bag,
+           static_cast<unsigned long long>(packet.last_cycle));
+    dump_packet(want, packet);
+  }
+  if (!final) return;
+  for (size_t i = sink_matched_; i < got.size(); i++)
+    fail("unexpected %s packet of bag %u%s", got[i].complete ? "complete" : "incomplete", got[i].bag,
+         got[i].invalid ? " with INVALID" : "");
+  sink_matched_ = got.size();
+}
+
+void Bench::drain_stream(int cycles) {
+  int stall = sink.stall_percent;
+  sink.resume();
+  sink.stall_percent = 0;
+  tick(cycles);
+  sink.stall_percent = stall;
+}
+
+// OBSERVATION
+bool Bench::power_idle() const { return dut_->core_gate_en == 0 && !dut_->core_sram_sel_any; }
+bool Bench::qactive() const { return dut_->QACTIVE; }
+bool Bench::qdeny() const { return dut_->QDENY; }
+bool Bench::qacceptn() const { return dut_->QACCEPTn; }
+bool Bench::irq_done() const { return dut_->irq_done; }
+bool Bench::irq_error() const { return dut_->irq_error; }
+bool Bench::rbeat() const { return dut_->M_AXI_RVALID && dut_->M_AXI_RREADY; }
+
+// CHECKS
+void Bench::check(bool condition, const char* pattern, ...) {
+  if (condition) return;
+  va_list args;
+  va_start(args, pattern);
+  std::string text = vformat(pattern, args);
+  va_end(args);
+  errors_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+  std::printf("  ERROR %s\n", errors_.back().c_str());
+}
+
+void Bench::fail(const char* pattern, ...) {
+  va_list args;
+  va_start(args, pattern);
+  std::string text = vformat(pattern, args);
+  va_end(args);
+  errors_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+  std::printf("  ERROR %s\n", errors_.back().c_str());
+}
+
+void Bench::note(const char* pattern, ...) {
+  if (!verbose_) return;
+  va_list args;
+  va_start(args, pattern);
+  std::string text = vformat(pattern, args);
+  va_end(args);
+  std::printf("  note %s\n", text.c_str());
+}
+
+void Bench::finish(bool qstop) {
+  drain_stream(200);
+  sync_model();
+  if (pending_open_) fail("status block at 0x%08x left incomplete", pending_status_.addr);
+  if (!qstop && model.can_run())
+    fail("CMD_CONS %u differs from CMD_PROD %u but the ring ran no further job", model.regs.cmd_cons,
+         model.regs.cmd_prod);
+  check_stream(true);
+
+  // REGISTERS
+  reg_expect(ldm::kRegId, ldm::kIdValue, "ID");
+  uint32_t build = 0;
+  model.reg_read(ldm::kRegBuild, &build);
+  reg_expect(ldm::kRegBuild, build, "BUILD");
+  reg_expect(ldm::kRegCtrl, model.regs.enable ? ldm::kCtrlEnable : 0, "CTRL");
+  reg_expect(ldm::kRegStatus, model.status_idle(qstop), "STATUS");
+  reg_expect(ldm::kRegIrqStatus, model.regs.irq_status, "IRQ_STATUS");
+  reg_expect(ldm::kRegIrqEnable, model.regs.irq_enable, "IRQ_ENABLE");
+  reg_expect(ldm::kRegCmdBase, model.regs.cmd_base, "CMD_BASE");
+  reg_expect(ldm::kRegCmdSize, model.regs.cmd_size, "CMD_SIZE");
+  reg_expect(ldm::kRegCmdProd, model.regs.cmd_prod, "CMD_PROD");
+  reg_expect(ldm::kRegCmdCons, model.regs.cmd_cons, "CMD_CONS");
+  reg_expect(ldm::kRegTdescBase, model.regs.tdesc_base, "TDESC_BASE");
+  uint32_t code = reg_read(ldm::kRegErrCode);
+  uint32_t tag = reg_read(ldm::kRegErrTag);
+  uint32_t addr = reg_read(ldm::kRegErrAddr);
+  uint32_t count = reg_read(ldm::kRegErrCount);
+  std::vector<std::string> messages;
+  model.check_error_registers(code, tag, addr, count, messages);
+  for (const std::string& message : messages) fail("%s", message.c_str());
+
+  // INTERRUPT LINES
+  tick(2);
+  bool want_done = (model.regs.irq_status & model.regs.irq_enable & ldm::kIrqDone) != 0;
+  bool want_error = (model.regs.irq_status & model.regs.irq_enable & ldm::kIrqError) != 0;
+  check(irq_done() == want_done, "irq_done %d, expected %d", irq_done(), want_done);
+  check(irq_error() == want_error, "irq_error %d, expected %d", irq_error(), want_error);
+
+  // MEMORY
+  messages.clear();
+  size_t mismatches = model.compare(memory, messages, 16);
+  for (const std::string& message : messages) fail("%s", message.c_str());
+  if (mismatches > messages.size()) fail("%zu memory bytes differ in all", mismatches);
+
+  // PROTOCOL
+  check(axi.max_reads_seen() <= axi::kMaxReads, "%d read bursts in flight", axi.max_reads_seen());
+  for (const std::string& text : axi.violations()) fail("AXI4: %s", text.c_str());
+  for (const std::string& text : axil.violations()) fail("AXI4-Lite: %s", text.c_str());
+  for (const std::string& text : sink.violations()) fail("pooled-vector stream: %s", text.c_str());
+  for (const std::string& text : source.violations()) fail("gradient stream: %s", text.c_str());
+  for (const std::string& text : irq.violations()) fail("IRQ: %s", text.c_str());
+  for (const std::string& text : q.violations()) fail("Q-channel: %s", text.c_str());
+}

@@ -1,0 +1,166 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "axi_slave.h"
+#include "axil_driver.h"
+#include "axis_sink.h"
+#include "irq_monitor.h"
+#include "ldm_model.h"
+#include "qchannel.h"
+#include "sparse_mem.h"
+
+class Vtb_lb;
+class VerilatedContext;
+class VerilatedVcdC;
+
+// Thrown when a test cannot go on (watchdog, protocol stall).
+struct TestAbort : std::runtime_error {
+  explicit TestAbort(const std::string& text) : std::runtime_error(text) {}
+};
+
+class Bench {
+ public:
+  // Every address a test sets up lies below this limit.
+  static constexpr uint32_t kMemoryLimit = 0x04000000;
+
+  struct StatusWrite {
+    uint64_t cycle = 0;
+    uint32_t addr = 0;
+    uint32_t words[4] = {0, 0, 0, 0};
+    uint32_t bytes_seen = 0;  // bit per byte of the 16-byte block
+    bool error = false;
+    bool sink_mid = false;  // the receiver held part of a packet
+    uint32_t sink_bag = 0;
+  };
+
+  struct ReadSeen {
+    uint64_t cycle;
+    uint32_t addr;
+    bool error;
+  };
+
+  Bench(const std::string& name, uint32_t seed, int argc, char** argv);
+  ~Bench();
+
+  // MODELS
+  SparseMem memory;  // the design's memory
+  axi::Slave axi{memory};
+  axil::Driver axil;
+  axis::Sink sink;
+  axis::Source source;
+  IrqMonitor irq;
+  qch::Controller q;
+  ldm::Model model{memory};
+  std::mt19937 rng;
+
+  // TIME
+  uint64_t cycle() const { return cycle_; }
+  void tick(int count = 1);
+  void wait_until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what);
+  void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
+
+  // RESET
+  // Drives rst_n low for the given cycles with the bus models reset alongside.
+  void reset(int low_cycles);
+  void assert_reset();
+  void release_reset();
+
+  // REGISTERS
+  uint32_t reg_read(uint32_t addr, bool* slverr = nullptr);
+  bool reg_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool engine_busy = false);
+  void reg_expect(uint32_t addr, uint32_t expected, const std::string& name);
+  void start_reg_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  void start_reg_read(uint32_t addr) { axil.start_read(addr); }
+
+  // MEMORY (both images)
+  void poke32(uint32_t addr, uint32_t value);
+  void poke16(uint32_t addr, uint16_t value);
+  uint32_t peek32(uint32_t addr) const { return memory.read32(addr); }
+  void inject_read_error(uint32_t addr, uint32_t bytes, uint8_t resp = axi::kSlverr);
+  void inject_write_error(uint32_t addr, uint32_t bytes, uint8_t resp = axi::kSlverr);
+  void clear_errors();
+
+  // RING
+  void configure(uint32_t cmd_base, uint32_t cmd_size, uint32_t tdesc_base, uint32_t irq_enable = 3);
+  void doorbell(uint32_t jobs, bool engine_busy = false);
+  void wait_jobs(size_t total, uint64_t max_cycles = 400000);
+  void abort_job();
+  void resume();
+  size_t status_count() const { return status_writes_.size(); }
+  const std::vector<StatusWrite>& status_writes() const { return status_writes_; }
+  void sync_model();
+  void note_fence_change() { fence_changed_ = true; }
+
+  // STREAM
+  // Compares the packets received so far with the model's. With final set,
+  // every exact packet must have arrived.
+  void check_stream(bool final);
+  // Lets the receiver take every beat for the given cycles.
+  void drain_stream(int cycles);
+
+  // OBSERVATION
+  bool power_idle() const;
+  bool qactive() const;
+  bool qdeny() const;
+  bool qacceptn() const;
+  bool irq_done() const;
+  bool irq_error() const;
+  bool rbeat() const;  // an R handshake this cycle
+  std::vector<ReadSeen> reads;
+  std::vector<axi::Request> requests;
+  std::function<void(const axi::ReadBeat&)> read_hook;
+  std::function<void(const axi::WriteBeat&)> write_hook;
+  std::function<void(const axi::Request&)> request_hook;
+  std::function<void()> cycle_hook;
+
+  // CHECKS
+  void check(bool condition, const char* pattern, ...);
+  void fail(const char* pattern, ...);
+  int errors() const { return static_cast<int>(errors_.size()); }
+  const std::vector<std::string>& error_list() const { return errors_; }
+  void finish(bool qstop = false);
+  void note(const char* pattern, ...);
+
+ private:
+  void sample_and_clock();
+  void on_write_beat(const axi::WriteBeat& beat);
+  bool in_ring(uint32_t addr) const;
+  bool owed_before(size_t job, const uint32_t* status, bool* open) const;
+  void dump_packet(const ldm::StreamPacket& expected, const axis::Packet& seen);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_lb> dut_;
+  VerilatedVcdC* trace_ = nullptr;
+  std::string name_;
+  bool rst_n_ = false;
+  bool power_on_ = false;
+  bool verbose_ = false;
+  bool bus_allowed_ = false;
+  bool bus_stray_reported_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t cycle_limit_ = 3000000;
+
+  std::vector<StatusWrite> status_writes_;
+  StatusWrite pending_status_;
+  bool pending_open_ = false;
+  size_t synced_ = 0;
+  std::vector<uint64_t> abort_cycles_;
+  bool fence_changed_ = false;
+
+  // Per job of the model's history: status cycle and outcome
+  std::vector<uint64_t> job_cycle_;
+  std::vector<uint32_t> job_code_;
+  std::vector<uint32_t> job_count_;
+  std::vector<uint32_t> job_op_;
+  size_t stream_matched_ = 0;  // model packets already compared
+  size_t sink_matched_ = 0;    // received packets already compared
+  FILE* dump_ = nullptr;
+  std::vector<std::string> errors_;
+};
