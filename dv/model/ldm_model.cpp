@@ -458,6 +458,30 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
   return result;
 }
 
+// A bus error on the bag list is charged to the first bag that uses a word
+// of the failing burst. The burst is the design's choice of at most 256 bytes
+// around the failing word, so any bag from START to the failing one that uses
+// a word within 252 bytes below it may be named. The design's choice is
+// taken when it lies in that range.
+uint32_t Model::list_fault_bag(const uint32_t* desc, uint32_t start, uint32_t bag, uint32_t fault_at,
+                               uint32_t seen_item, uint32_t fallback) const {
+  uint32_t pool = (desc[0] >> 8) & 3;
+  uint32_t low_addr = fault_at >= 252 ? (fault_at & ~3u) - 252 : 0;
+  uint32_t high_addr = (fault_at & ~3u) + 4;
+  uint32_t lowest = bag;
+  for (uint32_t b = bag; b-- > start;) {
+    uint32_t first = mem.read32(desc[4] + 4 * b);
+    uint32_t lookups = mem.read32(desc[4] + 4 * b + 4) - first;
+    bool uses = overlaps(desc[4] + 4 * b, 8, low_addr, high_addr - low_addr);
+    if (lookups <= kMaxBag) {
+      uses = uses || overlaps(desc[5] + 4 * first, 4 * lookups, low_addr, high_addr - low_addr);
+      if (pool == kPoolWeighted) uses = uses || overlaps(desc[6] + 2 * first, 2 * lookups, low_addr, high_addr - low_addr);
+    }
+    if (uses) lowest = b;
+  }
+  return seen_item >= lowest && seen_item <= bag ? seen_item : fallback;
+}
+
 // GATHER
 void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect) {
   JobResult& result = expect.result;
@@ -520,6 +544,7 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
       result.code = kReadError;
       result.item = b;
       if (word == b + 1 && b + 1 < bags && seen.status[0] == b + 1) result.item = b + 1;
+      if (lb_) result.item = list_fault_bag(desc, start, b, fault_at, seen.status[0], result.item);
       expect.tag_high = 0x81;
       expect.err_addr_low = (fault_at & ~3u) >= 252 ? (fault_at & ~3u) - 252 : 0;
       expect.err_addr_high = fault_at & ~3u;
@@ -540,12 +565,13 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
         (pool == kPoolWeighted && read_fault(weights + 2 * first, 2 * lookups, &fault_at))) {
       result.code = kReadError;
       result.item = b;
+      if (lb_) result.item = list_fault_bag(desc, start, b, fault_at, seen.status[0], b);
       expect.tag_high = 0x81;
       uint32_t word = fault_at & ~3u;
       expect.err_addr_low = word >= 252 ? word - 252 : 0;
       expect.err_addr_high = word;
       stop = Stop::kBus;
-      stop_bag = b;
+      stop_bag = result.item;
       break;
     }
     bool range_failed = false;

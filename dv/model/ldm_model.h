@@ -237,6 +237,8 @@ class Model {
   void store32(uint32_t addr, uint32_t value);
 
   void run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect);
+  uint32_t list_fault_bag(const uint32_t* desc, uint32_t start, uint32_t bag, uint32_t fault_at, uint32_t seen_item,
+                          uint32_t fallback) const;
   void run_fence(const uint32_t* desc, const JobObservation& seen, Expect& expect);
   void run_select(const uint32_t* desc, const JobObservation& seen, Expect& expect,
                   std::vector<std::string>& errors);

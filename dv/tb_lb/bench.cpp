@@ -398,6 +398,16 @@ void Bench::resume() {
   reg_write(ldm::kRegCtrl, ldm::kCtrlEnable | ldm::kCtrlResume);
 }
 
+void Bench::check_error_registers() {
+  uint32_t code = reg_read(ldm::kRegErrCode);
+  uint32_t tag = reg_read(ldm::kRegErrTag);
+  uint32_t addr = reg_read(ldm::kRegErrAddr);
+  uint32_t count = reg_read(ldm::kRegErrCount);
+  std::vector<std::string> messages;
+  model.check_error_registers(code, tag, addr, count, messages);
+  for (const std::string& message : messages) fail("%s", message.c_str());
+}
+
 // Whether the pooled-vector port still owed the cut packet of the job before
 // this one when this one started. open is set where the bench cannot tell,
 // because the receiver completed that packet while this job ran.
@@ -602,13 +612,7 @@ void Bench::finish(bool qstop) {
   reg_expect(ldm::kRegCmdProd, model.regs.cmd_prod, "CMD_PROD");
   reg_expect(ldm::kRegCmdCons, model.regs.cmd_cons, "CMD_CONS");
   reg_expect(ldm::kRegTdescBase, model.regs.tdesc_base, "TDESC_BASE");
-  uint32_t code = reg_read(ldm::kRegErrCode);
-  uint32_t tag = reg_read(ldm::kRegErrTag);
-  uint32_t addr = reg_read(ldm::kRegErrAddr);
-  uint32_t count = reg_read(ldm::kRegErrCount);
-  std::vector<std::string> messages;
-  model.check_error_registers(code, tag, addr, count, messages);
-  for (const std::string& message : messages) fail("%s", message.c_str());
+  check_error_registers();
 
   // INTERRUPT LINES
   tick(2);
@@ -618,7 +622,7 @@ void Bench::finish(bool qstop) {
   check(irq_error() == want_error, "irq_error %d, expected %d", irq_error(), want_error);
 
   // MEMORY
-  messages.clear();
+  std::vector<std::string> messages;
   size_t mismatches = model.compare(memory, messages, 16);
   for (const std::string& message : messages) fail("%s", message.c_str());
   if (mismatches > messages.size()) fail("%zu memory bytes differ in all", mismatches);

@@ -114,6 +114,13 @@ class Bench {
   bool irq_error() const;
   bool rbeat() const;  // an R handshake this cycle
   std::vector<ReadSeen> reads;
+  size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const {
+    size_t count = 0;
+    for (const ReadSeen& read : reads)
+      if (read.cycle >= since && read.addr + 8 > low && read.addr < high) count++;
+    return count;
+  }
+  void check_error_registers();
   std::vector<axi::Request> requests;
   std::function<void(const axi::ReadBeat&)> read_hook;
   std::function<void(const axi::WriteBeat&)> write_hook;

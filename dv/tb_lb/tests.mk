@@ -1,0 +1,60 @@
+LB_RTL_F    ?= rtl/ldm_lb.f
+LB_DIR      := $(BUILD)/tb_lb
+LB_SIM      ?= $(SIM_VERILATE)
+LB_OBJ      ?= $(LB_DIR)/obj
+LB_BIN      := $(LB_OBJ)/Vtb_lb
+LB_TESTS    ?= all
+LB_PARALLEL ?= $(JOBS)
+LB_KNOWN    := dv/tb_lb/known_issues.txt
+LB_CHECKERS_F ?= dv/checkers/checkers_lb.f
+LB_CPP      := $(wildcard dv/tb_lb/*.cpp) dv/model/ldm_model.cpp dv/model/ldm_select.cpp \
+               dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp dv/common/axi_slave.cpp
+LB_HDR      := $(wildcard dv/tb_lb/*.h dv/model/*.h dv/common/*.h)
+LB_RTL      := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2>/dev/null)) \
+               $(wildcard $(INCLUDE)/*.vh rtl/lb/*.v)
+LB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_lb
+LB_DUMP     := $(LB_DIR)/pool
+
+.PHONY: test-lb test-lb-sim pool-check-lb bw-lb lb-build lb-trace
+
+lb-build: $(LB_BIN)
+
+# rtl/lb is also searched, for the modules of the LB top level that its file
+# list may not name yet.
+$(LB_BIN): dv/tb_lb/tb_lb.sv $(LB_CPP) $(LB_HDR) $(LB_RTL_F) $(LB_CHECKERS_F) $(LB_RTL)
+	@mkdir -p $(LB_OBJ)
+	$(LB_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lb -y rtl/lb \
+	  -Mdir $(LB_OBJ) -o Vtb_lb -CFLAGS "$(LB_CFLAGS)" -LDFLAGS "-lz" \
+	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_lb/tb_lb.sv $(abspath $(LB_CPP)) \
+	  > $(LB_OBJ)/build.log 2>&1 || (tail -40 $(LB_OBJ)/build.log; exit 1)
+
+# Every test, or the ones named in LB_TESTS, then the NumPy check of every
+# pooled vector that the tests compared
+test-lb: $(LB_BIN) pydeps
+	@rm -rf $(LB_DUMP)
+	@mkdir -p $(LB_DUMP)
+	@status=0; \
+	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) dv/tb_top/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
+	    $(LB_PARALLEL) $(LB_TESTS) > $(LB_DIR)/results.txt 2>&1 || status=1; \
+	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $(LB_DIR)/results.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/pool_check.py $(LB_DUMP) > $(LB_DIR)/pool_check.txt 2>&1; pstatus=$$?; \
+	  cat $(LB_DIR)/pool_check.txt; \
+	  passed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\1/p' $(LB_DIR)/results.txt); \
+	  failed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\2/p' $(LB_DIR)/results.txt); \
+	  [ -n "$$passed" ] || { passed=0; failed=1; status=1; }; \
+	  if [ $$pstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
+	  echo "$$passed passed, $$failed failed"; \
+	  exit $$status
+
+bw-lb: $(LB_BIN)
+	@mkdir -p $(LB_DIR)/logs
+	@status=0; for test in bw_lb_aligned bw_lb_misaligned; do \
+	  $(LB_BIN) +test=$$test > $(LB_DIR)/logs/$$test.log 2>&1 || status=1; \
+	  grep -h -A1 '^LB gather AXI read-data occupancy' $(LB_DIR)/logs/$$test.log || \
+	    { echo "$$test: not measured (see $(LB_DIR)/logs/$$test.log)"; status=1; }; \
+	  tail -1 $(LB_DIR)/logs/$$test.log; \
+	done; exit $$status
+
+# Waveform build for debugging one test (LDM_VCD=file.vcd)
+lb-trace:
+	@$(MAKE) --no-print-directory lb-build LB_OBJ=$(LB_DIR)/trace SIM_OPTS='$(SIM_OPTS) --trace'

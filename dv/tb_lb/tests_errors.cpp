@@ -1,0 +1,285 @@
+#include "scenario.h"
+
+namespace {
+
+constexpr uint32_t kGoodSlot = 15;
+
+// A small job that must run correctly after every failure.
+Gather good_job(Bench& bench) {
+  static bool written = false;
+  static Gather gather;
+  if (!written) {
+    gather = gather_slot(kGoodSlot);
+    gather.table = 7;
+    gather.pool = ldm::kPoolMean;
+    Table table = make_table(7, 24, 64, 2, 50);
+    write_table(bench, table);
+    fill_random(bench, table);
+    bags_from_lengths(bench, gather, {3, 0, 7, 32}, 64);
+    write_lists(bench, gather);
+    written = true;
+  }
+  return gather;
+}
+
+// The state left by a failed job: halted ring, error interrupt, ERR
+// registers, and no job started while halted.
+void expect_halt(Bench& bench, size_t total) {
+  bench.wait_jobs(total);
+  bench.tick(4);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusHalted) != 0, "STATUS 0x%08x: HALTED not set after a failed job", status);
+  bench.check((status & ldm::kStatusBusy) == 0, "STATUS 0x%08x: BUSY set while halted", status);
+  bench.check(bench.model.regs.halted, "the model expected this job to pass");
+  bench.check(bench.irq_error(), "irq_error low after a failed job");
+  bench.check_error_registers();
+  size_t count = bench.status_count();
+  bench.tick(200);
+  bench.check(bench.status_count() == count, "a job ran while the ring was halted");
+}
+
+void resume_and_run(Bench& bench, size_t total) {
+  bench.clear_errors();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.tick(2);
+  bench.check(!bench.irq_error(), "irq_error still high after IRQ_STATUS.ERROR was cleared");
+  bench.resume();
+  bench.wait_jobs(total);
+}
+
+// Runs a failing job followed by the good job.
+void fail_then_recover(Bench& bench, const std::function<void(uint32_t)>& write_bad, bool check_no_reads = false) {
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_bad(index);
+  write_gather(bench, index + 1, good_job(bench));
+  size_t before = bench.status_count();
+  uint64_t since = bench.cycle();
+  bench.doorbell(2);
+  expect_halt(bench, before + 1);
+  if (check_no_reads) {
+    size_t reads = bench.reads_in(kOffsetsBase, kOffsetsBase + 0x10000, since) +
+                   bench.reads_in(kIndicesBase, kWeightsBase + 0x100000, since) +
+                   bench.reads_in(kTableBase, kTableBase + 8 * kTableSpan, since);
+    bench.check(reads == 0, "a job that failed its checks read %zu beats of bag lists or rows", reads);
+  }
+  resume_and_run(bench, before + 2);
+}
+
+std::function<void(uint32_t)> gather_with(Bench& bench, const Gather& base, std::function<void(uint32_t*)> edit) {
+  return [&bench, base, edit](uint32_t index) {
+    write_gather(bench, index, base);
+    uint32_t entry = bench.model.entry_address(index);
+    uint32_t words[16];
+    for (int i = 0; i < 16; i++) words[i] = bench.peek32(entry + 4 * i);
+    edit(words);
+    write_descriptor(bench, index, words);
+  };
+}
+
+Gather small_job(Bench& bench, uint32_t slot, uint32_t table_number, uint32_t pool) {
+  Table table = make_table(table_number, 16, 100, 6, 38);
+  write_table(bench, table);
+  fill_random(bench, table);
+  Gather gather = gather_slot(slot);
+  gather.table = table_number;
+  gather.pool = pool;
+  random_bags(bench, gather, 6, 1, 12, table.rows, 0);
+  write_lists(bench, gather);
+  return gather;
+}
+
+}  // namespace
+
+// DESCRIPTOR CHECKS
+LDM_TEST(err_bad_opcode_field, 301) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Gather base = small_job(bench, 0, 0, ldm::kPoolSum);
+
+  std::vector<std::function<void(uint32_t*)>> edits = {
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },   // OP 0
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },   // OP 6
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },  // OP 15
+      [](uint32_t* w) { w[0] |= 1u << 12; },            // reserved control bit
+      [](uint32_t* w) { w[0] |= 1u << 31; },            // reserved control bit
+      [](uint32_t* w) { w[0] |= 3u << 8; },             // POOL 3
+      [](uint32_t* w) { w[2] |= 1u << 16; },            // BAGS[31:16]
+      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },  // START above B
+      [](uint32_t* w) { w[3] = 1u << 16; },             // START[20:16]
+      [](uint32_t* w) { w[4] += 2; },                   // OFFSETS misaligned
+      [](uint32_t* w) { w[5] += 2; },                   // INDICES misaligned
+      [](uint32_t* w) {
+        w[0] |= 2u << 8;
+        w[6] += 1;
+      },  // WEIGHTS odd, weighted
+  };
+  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
+
+  // POOLED is not used in LB, so a misaligned one is no error
+  uint32_t index = bench.model.regs.cmd_prod;
+  gather_with(bench, base, [](uint32_t* w) { w[7] = 0x00200003; })(index);
+  run_jobs(bench, 1);
+
+  // FENCE with a misaligned word
+  fail_then_recover(bench, [&](uint32_t at) {
+    Fence fence;
+    fence.addr = kFenceWord + 2;
+    write_fence(bench, at, fence);
+  });
+  bench.finish();
+}
+
+LDM_TEST(err_bad_table, 302) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Gather base = small_job(bench, 0, 3, ldm::kPoolWeighted);
+  uint32_t at = kTdescBase + 3 * ldm::kDescBytes;
+  struct Edit {
+    uint32_t word;
+    uint32_t value;
+  };
+  std::vector<Edit> edits = {
+      {0, kTableBase + 3 * kTableSpan + 1},  // BASE odd
+      {1, 0},                                // ROWS 0
+      {1, 65537},                            // ROWS above 65,536
+      {2, 7},                                // dim 7
+      {2, 129},                              // dim 129
+      {3, 31},                               // STRIDE odd
+      {3, 30},                               // STRIDE below 2 x dim
+  };
+  for (const Edit& edit : edits) {
+    uint32_t old = bench.peek32(at + 4 * edit.word);
+    bench.poke32(at + 4 * edit.word, edit.value);
+    fail_then_recover(bench, gather_with(bench, base, [](uint32_t*) {}), true);
+    bench.poke32(at + 4 * edit.word, old);
+  }
+  bench.finish();
+}
+
+// BAG CHECKS IN MID-JOB
+LDM_TEST(err_bag_checks, 303) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  for (uint32_t pool = 0; pool < 3; pool++) {
+    Table table = make_table(pool, 40, 200, 2, 86);
+    write_table(bench, table);
+    fill_random(bench, table);
+
+    // Index out of range in bag 5
+    Gather range = gather_slot(2 * pool);
+    range.table = pool;
+    range.pool = pool;
+    random_bags(bench, range, 9, 2, 32, table.rows, 0);
+    range.idx[range.offs[5] + 1] = table.rows + pool;
+    write_lists(bench, range);
+    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, range); });
+
+    // Bag 4 has 33 lookups
+    Gather longer = gather_slot(2 * pool + 1);
+    longer.table = pool;
+    longer.pool = pool;
+    std::vector<uint32_t> lengths = {5, 32, 0, 7, 33, 4};
+    bags_from_lengths(bench, longer, lengths, table.rows);
+    write_lists(bench, longer);
+    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, longer); });
+  }
+  bench.finish();
+}
+
+// BUS ERRORS
+// A read error on each read client of GATHER, with SLVERR and DECERR.
+namespace {
+
+void read_error_case(Bench& bench, uint8_t resp) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Table table = make_table(2, 32, 200, 4, 70);
+  write_table(bench, table);
+  fill_random(bench, table);
+  Gather gather = gather_slot(0);
+  gather.table = 2;
+  gather.pool = ldm::kPoolWeighted;
+  random_bags(bench, gather, 10, 4, 20, table.rows, 0);
+  write_lists(bench, gather);
+
+  auto run_with_fault = [&](uint32_t addr, uint32_t bytes) {
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_gather(bench, index, gather);
+      bench.inject_read_error(addr, bytes, resp);
+    });
+  };
+  uint32_t ring_index = bench.model.regs.cmd_prod;
+  run_with_fault(bench.model.entry_address(ring_index), 4);                // descriptor
+  run_with_fault(kTdescBase + 2 * ldm::kDescBytes + 8, 4);                 // table descriptor
+  run_with_fault(gather.offsets + 4 * 6, 4);                               // offsets
+  run_with_fault(gather.indices + 4 * (gather.offs[4] + 2), 4);            // indices
+  run_with_fault(gather.weights + 2 * (gather.offs[7] + 1), 2);            // weights
+  uint32_t row = gather.idx[gather.offs[5] + 3];
+  run_with_fault(table.base + row * table.stride + 10, 2);                 // a row
+  bench.finish();
+}
+
+}  // namespace
+
+LDM_TEST(err_read_slverr, 304) { read_error_case(bench, axi::kSlverr); }
+
+LDM_TEST(err_read_decerr, 305) { read_error_case(bench, axi::kDecerr); }
+
+// A failed status block write
+LDM_TEST(err_status_write, 306) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Gather gather = small_job(bench, 0, 1, ldm::kPoolSum);
+  for (uint8_t resp : {axi::kSlverr, axi::kDecerr}) {
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_gather(bench, index, gather);
+      bench.inject_write_error(bench.model.entry_address(index) + ldm::kStatusOffset + 4, 4, resp);
+    });
+  }
+  bench.finish();
+}
+
+// ABORT
+LDM_TEST(err_abort, 307) {
+  standard_setup(bench, 4);
+  busy_system(bench, 30);
+  Table table = make_table(0, 64, 500, 2, 130);
+  write_table(bench, table);
+  fill_random(bench, table);
+  for (uint32_t delay : {20u, 400u, 1500u}) {
+    Gather gather = gather_slot(delay % 16);
+    gather.pool = delay % 3;
+    random_bags(bench, gather, 24, 16, 32, table.rows, 0);
+    write_lists(bench, gather);
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_gather(bench, index, gather);
+    write_gather(bench, index + 1, good_job(bench));
+    size_t before = bench.status_count();
+    bench.doorbell(2);
+    bench.tick(static_cast<int>(delay));
+    bench.abort_job();
+    expect_halt(bench, before + 1);
+    resume_and_run(bench, before + 2);
+  }
+  bench.finish();
+}
+
+// JOBS NOT BUILT IN LB
+LDM_TEST(unsupported_jobs, 308) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  write_table(bench, make_table(4, 32, 100));
+  for (uint32_t op : {ldm::kOpBackward, ldm::kOpUpdate, ldm::kOpSelectPack}) {
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_raw(bench, index, ldm::control_word(op, 4, true), {3, 0, kOffsetsBase, kIndicesBase});
+    });
+    // POOL 3 fails the control word's checks first
+    fail_then_recover(bench, [&](uint32_t index) { write_raw(bench, index, ldm::control_word(op, 4, true, 3)); });
+    // The table descriptor is read
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_raw(bench, index, ldm::control_word(op, 4, true));
+      bench.inject_read_error(kTdescBase + 4 * ldm::kDescBytes, 4);
+    });
+  }
+  bench.finish();
+}

@@ -1,0 +1,155 @@
+#include <algorithm>
+
+#include "scenario.h"
+
+namespace {
+
+const uint32_t kDims[] = {8, 13, 64, 97, 128};
+
+// Five tables of the listed dims. Every base and stride but the first is off
+// the 8-byte bus word by a different number of halfwords.
+void dim_tables(Bench& bench, uint32_t rows, std::vector<Table>& tables) {
+  for (uint32_t i = 0; i < 5; i++) {
+    uint32_t dim = kDims[i];
+    uint32_t stride = 2 * dim + 2 * i;
+    if (i != 0 && stride % 8 == 0) stride += 2;
+    Table table = make_table(i, dim, rows, 2 * i, stride);
+    write_table(bench, table);
+    tables.push_back(table);
+  }
+}
+
+void gather_modes(Bench& bench, uint32_t pool, bool every_length, bool special) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  const uint32_t rows = 300;
+  std::vector<Table> tables;
+  dim_tables(bench, rows, tables);
+
+  for (uint32_t i = 0; i < 5; i++) {
+    Gather gather = gather_slot(i);
+    gather.table = i;
+    gather.pool = pool;
+    if (every_length) {
+      std::vector<uint32_t> lengths;
+      for (uint32_t n = 0; n <= 32; n++) lengths.push_back(n);
+      std::shuffle(lengths.begin(), lengths.end(), bench.rng);
+      bags_from_lengths(bench, gather, lengths, rows);
+    } else {
+      random_bags(bench, gather, 12, 1, 32, rows, 15);
+    }
+    if (special)
+      for (int16_t& w : gather.w)
+        if (bench.rng() % 4 == 0) w = static_cast<int16_t>(bench.rng() % 2 ? 0x7FFF : 0x8000);
+    write_lists(bench, gather);
+    write_gather(bench, i, gather);
+    fill_rows(bench, tables[i], used_rows(gather, rows),
+              [&](uint32_t, uint32_t) { return special ? special_bf16(bench) : random_bf16(bench); });
+  }
+  run_jobs(bench, 5);
+  bench.finish();
+}
+
+}  // namespace
+
+LDM_TEST(gather_sum, 201) { gather_modes(bench, ldm::kPoolSum, false, false); }
+
+LDM_TEST(gather_mean, 202) { gather_modes(bench, ldm::kPoolMean, true, false); }
+
+LDM_TEST(gather_weighted, 203) { gather_modes(bench, ldm::kPoolWeighted, false, false); }
+
+// Subnormals, signed zeros, infinities, NaNs and extreme weights
+LDM_TEST(gather_special, 204) {
+  gather_modes(bench, ldm::kPoolSum, false, true);
+}
+
+LDM_TEST(gather_special_weighted, 205) { gather_modes(bench, ldm::kPoolWeighted, false, true); }
+
+LDM_TEST(gather_special_mean, 206) { gather_modes(bench, ldm::kPoolMean, true, true); }
+
+// Every halfword offset of base and stride within the 8-byte bus word, with
+// rows that straddle a 4 KB boundary
+LDM_TEST(gather_align, 207) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  const uint32_t rows = 2000;
+  uint32_t slot = 0;
+  for (uint32_t dim : {8u, 33u, 128u}) {
+    for (uint32_t offset : {0u, 2u, 4u, 6u}) {
+      uint32_t stride = 2 * dim + offset + 8;
+      Table table = make_table(slot % 8, dim, rows, offset, stride);
+      write_table(bench, table);
+
+      std::vector<uint32_t> crossing;
+      for (uint32_t r = 0; r < rows && crossing.size() < 30; r++) {
+        uint32_t start = table.base + r * table.stride;
+        uint32_t end = start + 2 * dim - 1;
+        if ((start >> 12) != (end >> 12)) crossing.push_back(r);
+      }
+      bench.check(!crossing.empty(), "no row of dim %u crosses a 4 KB boundary", dim);
+
+      Gather gather = gather_slot(slot % 16);
+      gather.table = table.number;
+      gather.pool = slot % 3;
+      random_bags(bench, gather, 8, 1, 32, rows, 0);
+      for (size_t i = 0; i < gather.idx.size(); i++)
+        if (i % 2 == 0 && !crossing.empty()) gather.idx[i] = crossing[bench.rng() % crossing.size()];
+      write_lists(bench, gather);
+      write_gather(bench, slot % 16, gather);
+      fill_rows(bench, table, used_rows(gather, rows), [&](uint32_t, uint32_t) { return random_bf16(bench); });
+      run_jobs(bench, 1);
+      slot++;
+    }
+  }
+  bench.finish();
+}
+
+// A job that starts past bag zero, empty bags only, and zero bags
+LDM_TEST(gather_start, 208) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Table table = make_table(1, 24, 100, 2, 50);
+  write_table(bench, table);
+
+  Gather later = gather_slot(0);
+  later.table = 1;
+  later.pool = ldm::kPoolMean;
+  random_bags(bench, later, 10, 1, 32, table.rows, 10);
+  later.start = 6;
+  write_lists(bench, later);
+  write_gather(bench, 0, later);
+
+  Gather empty = gather_slot(1);
+  empty.table = 1;
+  bags_from_lengths(bench, empty, std::vector<uint32_t>(5, 0), table.rows);
+  write_lists(bench, empty);
+  write_gather(bench, 1, empty);
+
+  Gather none = gather_slot(2);
+  none.table = 1;
+  none.offs = {0};
+  write_lists(bench, none);
+  write_gather(bench, 2, none);
+
+  Gather at_end = later;
+  at_end.start = 10;
+  write_gather(bench, 3, at_end);
+
+  fill_random(bench, table);
+  run_jobs(bench, 4);
+  bench.finish();
+}
+
+// Receiver always ready and memory without gaps, for a plain run
+LDM_TEST(gather_quiet, 209) {
+  standard_setup(bench, 4);
+  Table table = make_table(0, 64, 200);
+  write_table(bench, table);
+  Gather gather = gather_slot(0);
+  random_bags(bench, gather, 16, 1, 32, table.rows, 5);
+  write_lists(bench, gather);
+  write_gather(bench, 0, gather);
+  fill_random(bench, table);
+  run_jobs(bench, 1);
+  bench.finish();
+}
