@@ -77,7 +77,7 @@ void Slave::take_ar(const MasterOut& m) {
   burst.id = m.arid;
   burst.addr = m.araddr & ~7u;
   burst.beats = (m.arlen & 15) + 1;
-  burst.ready_cycle = cycle_ + static_cast<uint64_t>(timing.read_latency);
+  burst.ready_cycle = cycle_ + static_cast<uint64_t>(timing.read_latency) - 1;
   reads_.push_back(burst);
   if (static_cast<int>(reads_.size()) > max_reads_seen_) max_reads_seen_ = static_cast<int>(reads_.size());
   if (on_request) on_request({cycle_, false, m.arid, m.araddr, m.arlen});
@@ -202,11 +202,11 @@ void Slave::choose_outputs() {
 }
 
 void Slave::clock(const MasterOut& master, bool rst_n) {
-  cycle_++;
   if (!rst_n) {
     if (master.arvalid || master.awvalid || master.wvalid) violation("a valid of the master high during reset");
     if (master.rready || master.bready) violation("RREADY or BREADY high during reset");
     reset();
+    cycle_++;
     return;
   }
   check_stable(master);
@@ -240,6 +240,7 @@ void Slave::clock(const MasterOut& master, bool rst_n) {
   previous_out_ = out_;
   previous_valid_ = true;
   choose_outputs();
+  cycle_++;
 }
 
 }  // namespace axi

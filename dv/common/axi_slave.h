@@ -88,7 +88,7 @@ struct Request {
 };
 
 struct Timing {
-  int read_latency = 4;        // AR handshake to the first R beat
+  int read_latency = 4;        // edges from the AR handshake to the first R handshake, at least 1
   int write_latency = 2;       // last W beat to BVALID
   int ready_gap_percent = 0;   // AWREADY, WREADY, ARREADY low
   int valid_gap_percent = 0;   // RVALID, BVALID low

@@ -355,7 +355,8 @@ void Bench::on_write_beat(const axi::WriteBeat& beat) {
   }
   pending_status_.cycle = beat.cycle;
   if (beat.resp != axi::kOkay) pending_status_.error = true;
-  if (beat.resp != axi::kOkay || pending_status_.bytes_seen == 0xFFFFu) {
+  // A failed block is still written as one burst, so it closes once every byte has been seen.
+  if (pending_status_.bytes_seen == 0xFFFFu) {
     pending_status_.sink_mid = sink.mid_packet();
     pending_status_.sink_bag = sink.mid_packet() ? sink.packets().back().bag : 0;
     status_writes_.push_back(pending_status_);

@@ -1,0 +1,224 @@
+#include "scenario.h"
+
+namespace {
+
+Gather small_gather(Bench& bench, uint32_t slot, uint32_t table, uint32_t rows, uint32_t bags, uint32_t max_lookups) {
+  Gather gather = gather_slot(slot);
+  gather.table = table;
+  gather.pool = slot % 3;
+  random_bags(bench, gather, bags, 1, max_lookups, rows, 10);
+  write_lists(bench, gather);
+  return gather;
+}
+
+void clear_error_and_resume(Bench& bench) {
+  bench.sync_model();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.clear_errors();
+  bench.resume();
+}
+
+}  // namespace
+
+// FENCE
+LDM_TEST(fence_match, 401) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  bench.poke32(kFenceWord, 0x12345678);
+
+  Fence no_wait;
+  no_wait.wait = false;
+  write_fence(bench, 0, no_wait);
+
+  Fence match;
+  match.mask = 0x0000FF00;
+  match.value = 0x00005600;
+  write_fence(bench, 1, match);
+
+  // Released by software after some polls
+  Fence later;
+  later.mask = 0xFFFF;
+  later.value = 0xABCD;
+  later.interval = 30;
+  write_fence(bench, 2, later);
+  uint64_t since = bench.cycle();
+  bench.doorbell(3);
+  bench.wait_until([&] { return bench.status_count() >= 2; }, 20000, "the matching FENCE");
+  bench.sync_model();
+  bench.tick(600);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusFence) != 0, "STATUS 0x%08x: FENCE low during the wait", status);
+  bench.poke32(kFenceWord, 0x7777ABCD);
+  bench.note_fence_change();
+  bench.wait_jobs(3);
+  size_t reads = bench.reads_in(kFenceWord, kFenceWord + 4, since);
+  bench.check(reads >= 3, "%zu reads of the FENCE word", reads);
+  bench.finish();
+}
+
+LDM_TEST(fence_timeout, 402) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  bench.poke32(kFenceWord, 5);
+  Fence fence;
+  fence.value = 6;
+  fence.interval = 3;
+  fence.limit = 5;
+  write_fence(bench, 0, fence);
+  Fence after;
+  after.value = 5;
+  write_fence(bench, 1, after);
+  bench.doorbell(2);
+  bench.wait_jobs(1);
+  bench.tick(50);
+  bench.check(bench.status_count() == 1, "the ring ran on after a FENCE timeout");
+  bench.check_error_registers();
+  clear_error_and_resume(bench);
+  bench.wait_jobs(2);
+
+  // LIMIT 1
+  fence.limit = 1;
+  write_fence(bench, 2, fence);
+  bench.doorbell(1);
+  bench.wait_jobs(3);
+  bench.check_error_registers();
+  clear_error_and_resume(bench);
+
+  // A bus error on a poll
+  Fence failing;
+  failing.value = 1;
+  failing.interval = 5;
+  write_fence(bench, 3, failing);
+  bench.inject_read_error(kFenceWord, 4, axi::kDecerr);
+  bench.doorbell(1);
+  bench.wait_jobs(4);
+  bench.check_error_registers();
+  clear_error_and_resume(bench);
+  bench.finish();
+}
+
+// An abort during the interval, and one while a poll is in flight
+LDM_TEST(fence_abort, 403) {
+  standard_setup(bench, 4);
+  busy_system(bench, 40);
+  bench.poke32(kFenceWord, 0);
+  Fence fence;
+  fence.value = 1;
+  fence.interval = 500;
+  write_fence(bench, 0, fence);
+  bench.doorbell(1);
+  bench.tick(400);
+  bench.abort_job();
+  bench.wait_jobs(1);
+  bench.check_error_registers();
+  clear_error_and_resume(bench);
+
+  fence.interval = 0;
+  write_fence(bench, 1, fence);
+  bench.doorbell(1);
+  bench.wait_until([&] { return bench.reads_in(kFenceWord, kFenceWord + 4, 0) >= 3; }, 20000, "three polls");
+  bench.abort_job();
+  bench.wait_jobs(2);
+  clear_error_and_resume(bench);
+  bench.finish();
+}
+
+// Gaps between a poll's return and the next poll's request
+LDM_TEST(fence_interval, 404) {
+  standard_setup(bench, 4);
+  bench.axi.timing.read_latency = 7;
+  bench.poke32(kFenceWord, 1);
+  for (uint32_t interval : {0u, 1u, 37u, 200u}) {
+    Fence fence;
+    fence.value = 2;
+    fence.interval = interval;
+    fence.limit = 6;
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_fence(bench, index, fence);
+    uint64_t since = bench.cycle();
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    bench.wait_jobs(before + 1);
+
+    std::vector<uint64_t> issued;
+    std::vector<uint64_t> returned;
+    for (const axi::Request& r : bench.requests)
+      if (r.cycle >= since && !r.write && r.addr == (kFenceWord & ~7u)) issued.push_back(r.cycle);
+    for (const Bench::ReadSeen& r : bench.reads)
+      if (r.cycle >= since && r.addr == (kFenceWord & ~7u)) returned.push_back(r.cycle);
+    bench.check(issued.size() == 6 && returned.size() == 6, "INTERVAL %u: %zu polls issued, %zu returned, expected 6",
+                interval, issued.size(), returned.size());
+    for (size_t i = 1; i < issued.size() && i <= returned.size(); i++)
+      bench.check(issued[i] >= returned[i - 1] + interval + 2, "INTERVAL %u: poll %zu %llu cycles after the return",
+                  interval, i, static_cast<unsigned long long>(issued[i] - returned[i - 1]));
+    clear_error_and_resume(bench);
+  }
+  bench.finish();
+}
+
+// RING
+// A ring of four entries wrapped several times, jobs posted in batches that
+// end at every position, and a doorbell written while a job runs.
+LDM_TEST(ring_wrap, 405) {
+  standard_setup(bench, 2);
+  busy_system(bench);
+  Table table = make_table(5, 20, 80, 2, 46);
+  write_table(bench, table);
+  fill_random(bench, table);
+  bench.poke32(kFenceWord, 3);
+  uint32_t index = 0;
+  for (uint32_t batch : {1u, 3u, 4u, 2u, 4u, 1u}) {
+    for (uint32_t i = 0; i < batch; i++, index++) {
+      if (index % 3 == 2) {
+        Fence fence;
+        fence.value = 3;
+        write_fence(bench, index, fence);
+      } else {
+        write_gather(bench, index, small_gather(bench, index % 16, 5, table.rows, 3 + index % 4, 12));
+      }
+    }
+    run_jobs(bench, batch);
+  }
+
+  // Doorbell during a job
+  write_gather(bench, index, small_gather(bench, 0, 5, table.rows, 12, 32));
+  size_t before = bench.status_count();
+  bench.doorbell(1);
+  bench.tick(100);
+  write_gather(bench, index + 1, small_gather(bench, 1, 5, table.rows, 2, 4));
+  bench.doorbell(1, true);
+  bench.wait_jobs(before + 2);
+  bench.finish();
+}
+
+// The entry after a failed job may have been read ahead. Software rewrites it
+// while the ring is halted, and the engine must run the new contents.
+LDM_TEST(ring_prefetch_rewrite, 406) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Table table = make_table(6, 16, 60);
+  write_table(bench, table);
+  fill_random(bench, table);
+  Table other = make_table(2, 40, 60, 6, 90);
+  write_table(bench, other);
+  fill_random(bench, other);
+
+  Gather failing = small_gather(bench, 0, 6, table.rows, 8, 10);
+  failing.idx[failing.offs[6]] = table.rows;
+  write_lists(bench, failing);
+  write_gather(bench, 0, failing);
+  write_gather(bench, 1, small_gather(bench, 1, 6, table.rows, 4, 10));
+  bench.doorbell(2);
+  bench.wait_jobs(1);
+  bench.tick(50);
+
+  // New job and new table descriptor behind the failed one
+  write_gather(bench, 1, small_gather(bench, 2, 2, other.rows, 5, 16));
+  write_table(bench, make_table(6, 24, 60, 4, 52));
+  fill_random(bench, make_table(6, 24, 60, 4, 52));
+  write_gather(bench, 2, small_gather(bench, 3, 6, 60, 3, 6));
+  clear_error_and_resume(bench);
+  bench.doorbell(1);
+  bench.wait_jobs(3);
+  bench.finish();
+}
