@@ -36,6 +36,7 @@ struct Result {
   uint32_t rdata = 0;
   bool slverr = false;
   uint64_t cycles = 0;
+  uint64_t taken = 0;  // cycles until the address and data were taken
 };
 
 // One access at a time. A write presents its address and data in an order
@@ -45,6 +46,10 @@ class Driver {
  public:
   void seed(uint32_t value) { rng_.seed(value); }
   int gap_percent = 0;  // delay before each valid and ready
+  // Set when a second driver shares the port, so that the other one's
+  // responses are not taken for strays.
+  bool writes_only = false;
+  bool reads_only = false;
 
   void start_write(uint32_t addr, uint32_t data, uint8_t strb) {
     begin();
@@ -92,7 +97,8 @@ class Driver {
       violation("BVALID dropped or BRESP changed before BREADY");
     if (previous_.rvalid && !previous_out_.rready && (!slave.rvalid || slave.rdata != previous_.rdata))
       violation("RVALID dropped or RDATA changed before RREADY");
-    if (!active_ && (slave.bvalid || slave.rvalid)) violation("a response without a request");
+    if (slave.bvalid && !reads_only && !(active_ && write_)) violation("a write response without a request");
+    if (slave.rvalid && !writes_only && !(active_ && !write_)) violation("a read response without a request");
     previous_ = slave;
     previous_out_ = out_;
     if (!active_) return;
@@ -107,6 +113,7 @@ class Driver {
         out_.wvalid = false;
         w_taken_ = true;
       }
+      if (aw_taken_ && w_taken_ && !result_.taken) result_.taken = result_.cycles;
       if (slave.bvalid && (!aw_taken_ || !w_taken_)) violation("BVALID before both address and data were taken");
       if (out_.bready && slave.bvalid) {
         result_.slverr = slave.bresp != 0;
@@ -121,6 +128,7 @@ class Driver {
       if (out_.arvalid && slave.arready) {
         out_.arvalid = false;
         aw_taken_ = true;
+        result_.taken = result_.cycles;
       }
       if (out_.rready && slave.rvalid) {
         result_.rdata = slave.rdata;

@@ -47,6 +47,7 @@ Bench::Bench(const std::string& name, uint32_t seed, int argc, char** argv) : rn
   model.set_lb();
   axi.seed(seed * 7919u + 1);
   axil.seed(seed * 104729u + 3);
+  axil_read.seed(seed * 1299709u + 7);
   sink.seed(seed * 15485863u + 5);
   verbose_ = std::getenv("LDM_VERBOSE") != nullptr;
   axi.on_read_beat = [this](const axi::ReadBeat& beat) {
@@ -129,6 +130,13 @@ void Bench::sample_and_clock() {
   d.S_AXIL_WDATA = host.wdata;
   d.S_AXIL_WSTRB = host.wstrb;
   d.S_AXIL_BREADY = host.bready;
+  if (axil_read.busy()) {
+    axil::MasterOut reader = axil_read.outputs();
+    host.arvalid = reader.arvalid;
+    host.araddr = reader.araddr;
+    host.arprot = reader.arprot;
+    host.rready = reader.rready;
+  }
   d.S_AXIL_ARVALID = host.arvalid;
   d.S_AXIL_ARADDR = host.araddr;
   d.S_AXIL_ARPROT = host.arprot;
@@ -213,6 +221,7 @@ void Bench::sample_and_clock() {
 #endif
   axi.clock(master, rst_n_);
   axil.clock(rst_n_, regs);
+  if (axil_read.reads_only) axil_read.clock(rst_n_, regs);
   sink.clock(rst_n_, tvalid, beat, cycle_);
   source.clock(tready_out, cycle_);
   irq.clock(rst_n_, done, error, cycle_);
@@ -253,6 +262,7 @@ void Bench::assert_reset() {
   pending_open_ = false;
   synced_ = status_writes_.size();
   axil.reset();
+  axil_read.reset();
   q.release();
   dut_->rst_n = 0;
   dut_->eval();
@@ -632,6 +642,7 @@ void Bench::finish(bool qstop) {
   check(axi.max_reads_seen() <= axi::kMaxReads, "%d read bursts in flight", axi.max_reads_seen());
   for (const std::string& text : axi.violations()) fail("AXI4: %s", text.c_str());
   for (const std::string& text : axil.violations()) fail("AXI4-Lite: %s", text.c_str());
+  for (const std::string& text : axil_read.violations()) fail("AXI4-Lite second master: %s", text.c_str());
   for (const std::string& text : sink.violations()) fail("pooled-vector stream: %s", text.c_str());
   for (const std::string& text : source.violations()) fail("gradient stream: %s", text.c_str());
   for (const std::string& text : irq.violations()) fail("IRQ: %s", text.c_str());

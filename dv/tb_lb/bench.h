@@ -53,6 +53,7 @@ class Bench {
   SparseMem memory;  // the design's memory
   axi::Slave axi{memory};
   axil::Driver axil;
+  axil::Driver axil_read;  // second register master on the read channels, used once reads_only is set
   axis::Sink sink;
   axis::Source source;
   IrqMonitor irq;

@@ -1,4 +1,3 @@
-LB_RTL_F    ?= rtl/ldm_lb.f
 LB_DIR      := $(BUILD)/tb_lb
 LB_SIM      ?= $(SIM_VERILATE)
 LB_OBJ      ?= $(LB_DIR)/obj
@@ -6,24 +5,21 @@ LB_BIN      := $(LB_OBJ)/Vtb_lb
 LB_TESTS    ?= all
 LB_PARALLEL ?= $(JOBS)
 LB_KNOWN    := dv/tb_lb/known_issues.txt
-LB_CHECKERS_F ?= dv/checkers/checkers_lb.f
 LB_CPP      := $(wildcard dv/tb_lb/*.cpp) dv/model/ldm_model.cpp dv/model/ldm_select.cpp \
                dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp dv/common/axi_slave.cpp
 LB_HDR      := $(wildcard dv/tb_lb/*.h dv/model/*.h dv/common/*.h)
 LB_RTL      := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2>/dev/null)) \
-               $(wildcard $(INCLUDE)/*.vh rtl/lb/*.v)
+               $(wildcard $(INCLUDE)/*.vh)
 LB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_lb
 LB_DUMP     := $(LB_DIR)/pool
 
-.PHONY: test-lb test-lb-sim pool-check-lb bw-lb lb-build lb-trace
+.PHONY: test-lb bw-lb lb-build lb-trace
 
 lb-build: $(LB_BIN)
 
-# rtl/lb is also searched, for the modules of the LB top level that its file
-# list may not name yet.
 $(LB_BIN): dv/tb_lb/tb_lb.sv $(LB_CPP) $(LB_HDR) $(LB_RTL_F) $(LB_CHECKERS_F) $(LB_RTL)
 	@mkdir -p $(LB_OBJ)
-	$(LB_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lb -y rtl/lb \
+	$(LB_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lb \
 	  -Mdir $(LB_OBJ) -o Vtb_lb -CFLAGS "$(LB_CFLAGS)" -LDFLAGS "-lz" \
 	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_lb/tb_lb.sv $(abspath $(LB_CPP)) \
 	  > $(LB_OBJ)/build.log 2>&1 || (tail -40 $(LB_OBJ)/build.log; exit 1)
