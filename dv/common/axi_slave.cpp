@@ -36,8 +36,13 @@ uint8_t Slave::fault(uint32_t addr, uint32_t bytes, bool write) const {
   return kOkay;
 }
 
+// The readies stay high through reset, so the master may start a burst in
+// the first cycle after it.
 void Slave::reset() {
   out_ = SlaveOut();
+  out_.arready = true;
+  out_.awready = true;
+  out_.wready = true;
   previous_valid_ = false;
   r_held_ = false;
   b_held_ = false;

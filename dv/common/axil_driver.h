@@ -93,9 +93,9 @@ class Driver {
       previous_out_ = MasterOut();
       return;
     }
-    if (previous_.bvalid && !previous_out_.bready && (!slave.bvalid || slave.bresp != previous_.bresp))
+    if (!reads_only && previous_.bvalid && !previous_out_.bready && (!slave.bvalid || slave.bresp != previous_.bresp))
       violation("BVALID dropped or BRESP changed before BREADY");
-    if (previous_.rvalid && !previous_out_.rready && (!slave.rvalid || slave.rdata != previous_.rdata))
+    if (!writes_only && previous_.rvalid && !previous_out_.rready && (!slave.rvalid || slave.rdata != previous_.rdata))
       violation("RVALID dropped or RDATA changed before RREADY");
     if (slave.bvalid && !reads_only && !(active_ && write_)) violation("a write response without a request");
     if (slave.rvalid && !writes_only && !(active_ && !write_)) violation("a read response without a request");

@@ -42,10 +42,12 @@ class Sink {
 
   // Called at each rising edge with the port's pins seen before it.
   void clock(bool rst_n, bool tvalid, const Beat& beat, uint64_t cycle) {
+    // TREADY follows its pattern through reset, so the port may send in the
+    // first cycle after it.
     if (!rst_n) {
       if (tvalid) violation(cycle, "TVALID high during reset");
       held_ = false;
-      ready_ = false;
+      ready_ = !stopped();
       if (!packets_.empty() && !packets_.back().complete) packets_.pop_back();
       return;
     }
@@ -73,7 +75,6 @@ class Sink {
   void reset() {
     if (!packets_.empty() && !packets_.back().complete) packets_.pop_back();
     held_ = false;
-    ready_ = false;
   }
 
  private:
@@ -135,10 +136,14 @@ class Sink {
 };
 
 // Gradient stream source. No job of this landing takes gradients, so it
-// keeps TVALID low and checks that TREADY stays low.
+// checks that TREADY stays low.
 class Source {
  public:
-  bool tvalid() const { return false; }
+  // Offers one beat and holds it, as the protocol requires, for the rest of
+  // the test. Nothing of this landing may take it.
+  void offer() { valid_ = true; }
+  bool tvalid() const { return valid_; }
+  void reset() { valid_ = false; }
 
   void clock(bool tready, uint64_t cycle) {
     if (tready && violations_.size() < 20)
@@ -148,6 +153,7 @@ class Source {
   const std::vector<std::string>& violations() const { return violations_; }
 
  private:
+  bool valid_ = false;
   std::vector<std::string> violations_;
 };
 

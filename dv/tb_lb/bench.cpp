@@ -143,8 +143,8 @@ void Bench::sample_and_clock() {
   d.S_AXIL_RREADY = host.rready;
   d.M_AXIS_TREADY = sink.tready();
   d.S_AXIS_TVALID = source.tvalid();
-  for (int i = 0; i < 4; i++) d.S_AXIS_TDATA[i] = 0;
-  d.S_AXIS_TLAST = 0;
+  for (int i = 0; i < 4; i++) d.S_AXIS_TDATA[i] = source.tvalid() ? 0x3F800000u : 0;
+  d.S_AXIS_TLAST = source.tvalid();
   d.QREQn = rst_n_ ? q.qreqn() : 1;
   d.rst_n = rst_n_;
   d.clk = 0;
@@ -263,6 +263,7 @@ void Bench::assert_reset() {
   synced_ = status_writes_.size();
   axil.reset();
   axil_read.reset();
+  source.reset();
   q.release();
   dut_->rst_n = 0;
   dut_->eval();

@@ -49,13 +49,17 @@ LDM_TEST(reset_traffic, 501) {
       bench.wait_until([&] { return bench.sink.stopped(); }, 20000, "the receiver to stop in mid-packet");
       bench.tick(300);
     }
-    bench.reset(5);
-
-    // First cycle after rst_n rises: a register write, ready memory and a ready receiver
-    int gaps = bench.axil.gap_percent;
-    bench.axil.gap_percent = 0;
+    bench.assert_reset();
     bench.sink.resume();
     bench.sink.stall_percent = 0;
+    bench.tick(5);
+    bench.release_reset();
+
+    // First cycle after rst_n rises: a register write, a gradient beat
+    // offered, and memory and receiver ready
+    int gaps = bench.axil.gap_percent;
+    bench.axil.gap_percent = 0;
+    bench.source.offer();
     bench.reg_write(ldm::kRegTdescBase, kTdescBase);
     bench.check(bench.axil.result().cycles >= 2, "a register write completed %llu cycles after the reset",
                 static_cast<unsigned long long>(bench.axil.result().cycles));
