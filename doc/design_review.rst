@@ -105,8 +105,9 @@ First review
        specification, Clock and reset).
      - Top-level ``reset_mid_gather`` and ``train_first_after_reset`` with the
        bus model reset too, then an access in the first cycle after
-       reset; read-engine bench ``reset_mid_traffic``. LB ports: not yet
-       written.
+       reset; read-engine bench ``reset_mid_traffic``. LB top-level
+       ``reset_traffic`` (every LB port offered a transfer in the first
+       cycle after reset).
    * - R9
      - A failed LB BACKWARD left the rest of its gradients at the
        accelerator, and the next BACKWARD took them as its own. An aborted
@@ -115,8 +116,9 @@ First review
      - A started vector is finished, with TUSER INVALID on its last beat
        after a failure. Gradient input is flushed after a failed BACKWARD
        (see S4).
-     - LB abort and index error in mid-GATHER and mid-BACKWARD: not yet written
-       (LB not built).
+     - LB top-level ``r9_packet_boundary`` (abort and index error in
+       mid-GATHER, then a clean job). Mid-BACKWARD: not yet written
+       (BACKWARD not built in LB).
    * - R10
      - After a failed last job the Q-channel accepted, and the power-off lost
        the halt, the captured error and the pending interrupt.
@@ -162,8 +164,9 @@ First review
        for rows the LB R channel was 77 to 82% busy, short of 85%.
      - medium
      - Reorder slots are shared, so the row client can hold seven or eight.
-     - Read-engine Murphi model and bench (reservation tests). LB bandwidth
-       test: not yet written (LB not built).
+     - Read-engine Murphi model and bench (reservation tests). LB
+       ``make bw-lb`` (``bw_lb_aligned`` and ``bw_lb_misaligned``, also run
+       in the LB top-level tests).
 
 Second review
 -------------
@@ -262,5 +265,5 @@ Second review
        GATHER that starts while that packet is owed fails with
        STREAM_ERROR (Loudi-EMB interface specification, Pooled-vector
        stream).
-     - LB abort and index error with a stalled receiver, then a GATHER
-       behind the owed packet: not yet written.
+     - LB top-level ``stream_cut_abort``, ``stream_cut_error`` and
+       ``stream_stall_hold``.
