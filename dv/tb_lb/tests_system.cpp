@@ -242,6 +242,17 @@ LDM_TEST(stream_cut_error, 505) {
   write_fence(bench, 2, fence);
   run_jobs(bench, 1);
 
+  // The beat held by the port keeps the engine busy
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone | ldm::kIrqError);
+  bench.tick(20);
+  bench.check(bench.sink.mid_packet(), "the receiver no longer holds part of the cut packet");
+  bench.check(bench.qactive(), "QACTIVE low while the port holds a beat");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "a Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kDenied, "QREQn with a beat at the port was not denied");
+  bench.q.release();
+  bench.tick(10);
+
   bench.drain_stream(200);
   write_gather(bench, 3, big_gather(bench, 3, table, 6, 10));
   run_jobs(bench, 1);
