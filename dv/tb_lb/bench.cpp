@@ -1,5 +1,6 @@
 #include "bench.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -251,7 +252,9 @@ void Bench::assert_reset() {
   sync_model();
   check_stream(false);
   model.reset(model.regs.cmd_cons != model.regs.cmd_prod && model.regs.enable && !model.regs.halted);
-  // Packets of the job lost to the reset are not compared.
+  // Packets of the job lost to the reset are not compared, and the owed
+  // packet checks that they would settle are dropped.
+  owed_checks_.clear();
   model.stream.clear();
   stream_matched_ = 0;
   sink.reset();
@@ -368,8 +371,6 @@ void Bench::on_write_beat(const axi::WriteBeat& beat) {
   if (beat.resp != axi::kOkay) pending_status_.error = true;
   // A failed block is still written as one burst, so it closes once every byte has been seen.
   if (pending_status_.bytes_seen == 0xFFFFu) {
-    pending_status_.sink_mid = sink.mid_packet();
-    pending_status_.sink_bag = sink.mid_packet() ? sink.packets().back().bag : 0;
     status_writes_.push_back(pending_status_);
     pending_open_ = false;
   }
@@ -420,23 +421,23 @@ void Bench::check_error_registers() {
   for (const std::string& message : messages) fail("%s", message.c_str());
 }
 
-// Whether the pooled-vector port still owed the cut packet of the job before
-// this one when this one started. open is set where the bench cannot tell,
-// because the receiver completed that packet while this job ran.
-bool Bench::owed_before(size_t job, const uint32_t* status, bool* open) const {
-  (void)status;
-  *open = false;
-  if (job == 0 || job > job_op_.size()) return false;
-  size_t previous = job - 1;
-  if (job_op_[previous] != ldm::kOpGather || job_code_[previous] == ldm::kOk) return false;
-  uint32_t cut_bag = job_count_[previous];
-  const StatusWrite& write = status_writes_[synced_];
-  if (write.sink_mid && write.sink_bag == cut_bag) return true;
-  for (const axis::Packet& packet : sink.packets()) {
-    if (!packet.complete || !packet.invalid || packet.bag != cut_bag) continue;
-    if (packet.last_cycle <= job_cycle_[previous]) continue;
-    if (packet.last_cycle > write.cycle) return true;
-    *open = true;
+// The failed GATHER whose cut packet the port may still owe when the given
+// job starts: the last GATHER that ran, unless a later one ran after it.
+// Other jobs, and GATHERs that failed their checks, send nothing and leave
+// the packet owed. The bench cannot see when the port holds beats that the
+// receiver has not taken, so the design's answer is taken here and checked
+// against the stream once the packets have arrived (see check_owed).
+bool Bench::owed_possible(size_t job, size_t* previous) const {
+  for (size_t j = std::min(job, job_op_.size()); j-- > 0;) {
+    if (job_op_[j] != ldm::kOpGather) continue;
+    uint32_t code = job_code_[j];
+    if (code == ldm::kStreamError || code == ldm::kBadOpcode || code == ldm::kBadField || code == ldm::kBadTable ||
+        (code == ldm::kReadError && job_count_[j] == 0 && job_sent_[j] == 0))
+      continue;
+    *previous = j;
+    for (const ldm::StreamPacket& packet : model.stream)
+      if (packet.job == j && packet.may_cut) return true;
+    return false;
   }
   return false;
 }
@@ -453,9 +454,27 @@ void Bench::sync_model() {
       if (at > since && at <= write.cycle) seen.abort_requested = true;
 
     size_t job = model.history().size();
-    bool open = false;
-    seen.stream_owed = owed_before(job, write.words, &open);
-    if (open) seen.stream_owed = (write.words[3] & 0xFF) == ldm::kStreamError;
+    uint32_t code = write.words[3] & 0xFF;
+    size_t previous = 0;
+    if (owed_possible(job, &previous)) {
+      seen.stream_owed = code == ldm::kStreamError;
+      OwedCheck owed;
+      owed.job = job;
+      owed.previous = previous;
+      owed.refused = seen.stream_owed;
+      owed.status_cycle = write.cycle;
+      owed.list_read = write.cycle;
+      uint32_t desc_entry = model.entry_address(model.regs.cmd_cons);
+      uint32_t offsets = model.mem.read32(desc_entry + 16);
+      uint32_t bags = model.mem.read32(desc_entry + 8) & 0xFFFF;
+      for (const ReadSeen& read : reads)
+        if (read.cycle > since && read.cycle <= write.cycle && read.addr + 8 > offsets &&
+            read.addr < offsets + 4 * (bags + 1)) {
+          owed.list_read = read.cycle;
+          break;
+        }
+      if ((model.mem.read32(desc_entry) & 0xF) == ldm::kOpGather) owed_checks_.push_back(owed);
+    }
 
     uint32_t entry = model.entry_address(model.regs.cmd_cons);
     uint32_t fence_addr = model.mem.read32(entry + 8);
@@ -476,6 +495,10 @@ void Bench::sync_model() {
     job_code_.push_back(write.words[3] & 0xFF);
     job_count_.push_back(write.words[1]);
     job_op_.push_back(result.op);
+    size_t sent = 0;
+    for (const ldm::StreamPacket& packet : model.stream)
+      if (packet.job == job) sent++;
+    job_sent_.push_back(sent);
     synced_++;
   }
 }
@@ -518,6 +541,7 @@ void Bench::check_stream(bool final) {
       stream_matched_++;
       if (packet.bag != want.bag || !packet.invalid) continue;
       sink_matched_++;
+      cut_cycle_[want.job] = packet.last_cycle;
       check(packet.beats.size() == beats, "cut packet of bag %u: %zu beats, expected %zu", want.bag,
             packet.beats.size(), beats);
       continue;
@@ -549,10 +573,27 @@ void Bench::check_stream(bool final) {
     dump_packet(want, packet);
   }
   if (!final) return;
+  check_owed();
   for (size_t i = sink_matched_; i < got.size(); i++)
     fail("unexpected %s packet of bag %u%s", got[i].complete ? "complete" : "incomplete", got[i].bag,
          got[i].invalid ? " with INVALID" : "");
   sink_matched_ = got.size();
+}
+
+// A GATHER refused with STREAM_ERROR needs a cut packet of the job before it
+// that the receiver completed only after the refusal began. A GATHER that ran
+// needs any such packet completed before it read its bag list.
+void Bench::check_owed() {
+  for (const OwedCheck& owed : owed_checks_) {
+    auto cut = cut_cycle_.find(owed.previous);
+    if (owed.refused && cut == cut_cycle_.end())
+      fail("job %zu ended with STREAM_ERROR, but job %zu left no cut packet", owed.job, owed.previous);
+    if (!owed.refused && cut != cut_cycle_.end() && cut->second >= owed.list_read)
+      fail("job %zu read its bag list at cycle %llu while the cut packet of job %zu was owed until cycle %llu",
+           owed.job, static_cast<unsigned long long>(owed.list_read), owed.previous,
+           static_cast<unsigned long long>(cut->second));
+  }
+  owed_checks_.clear();
 }
 
 void Bench::drain_stream(int cycles) {

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -36,8 +37,6 @@ class Bench {
     uint32_t words[4] = {0, 0, 0, 0};
     uint32_t bytes_seen = 0;  // bit per byte of the 16-byte block
     bool error = false;
-    bool sink_mid = false;  // the receiver held part of a packet
-    uint32_t sink_bag = 0;
   };
 
   struct ReadSeen {
@@ -140,7 +139,8 @@ class Bench {
   void sample_and_clock();
   void on_write_beat(const axi::WriteBeat& beat);
   bool in_ring(uint32_t addr) const;
-  bool owed_before(size_t job, const uint32_t* status, bool* open) const;
+  bool owed_possible(size_t job, size_t* previous) const;
+  void check_owed();
   void dump_packet(const ldm::StreamPacket& expected, const axis::Packet& seen);
 
   std::unique_ptr<VerilatedContext> context_;
@@ -167,6 +167,16 @@ class Bench {
   std::vector<uint32_t> job_code_;
   std::vector<uint32_t> job_count_;
   std::vector<uint32_t> job_op_;
+  std::vector<size_t> job_sent_;  // packets the model expects of the job
+  struct OwedCheck {
+    size_t job = 0;
+    size_t previous = 0;
+    bool refused = false;  // ended with STREAM_ERROR
+    uint64_t status_cycle = 0;
+    uint64_t list_read = 0;  // first read of the bag list, or the status write
+  };
+  std::vector<OwedCheck> owed_checks_;
+  std::map<size_t, uint64_t> cut_cycle_;  // cut packet completion, by job
   size_t stream_matched_ = 0;  // model packets already compared
   size_t sink_matched_ = 0;    // received packets already compared
   FILE* dump_ = nullptr;

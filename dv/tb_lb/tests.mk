@@ -46,7 +46,7 @@ bw-lb: $(LB_BIN)
 	@mkdir -p $(LB_DIR)/logs
 	@status=0; for test in bw_lb_aligned bw_lb_misaligned; do \
 	  $(LB_BIN) +test=$$test > $(LB_DIR)/logs/$$test.log 2>&1 || status=1; \
-	  grep -h -A1 '^LB gather AXI read-data occupancy' $(LB_DIR)/logs/$$test.log || \
+	  grep -h -A2 '^LB gather AXI read-data occupancy' $(LB_DIR)/logs/$$test.log || \
 	    { echo "$$test: not measured (see $(LB_DIR)/logs/$$test.log)"; status=1; }; \
 	  tail -1 $(LB_DIR)/logs/$$test.log; \
 	done; exit $$status

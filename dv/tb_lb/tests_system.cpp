@@ -297,6 +297,7 @@ void bandwidth(Bench& bench, bool misaligned) {
               misaligned ? "misaligned" : "aligned", percent);
   std::printf("  window %.0f cycles from the descriptor's first R beat to the status write's last W beat, %zu R beats\n",
               window, beats);
+  std::printf("  at most %d read bursts in flight\n", bench.axi.max_reads_seen());
   bench.check(percent >= 85.0, "read-data occupancy %.1f%% below the 85%% target", percent);
   bench.finish();
 }
@@ -306,3 +307,83 @@ void bandwidth(Bench& bench, bool misaligned) {
 LDM_TEST(bw_lb_aligned, 506) { bandwidth(bench, false); }
 
 LDM_TEST(bw_lb_misaligned, 507) { bandwidth(bench, true); }
+
+// RANDOM MIX
+// Jobs of every kind in random order on random tables, with failures,
+// aborts at random times and a receiver that stops and resumes.
+namespace {
+
+void random_mix(Bench& bench, int jobs, bool stalls) {
+  standard_setup(bench, 3);
+  busy_system(bench, 5 + static_cast<int>(bench.rng() % 40));
+  std::vector<Table> tables;
+  for (uint32_t t = 0; t < 4; t++) {
+    uint32_t dim = 8 + bench.rng() % 121;
+    uint32_t offset = 2 * (bench.rng() % 4);
+    uint32_t stride = 2 * dim + 2 * (bench.rng() % 6);
+    Table table = make_table(t, dim, 150, offset, stride);
+    write_table(bench, table);
+    fill_random(bench, table);
+    tables.push_back(table);
+  }
+  bench.poke32(kFenceWord, 0x55);
+
+  for (int job = 0; job < jobs; job++) {
+    uint32_t index = bench.model.regs.cmd_prod;
+    uint32_t kind = bench.rng() % 10;
+    if (kind == 0) {
+      Fence fence;
+      fence.value = 0x55;
+      fence.interval = bench.rng() % 20;
+      write_fence(bench, index, fence);
+    } else {
+      const Table& table = tables[bench.rng() % tables.size()];
+      Gather gather = gather_slot(static_cast<uint32_t>(job) % 16);
+      gather.table = table.number;
+      gather.pool = bench.rng() % 3;
+      random_bags(bench, gather, 3 + bench.rng() % 10, 1, 32, table.rows, 10);
+      if (kind == 1 && !gather.idx.empty()) gather.idx[bench.rng() % gather.idx.size()] = table.rows;
+      if (kind == 2) {
+        std::vector<uint32_t> lengths;
+        for (uint32_t b = 0; b < gather.bags(); b++) lengths.push_back(gather.offs[b + 1] - gather.offs[b]);
+        lengths[bench.rng() % lengths.size()] = 33;
+        bags_from_lengths(bench, gather, lengths, table.rows);
+      }
+      if (bench.rng() % 4 == 0) gather.start = bench.rng() % (gather.bags() + 1);
+      write_lists(bench, gather);
+      write_gather(bench, index, gather);
+    }
+
+    bool stop = stalls || bench.rng() % 3 == 0;
+    if (stop && !bench.sink.stopped()) bench.sink.stop_after(bench.rng() % 60);
+    int resume_at = (stalls ? 1500 : 200) + static_cast<int>(bench.rng() % 1500);
+    int abort_at = kind == 3 || kind == 4 ? 20 + static_cast<int>(bench.rng() % 800) : -1;
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    for (int waited = 0; bench.status_count() <= before; waited++) {
+      if (waited == resume_at) bench.sink.resume();
+      if (waited == abort_at) bench.abort_job();
+      if (waited > 100000) throw TestAbort("watchdog: random job " + std::to_string(job) + " did not end");
+      bench.tick();
+    }
+    bench.wait_jobs(before + 1);
+    if (bench.model.regs.halted) {
+      bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+      bench.resume();
+    }
+    bool refused = (bench.status_writes().back().words[3] & 0xFF) == ldm::kStreamError;
+    if ((!stalls || refused) && bench.rng() % 2) bench.sink.resume();
+  }
+  bench.finish();
+}
+
+}  // namespace
+
+LDM_TEST(random_mix_a, 701) { random_mix(bench, 16, false); }
+
+LDM_TEST(random_mix_b, 702) { random_mix(bench, 16, false); }
+
+LDM_TEST(random_mix_c, 703) { random_mix(bench, 16, false); }
+
+// A receiver that stops in every job and resumes late
+LDM_TEST(random_mix_stall, 704) { random_mix(bench, 16, true); }
