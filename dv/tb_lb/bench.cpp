@@ -256,6 +256,7 @@ void Bench::assert_reset() {
   // packet checks that they would settle are dropped.
   owed_checks_.clear();
   model.stream.clear();
+  first_job_ = job_op_.size();
   stream_matched_ = 0;
   sink.reset();
   sink.clear();
@@ -428,7 +429,7 @@ void Bench::check_error_registers() {
 // receiver has not taken, so the design's answer is taken here and checked
 // against the stream once the packets have arrived (see check_owed).
 bool Bench::owed_possible(size_t job, size_t* previous) const {
-  for (size_t j = std::min(job, job_op_.size()); j-- > 0;) {
+  for (size_t j = std::min(job, job_op_.size()); j-- > first_job_;) {
     if (job_op_[j] != ldm::kOpGather) continue;
     uint32_t code = job_code_[j];
     if (code == ldm::kStreamError || code == ldm::kBadOpcode || code == ldm::kBadField || code == ldm::kBadTable ||

@@ -168,6 +168,7 @@ class Bench {
   std::vector<uint32_t> job_count_;
   std::vector<uint32_t> job_op_;
   std::vector<size_t> job_sent_;  // packets the model expects of the job
+  size_t first_job_ = 0;          // first job after the last reset
   struct OwedCheck {
     size_t job = 0;
     size_t previous = 0;

@@ -105,3 +105,26 @@ LDM_TEST(stream_stall_hold, 602) {
   run_jobs(bench, 1);
   bench.finish();
 }
+
+// Sixteen cycles after the last job, with no register access, every unit
+// clock gate is closed and every SRAM select is low.
+LDM_TEST(idle_power, 603) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Table table = make_table(3, 100, 100, 2, 206);
+  write_table(bench, table);
+  fill_random(bench, table);
+  Gather gather = gather_slot(0);
+  gather.table = 3;
+  gather.pool = ldm::kPoolWeighted;
+  random_bags(bench, gather, 6, 1, 32, table.rows, 0);
+  write_lists(bench, gather);
+  write_gather(bench, 0, gather);
+  bench.doorbell(1);
+  bench.wait_until([&] { return bench.status_count() >= 1; }, 100000, "the status block");
+  bench.wait_until([&] { return !bench.axi.writes_in_flight() && !bench.axil.busy(); }, 1000, "the status write's response");
+  bench.tick(17);
+  bench.check(bench.power_idle(), "a unit clock gate is open or an SRAM select is high 16 cycles after the job");
+  bench.wait_jobs(1);
+  bench.finish();
+}

@@ -77,6 +77,27 @@ LDM_TEST(reset_traffic, 501) {
     write_gather(bench, 0, big_gather(bench, 8, table, 6, 9));
     run_jobs(bench, 1);
   }
+
+  // A reset while the port owes a cut packet clears the debt
+  Gather cut = big_gather(bench, 9, table, 8, 4);
+  write_gather(bench, 1, cut);
+  bench.sink.stop_after(32 + 3);
+  size_t before = bench.status_count();
+  bench.doorbell(1);
+  bench.wait_until([&] { return bench.sink.stopped(); }, 20000, "the receiver to stop in mid-packet");
+  bench.tick(200);
+  bench.abort_job();
+  bench.wait_jobs(before + 1, 3000);
+  bench.check((bench.status_writes().back().words[3] & 0xFF) == ldm::kAborted, "expected ABORTED");
+  bench.assert_reset();
+  bench.sink.resume();
+  bench.tick(4);
+  bench.release_reset();
+  bench.tick(2);
+  standard_setup(bench, 4);
+  write_gather(bench, 0, big_gather(bench, 10, table, 5, 7));
+  run_jobs(bench, 1);
+  bench.check((bench.status_writes().back().words[3] & 0xFF) == ldm::kOk, "the first GATHER after the reset failed");
   bench.finish();
 }
 
