@@ -463,7 +463,6 @@ void Bench::sync_model() {
       owed.job = job;
       owed.previous = previous;
       owed.refused = seen.stream_owed;
-      owed.status_cycle = write.cycle;
       owed.list_read = write.cycle;
       uint32_t desc_entry = model.entry_address(model.regs.cmd_cons);
       uint32_t offsets = model.mem.read32(desc_entry + 16);

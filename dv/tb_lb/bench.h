@@ -173,7 +173,6 @@ class Bench {
     size_t job = 0;
     size_t previous = 0;
     bool refused = false;  // ended with STREAM_ERROR
-    uint64_t status_cycle = 0;
     uint64_t list_read = 0;  // first read of the bag list, or the status write
   };
   std::vector<OwedCheck> owed_checks_;
