@@ -83,6 +83,7 @@ void Slave::take_ar(const MasterOut& m) {
   burst.addr = m.araddr & ~7u;
   burst.beats = (m.arlen & 15) + 1;
   burst.ready_cycle = cycle_ + static_cast<uint64_t>(timing.read_latency) - 1;
+  if (timing.read_jitter > 0) burst.ready_cycle += rng_() % static_cast<uint32_t>(timing.read_jitter + 1);
   reads_.push_back(burst);
   if (static_cast<int>(reads_.size()) > max_reads_seen_) max_reads_seen_ = static_cast<int>(reads_.size());
   if (on_request) on_request({cycle_, false, m.arid, m.araddr, m.arlen});

@@ -89,6 +89,7 @@ struct Request {
 
 struct Timing {
   int read_latency = 4;        // edges from the AR handshake to the first R handshake, at least 1
+  int read_jitter = 0;         // extra read latency drawn per burst, 0 to this value
   int write_latency = 2;       // last W beat to BVALID
   int ready_gap_percent = 0;   // AWREADY, WREADY, ARREADY low
   int valid_gap_percent = 0;   // RVALID, BVALID low

@@ -151,6 +151,7 @@ void standard_setup(Bench& bench, uint32_t size) { bench.configure(kRingBase, si
 
 void busy_system(Bench& bench, int latency) {
   bench.axi.timing.read_latency = latency;
+  bench.axi.timing.read_jitter = latency;
   bench.axi.timing.write_latency = 3;
   bench.axi.timing.ready_gap_percent = 20;
   bench.axi.timing.valid_gap_percent = 20;
