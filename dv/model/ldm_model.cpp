@@ -699,7 +699,9 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
       }
       stream.push_back(packet);
     }
-    if (result.code != kOk && done_bags < bags) {
+    // A bag that failed its checks or met a bus error never has a vector, so
+    // only a bag before it, or any bag after an abort, can be cut.
+    if (result.code != kOk && done_bags < bags && (aborted || done_bags < stop_bag)) {
       StreamPacket packet;
       packet.job = history_.size();
       packet.bag = done_bags;
