@@ -448,8 +448,9 @@ instead of counting stages themselves.
 ==================== ======= =====================================================
 Module               Latency Stages
 ==================== ======= =====================================================
-``ldm_fp32_add``     3       swap and align with sticky, add and count leading
-                             zeros, normalize, round and pack
+``ldm_fp32_add``     3       swap by exponent and align with sticky, add or
+                             subtract and count leading zeros, normalize, round
+                             and pack
 ``ldm_fp32_mul``     5       two stages of four ``ldm_mul16`` pieces, adder level,
                              normalize, round and pack
 ``ldm_bf16_round``   1       round to bfloat16, registered so that the element
@@ -462,6 +463,13 @@ register loads only when its own valid is high, so an idle lane does not
 toggle. The first stage works on the inputs before the first register, so
 the caller must drive the operands from flops through at most a mux or two.
 The valid bits are reset and the data registers are not.
+
+The adder orders its operands by exponent alone, so the 31-bit magnitude
+compare runs beside the alignment shifter instead of in front of it. Where
+the exponents are equal and the second operand has the larger significand,
+stage 2 subtracts in the other direction. Nothing was shifted out in that
+case, so the difference is exact and the result is the same as with a swap
+by magnitude.
 
 The LB pooling lane (``ldm_pool_lane_bf16``) adds each element's term to
 its bag buffer in lookup order, as the arithmetic requires, rather than

@@ -60,13 +60,17 @@ module ldm_fp32_add (
   wire [SIG_W-1:0] b_sig = {b_normal, b_frac};
 
   // STAGE 1, SWAP
-  // Ordering by the whole magnitude keeps the stage-2 difference positive.
+  // Operands are ordered by exponent alone, so the full magnitude compare
+  // stays off the alignment shifter. With equal exponents the big operand can
+  // have the smaller significand, and stage 2 then subtracts the other way.
   wire a_larger = in_a[30:0] >= in_b[30:0];
+  wire a_exp_larger = a_exp_eff >= b_exp_eff;
+  wire reverse = a_exp_larger && !a_larger;
   wire big_sign = a_larger ? a_sign : b_sign;
-  wire [EXP_W-1:0] big_exp = a_larger ? a_exp_eff : b_exp_eff;
-  wire [EXP_W-1:0] small_exp = a_larger ? b_exp_eff : a_exp_eff;
-  wire [SIG_W-1:0] big_sig = a_larger ? a_sig : b_sig;
-  wire [SIG_W-1:0] small_sig = a_larger ? b_sig : a_sig;
+  wire [EXP_W-1:0] big_exp = a_exp_larger ? a_exp_eff : b_exp_eff;
+  wire [EXP_W-1:0] small_exp = a_exp_larger ? b_exp_eff : a_exp_eff;
+  wire [SIG_W-1:0] big_sig = a_exp_larger ? a_sig : b_sig;
+  wire [SIG_W-1:0] small_sig = a_exp_larger ? b_sig : a_sig;
 
   // STAGE 1, ALIGN
   wire [EXP_W-1:0] exp_diff = big_exp - small_exp;
@@ -82,6 +86,7 @@ module ldm_fp32_add (
   wire special_inf = a_inf || b_inf;
 
   reg big_sign_s1;
+  reg reverse_s1;
   reg zero_sign_s1;
   reg subtract_s1;
   reg nan_s1;
@@ -93,6 +98,7 @@ module ldm_fp32_add (
   always @(posedge clk) begin
     if (in_valid) begin
       big_sign_s1  <= big_sign;
+      reverse_s1   <= reverse;
       zero_sign_s1 <= a_sign && b_sign;
       subtract_s1  <= a_sign != b_sign;
       nan_s1       <= special_nan;
@@ -104,8 +110,11 @@ module ldm_fp32_add (
   end
 
   // STAGE 2, ADD
-  wire [SUM_W-1:0] sum = subtract_s1 ? {1'b0, big_s1} - {1'b0, small_s1} :
-      {1'b0, big_s1} + {1'b0, small_s1};
+  // The reverse difference only comes with equal exponents, where nothing was
+  // shifted out, so it is exact.
+  wire [SUM_W-1:0] minuend = reverse_s1 ? {1'b0, small_s1} : {1'b0, big_s1};
+  wire [SUM_W-1:0] subtrahend = reverse_s1 ? {1'b0, big_s1} : {1'b0, small_s1};
+  wire [SUM_W-1:0] sum = subtract_s1 ? minuend - subtrahend : {1'b0, big_s1} + {1'b0, small_s1};
   wire sum_zero = !(|sum);
 
   // STAGE 2, LEADING ZEROS
