@@ -46,10 +46,11 @@ module ldm_skid_buffer #(
   end
 
   // SPARE ENTRY
-  // Loaded on every push, so its enable does not wait for out_ready. The copy
-  // only counts when the output entry cannot take the beat.
+  // Loaded in every cycle that it is empty, so its enable is a flop and waits
+  // for neither in_valid nor out_ready. The copy only counts when a push finds
+  // the output entry stalled.
   always @(posedge clk) begin
-    if (push) spare_data <= in_data;
+    if (!spare_valid) spare_data <= in_data;
   end
 
 endmodule
