@@ -1143,6 +1143,8 @@ Upload queue                                             yes
 ================================= ====== ======== ====== =========== =====
 
 BACKWARD uses the optimizer because it writes back the rows that it evicts.
+In LB the pooling lanes' gate also opens while the pooled-vector port
+completes a packet that a failed GATHER cut short, whatever job runs then.
 A job that fails its checks runs none of its units, but their gates may
 open while its status block is written.
 

@@ -181,11 +181,15 @@ module ldm_pwr_chk #(
   assert property (@(posedge clk) disable iff (!past_valid)
       ((unit_busy | used_units) & ~gate_en) == {NGATE{1'b0}});
 
-  // A unit that the running job does not use is neither busy nor clocked.
+  // A unit that the running job does not use is clocked only while it is busy,
+  // and only the pooling unit can be. Its busy includes the LB pooled-vector
+  // port, which finishes a packet cut by a failed GATHER during later jobs.
   a_unused_gate_closed :
-  assert property (@(posedge clk) disable iff (!past_valid) (unused_units & gate_en) == {NGATE{1'b0}});
+  assert property (@(posedge clk) disable iff (!past_valid)
+      (unused_units & gate_en & ~unit_busy) == {NGATE{1'b0}});
   a_unused_unit_idle :
-  assert property (@(posedge clk) disable iff (!past_valid) (unused_units & unit_busy) == {NGATE{1'b0}});
+  assert property (@(posedge clk) disable iff (!past_valid)
+      (unused_units & unit_busy & ~(NGATE'(1) << G_POOL)) == {NGATE{1'b0}});
 
   // Outside a job a job unit runs only while it is busy.
   a_idle_gate_closed :
