@@ -39,7 +39,7 @@ module ldm_wr_chk #(
     input wire                    mem_b_ready,
     input wire [             2:0] mem_b_id,
     input wire                    mem_b_err,
-    input wire [$clog2(NHAZ)-1:0] acc_entry,
+    input wire [$clog2(NHAZ)-1:0] accept_entry,
     input wire [            31:0] burst_addr,
     input wire                    aw_push,
     input wire                    aw_room,
@@ -61,7 +61,7 @@ module ldm_wr_chk #(
 
   `include "ldm_defs.vh"
 
-  localparam integer LB = $clog2(BUS_BYTES);
+  localparam integer OFFSET_W = $clog2(BUS_BYTES);
   localparam integer ROW_CLIENT = LDM_WC_OROW;
   localparam integer STATE_CLIENT = LDM_WC_OSTATE;
 
@@ -100,13 +100,13 @@ module ldm_wr_chk #(
       a_hazard_visible :
       assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
           wr_req_valid[g] && wr_req_ready[g] |=> haz_valid[$past(
-          acc_entry
+          accept_entry
       )] && haz_lo[$past(
-          acc_entry
+          accept_entry
       )*32+:32] == $past(
           wr_req_addr[g*32+:32]
       ) && haz_hi[$past(
-          acc_entry
+          accept_entry
       )*32+:32] == $past(
           wr_req_addr[g*32+:32] + {23'd0, wr_req_bytes[g*9+:9]}
       ));
@@ -181,31 +181,31 @@ module ldm_wr_chk #(
 
   // TRANSACTION MODEL
   // Entries are followed from acceptance to ack through the memory port's IDs.
-  int               acc_q       [ NWC] [$];
-  int               aw_len_q    [   $];
-  int               w_owner_q   [   $];
-  bit [BUS_BYTES:0] w_q         [   $];
+  int               accepted_q      [ NWC] [$];
+  int               aw_len_q        [   $];
+  int               w_owner_q       [   $];
+  bit [BUS_BYTES:0] w_q             [   $];
   int               w_beat;
   int               unit_count;
-  bit               unit_open   [ NWC];
-  int               unit_of     [ NWC];
-  bit               unit_started[int];
-  bit               ent_cont    [NHAZ];
-  int               ent_unit    [NHAZ];
-  bit               ent_seen_aw [NHAZ];
-  bit               ent_err     [NHAZ];
-  bit               ent_barrier [NHAZ];
-  bit [   NHAZ-1:0] ent_wait    [NHAZ];
-  int               ent_out     [NHAZ];
-  int               ent_beats   [NHAZ];
-  int               ent_expect  [NHAZ];
+  bit               unit_open       [ NWC];
+  int               unit_of         [ NWC];
+  bit               unit_started    [int];
+  bit               entry_continues [NHAZ];
+  int               entry_unit      [NHAZ];
+  bit               entry_seen_aw   [NHAZ];
+  bit               entry_error     [NHAZ];
+  bit               entry_barrier   [NHAZ];
+  bit [   NHAZ-1:0] entry_wait      [NHAZ];
+  int               entry_bursts_out[NHAZ];
+  int               entry_beats     [NHAZ];
+  int               entry_expected  [NHAZ];
   bit [   NHAZ-1:0] open_set;
   bit [   NHAZ-1:0] haz_before;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NWC; c++) begin
-        acc_q[c].delete();
+        accepted_q[c].delete();
         unit_open[c] = 0;
         unit_of[c]   = 0;
       end
@@ -218,14 +218,14 @@ module ldm_wr_chk #(
       open_set = '0;
       haz_before = '0;
       for (int e = 0; e < NHAZ; e++) begin
-        ent_out[e]  = 0;
-        ent_wait[e] = '0;
+        entry_bursts_out[e] = 0;
+        entry_wait[e] = '0;
       end
     end else begin
       // hazard entries stay visible while a response is owed
       for (int e = 0; e < NHAZ; e++) begin
         if (haz_before[e] && !haz_valid[e]) begin
-          a_hazard_held : assert (ent_out[e] == 0);
+          a_hazard_held : assert (entry_bursts_out[e] == 0);
         end
       end
       haz_before = haz_valid;
@@ -234,38 +234,39 @@ module ldm_wr_chk #(
       for (int c = 0; c < NWC; c++) begin
         if (wr_ack_valid[c]) begin
           int e;
-          a_ack_accepted : assert (acc_q[c].size() > 0);
-          if (acc_q[c].size() > 0) begin
-            e = acc_q[c].pop_front();
-            a_ack_complete : assert (ent_out[e] == 0 && !haz_valid[e]);
-            a_ack_error : assert (wr_ack_err[c] == (ent_err[e] || !ent_seen_aw[e]));
-            a_ack_beats : assert (!ent_seen_aw[e] || ent_err[e] || ent_beats[e] == ent_expect[e]);
-            if (ent_cont[e]) begin
-              a_unit_whole : assert (ent_seen_aw[e] == unit_started.exists(ent_unit[e]));
+          a_ack_accepted : assert (accepted_q[c].size() > 0);
+          if (accepted_q[c].size() > 0) begin
+            e = accepted_q[c].pop_front();
+            a_ack_complete : assert (entry_bursts_out[e] == 0 && !haz_valid[e]);
+            a_ack_error : assert (wr_ack_err[c] == (entry_error[e] || !entry_seen_aw[e]));
+            a_ack_beats :
+            assert (!entry_seen_aw[e] || entry_error[e] || entry_beats[e] == entry_expected[e]);
+            if (entry_continues[e]) begin
+              a_unit_whole : assert (entry_seen_aw[e] == unit_started.exists(entry_unit[e]));
             end
             open_set[e] = 1'b0;
-            for (int k = 0; k < NHAZ; k++) ent_wait[k][e] = 1'b0;
+            for (int k = 0; k < NHAZ; k++) entry_wait[k][e] = 1'b0;
           end
         end
       end
 
       // write responses
       if (mem_b_valid && mem_b_ready) begin
-        a_b_expected : assert (ent_out[mem_b_id] > 0);
-        ent_out[mem_b_id]--;
-        if (mem_b_err) ent_err[mem_b_id] = 1'b1;
+        a_b_expected : assert (entry_bursts_out[mem_b_id] > 0);
+        entry_bursts_out[mem_b_id]--;
+        if (mem_b_err) entry_error[mem_b_id] = 1'b1;
       end
 
       // bursts and barriers
       if (mem_aw_valid && mem_aw_ready) begin
         int e;
         e = int'(mem_aw_id);
-        if (ent_barrier[e] && !ent_seen_aw[e]) begin
-          a_barrier_order : assert (ent_wait[e] == '0);
+        if (entry_barrier[e] && !entry_seen_aw[e]) begin
+          a_barrier_order : assert (entry_wait[e] == '0);
         end
-        if (!ent_cont[e]) unit_started[ent_unit[e]] = 1'b1;
-        ent_seen_aw[e] = 1'b1;
-        ent_out[e]++;
+        if (!entry_continues[e]) unit_started[entry_unit[e]] = 1'b1;
+        entry_seen_aw[e] = 1'b1;
+        entry_bursts_out[e]++;
         aw_len_q.push_back(mem_aw_len + 1);
         w_owner_q.push_back(e);
       end
@@ -276,7 +277,7 @@ module ldm_wr_chk #(
         bit [BUS_BYTES:0] beat;
         beat = w_q.pop_front();
         w_beat++;
-        ent_beats[w_owner_q[0]]++;
+        entry_beats[w_owner_q[0]]++;
         a_w_last : assert (beat[BUS_BYTES] == (w_beat == aw_len_q[0]));
         if (w_beat == aw_len_q[0]) begin
           void'(aw_len_q.pop_front());
@@ -291,17 +292,17 @@ module ldm_wr_chk #(
           int e;
           int off;
           int bytes;
-          e = int'(acc_entry);
-          off = int'(wr_req_addr[c*32+:LB]);
+          e = int'(accept_entry);
+          off = int'(wr_req_addr[c*32+:OFFSET_W]);
           bytes = int'(wr_req_bytes[c*9+:9]);
           a_entry_free : assert (!open_set[e]);
-          acc_q[c].push_back(e);
+          accepted_q[c].push_back(e);
           if (!unit_open[c]) begin
             unit_count++;
             unit_of[c] = unit_count;
           end
-          ent_cont[e] = unit_open[c];
-          ent_unit[e] = unit_of[c];
+          entry_continues[e] = unit_open[c];
+          entry_unit[e] = unit_of[c];
           unit_open[c] = wr_req_more[c];
 
           // an optimizer row whose state word follows continues on the state client
@@ -310,13 +311,13 @@ module ldm_wr_chk #(
             unit_open[STATE_CLIENT] = 1;
             unit_of[STATE_CLIENT] = unit_of[c];
           end
-          ent_seen_aw[e] = 1'b0;
-          ent_err[e] = 1'b0;
-          ent_out[e] = 0;
-          ent_beats[e] = 0;
-          ent_expect[e] = (off + bytes + BUS_BYTES - 1) / BUS_BYTES;
-          ent_barrier[e] = wr_req_barrier[c];
-          ent_wait[e] = wr_req_barrier[c] ? (open_set & ~(NHAZ'(1) << e)) : '0;
+          entry_seen_aw[e] = 1'b0;
+          entry_error[e] = 1'b0;
+          entry_bursts_out[e] = 0;
+          entry_beats[e] = 0;
+          entry_expected[e] = (off + bytes + BUS_BYTES - 1) / BUS_BYTES;
+          entry_barrier[e] = wr_req_barrier[c];
+          entry_wait[e] = wr_req_barrier[c] ? (open_set & ~(NHAZ'(1) << e)) : '0;
           open_set[e] = 1'b1;
         end
       end
@@ -365,10 +366,10 @@ bind ldm_wr ldm_wr_chk #(
     .mem_b_ready   (mem_b_ready),
     .mem_b_id      (mem_b_id),
     .mem_b_err     (mem_b_err),
-    .acc_entry     (acc_entry_q),
-    .burst_addr    (fm_addr_q),
+    .accept_entry  (accept_entry_q),
+    .burst_addr    (former_addr_q),
     .aw_push       (burst_end),
     .aw_room       (aw_in_ready),
-    .beat_push     (push),
-    .beat_room     (wb_count_q != W_FULL)
+    .beat_push     (beat_push),
+    .beat_room     (buffer_count_q != BUFFER_FULL)
 );
