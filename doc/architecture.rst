@@ -8,7 +8,7 @@ and the AHB-Lite master. The LB top level ``ldm_lb_top`` adds the AXI4-Lite
 slave, the AXI4 master and the pooled-vector stream adapter around the same
 core.
 
-The core takes four parameters:
+The core takes five parameters:
 
 =============== ======================== ========= =========
 Parameter       Meaning                  LQ        LB
@@ -17,6 +17,7 @@ Parameter       Meaning                  LQ        LB
 ``LANES``       pooling lanes            2         4
 ``BUS_BYTES``   memory port data width   4         8
 ``BURST_BOUND`` burst boundary in bytes  1024      4096
+``WR_BURST``    longest write burst      4         16
 =============== ======================== ========= =========
 
 The core derives from ``ELEM_FMT`` the set of jobs the build runs, one bit
@@ -111,6 +112,15 @@ request is issued only after every earlier write has been acknowledged. A
 unit of requests (a row and its state word) is issued whole once its first
 burst is out, even after a stop, and a unit not yet started when the stop
 arrives is acknowledged with an error and never reaches the bus.
+
+A burst is shown on the memory port only once all of its beats are
+buffered, so a burst of 16 beats leaves the bus idle for as long as its data
+takes to arrive unless other traffic is queued. This showed at the end of
+each SELECT_PACK packet, where the corrections and chunks of the closing
+packet are the only traffic. The LQ build therefore cuts write bursts at four
+beats (``WR_BURST``). AHB-Lite runs every write burst as INCR, so the shorter
+bursts cost no data phases. The LB build keeps 16 beats, because AXI pays
+per burst.
 
 The optimizer holds a row from its read until its write-back is
 acknowledged, and a read-out of a row that it already holds waits, so one row
@@ -236,10 +246,13 @@ region index and 32-bit acc) fill one of two packet buffers of 512 entries
 while the other is closed and written. The close computes the scale from the
 largest key of the packet, then a serializer reads the buffer once, emits the
 LEB128 delta and value of each entry through a byte packer, computes the
-CRC-32 at bus width and writes the residual corrections. ``ldm_upq`` keeps the
-slot address as a running sum, checks room against UPQ_CONS, advances
-UPQ_PROD after each packet's acknowledgements and writes the producer index
-at the end.
+CRC-32 at bus width and writes the residual corrections. Corrections of
+adjacent indices share one request of up to 16 words. The packetizer keeps up
+to 14 write requests unacknowledged, enough to cover the write engine's round
+trip at one request a cycle, because the corrections of scattered elements
+are single words. ``ldm_upq`` keeps the slot address as a running sum, checks
+room against UPQ_CONS, advances UPQ_PROD after each packet's acknowledgements
+and writes the producer index at the end.
 
 LB bus adapters
 ---------------

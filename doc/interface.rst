@@ -88,8 +88,9 @@ The AHB master keeps the next address phase in the current data phase, also
 across bursts and between reads and writes. It never crosses a 1 KB boundary
 within a burst. Reads use INCR4, INCR8 or INCR16 when the burst has 4, 8 or 16
 beats, SINGLE for one beat and INCR otherwise. Writes of more than one word
-use INCR. A write whose first or last word is only half covered sends
-that halfword as a SINGLE transfer with HSIZE halfword. An ERROR response
+use INCR, in bursts of at most four beats. A write whose first or last word
+is only half covered sends that halfword as a SINGLE transfer with HSIZE
+halfword. An ERROR response
 ends the burst, and the engine treats every remaining beat of it as failed.
 
 Register map

@@ -4,6 +4,7 @@ module ldm_wr_chk #(
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
     parameter integer NHAZ        = 8,
+    parameter integer BURST_BEATS = 16,
     parameter integer BUS_W       = BUS_BYTES * 8
 ) (
     input wire                    clk,
@@ -153,6 +154,10 @@ module ldm_wr_chk #(
   a_aw_boundary :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_aw_valid |-> int'(mem_aw_addr % BURST_BOUND) + (int'(mem_aw_len) + 1) * BUS_BYTES <= BURST_BOUND);
+
+  a_aw_length :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      mem_aw_valid |-> int'(mem_aw_len) < BURST_BEATS);
 
   a_aw_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_aw_valid |-> haz_valid[mem_aw_id]);
@@ -331,6 +336,7 @@ bind ldm_wr ldm_wr_chk #(
     .BUS_BYTES  (BUS_BYTES),
     .BURST_BOUND(BURST_BOUND),
     .NHAZ       (NHAZ),
+    .BURST_BEATS(BURST_BEATS),
     .BUS_W      (BUS_W)
 ) u_ldm_wr_chk (
     .clk           (clk),

@@ -4,6 +4,7 @@ module ldm_core #(
     parameter integer LANES       = 2,
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
+    parameter integer WR_BURST    = 16,            // longest write burst in beats
     parameter integer BUS_W       = BUS_BYTES * 8
 ) (
     input wire clk,
@@ -1359,7 +1360,8 @@ module ldm_core #(
       .NWC        (NWC),
       .BUS_BYTES  (BUS_BYTES),
       .BURST_BOUND(BURST_BOUND),
-      .NHAZ       (LDM_NHAZ)
+      .NHAZ       (LDM_NHAZ),
+      .BURST_BEATS(WR_BURST)
   ) u_wr (
       .clk           (clk_wr),
       .rst_n         (rst_n),

@@ -64,57 +64,59 @@ module ldm_pkt_out #(
   localparam integer RUN_W = 32 + 9 + 24;
   localparam integer ORDER_W = 1 + 6;
   localparam integer ACK_W = 1 + 1 + 24 + 32;
-  localparam integer ACK_DEPTH = 8;
+  localparam integer ACK_DEPTH = 16;  // covers the write engine's round trip at one request a cycle
+  localparam integer ACK_CNTW = $clog2(ACK_DEPTH) + 1;
+  localparam [ACK_CNTW-1:0] ACK_LIMIT = ACK_DEPTH[ACK_CNTW-1:0] - 2;
 
   // PACKET WORD QUEUE
-  wire [  BUS_W-1:0] pw_head;
-  wire [    WCW-1:0] pw_count;
-  wire               pw_empty;
-  wire               pw_pop;
+  wire [   BUS_W-1:0] pw_head;
+  wire [     WCW-1:0] pw_count;
+  wire                pw_empty;
+  wire                pw_pop;
 
   // CHUNK QUEUE
-  wire [ DESC_W-1:0] cd_head;
-  wire [        2:0] cd_count;
-  wire               cd_empty;
-  wire               cd_pop;
+  wire [  DESC_W-1:0] cd_head;
+  wire [         2:0] cd_count;
+  wire                cd_empty;
+  wire                cd_pop;
 
   // CORRECTION WORD QUEUE
-  wire [  BUS_W-1:0] cw_head;
-  wire [    WCW-1:0] cw_count;
-  wire               cw_empty;
-  wire               cw_pop;
-  wire               cw_push;
-  wire [  BUS_W-1:0] cw_data;
+  wire [   BUS_W-1:0] cw_head;
+  wire [     WCW-1:0] cw_count;
+  wire                cw_empty;
+  wire                cw_pop;
+  wire                cw_push;
+  wire [   BUS_W-1:0] cw_data;
 
   // RUN QUEUE
-  wire [  RUN_W-1:0] rd_head;
-  wire [        2:0] rd_count;
-  wire               rd_empty;
-  wire               rd_pop;
-  wire               rd_push;
+  wire [   RUN_W-1:0] rd_head;
+  wire [         2:0] rd_count;
+  wire                rd_empty;
+  wire                rd_pop;
+  wire                rd_push;
 
   // DATA ORDER QUEUE
-  wire [ORDER_W-1:0] od_head;
-  wire [        2:0] od_count;
-  wire               od_empty;
-  wire               od_pop;
+  wire [ ORDER_W-1:0] od_head;
+  wire [         2:0] od_count;
+  wire                od_empty;
+  wire                od_pop;
 
   // ACK QUEUE
-  wire [  ACK_W-1:0] ak_head;
-  wire [        3:0] ak_count;
-  wire               ak_empty;
+  wire [   ACK_W-1:0] ak_head;
+  wire [ACK_CNTW-1:0] ak_count;
+  wire                ak_empty;
 
   // The room checks use the counts, so the full flags stay unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               pw_full;
-  wire               cd_full;
-  wire               cw_full;
-  wire               rd_full;
-  wire               od_full;
-  wire               ak_full;
+  wire                pw_full;
+  wire                cd_full;
+  wire                cw_full;
+  wire                rd_full;
+  wire                od_full;
+  wire                ak_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire               data_clear = go || flush;
+  wire                data_clear = go || flush;
 
   ldm_idx_fifo #(
       .WIDTH(BUS_W),
@@ -237,7 +239,7 @@ module ldm_pkt_out #(
   reg req_last;
   wire req_fire = out_req_valid && out_req_ready;
   wire       load = !halt && (!out_req_valid || req_fire) && (!cd_empty || !rd_empty) &&
-      (ak_count < ACK_DEPTH[3:0] - 4'd2) && (od_count < 3'd2);
+      (ak_count < ACK_LIMIT) && (od_count < 3'd2);
   wire load_chunk = !cd_empty;
   wire [8:0] load_bytes = load_chunk ? cd_head[40:32] : rd_head[40:32];
   // A request carries at most 64 bytes, so six bits of the word count suffice.

@@ -4,6 +4,7 @@ module ldm_wr #(
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
     parameter integer NHAZ        = 8,
+    parameter integer BURST_BEATS = 16,            // longest write burst in beats
     parameter integer BUS_W       = BUS_BYTES * 8
 ) (
     input wire clk,
@@ -67,7 +68,7 @@ module ldm_wr #(
   localparam integer ENTRY_W = $clog2(NHAZ);
   localparam integer CLIENT_W = (NWC > 1) ? $clog2(NWC) : 1;
   localparam integer WORDS_W = 10 - OFFSET_W;  // beats or words of one request
-  localparam integer BURSTS_W = 4;  // bursts of one request in flight
+  localparam integer BURSTS_W = 5;  // bursts of one request in flight
   localparam integer BUFFER_DEPTH = 32;
   localparam integer BUFFER_PTR_W = $clog2(BUFFER_DEPTH);
   localparam integer AW_DEPTH = 4;
@@ -275,10 +276,10 @@ module ldm_wr #(
   end
 
   // BURST LENGTH
-  // A burst ends at 16 beats, at the end of the request or at the burst boundary.
+  // A burst ends at BURST_BEATS, at the end of the request or at the burst boundary.
   always @* begin
     beats_to_bound = BOUND_BEATS[BOUND_W-1:0] - {1'b0, former_addr_q[BOUND_LOG-1:OFFSET_W]};
-    burst_len = 5'd16;
+    burst_len = BURST_BEATS[4:0];
     if ({{(BOUND_W - 5) {1'b0}}, burst_len} > beats_to_bound) burst_len = beats_to_bound[4:0];
     if ({{(WORDS_W - 5) {1'b0}}, burst_len} > former_beats_q) burst_len = former_beats_q[4:0];
   end

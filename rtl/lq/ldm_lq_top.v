@@ -116,11 +116,15 @@ module ldm_lq_top (
 
   // ENGINE CORE
   // LQ writes pooled vectors to memory, so the stream port is left open.
+  // Write bursts are cut at four beats. The write engine shows a burst only
+  // once all of it is buffered, and AHB-Lite runs a write burst as INCR
+  // anyway, so shorter bursts reach the bus sooner at no cost in beats.
   ldm_core #(
       .ELEM_FMT   (0),
       .LANES      (2),
       .BUS_BYTES  (BUS_BYTES),
-      .BURST_BOUND(1024)
+      .BURST_BOUND(1024),
+      .WR_BURST   (4)
   ) u_core (
       .clk         (clk),
       .rst_n       (core_rst_n),
