@@ -1210,7 +1210,8 @@ LDM_TEST(select_bad_fields, 511) {
 // histogram pass reads 4N, and the emit pass (when m is not zero) reads 4N and
 // writes the packets' slot images and 4m bytes of corrections. The passes come
 // from word 14. The region is contiguous and word aligned with zero-wait memory.
-// LDM_COST_POINTS=full adds the large points, which only the cost target runs.
+// LDM_COST_POINTS=full adds the large points, which only the cost target runs,
+// and LDM_COST_POINT=N:k runs one point of the list.
 LDM_TEST(select_cost, 512) {
   struct Point {
     uint32_t count;
@@ -1220,10 +1221,21 @@ LDM_TEST(select_cost, 512) {
   std::vector<Point> points = {{1, 1, false}, {8, 2, true}, {64, 8, false}, {1000, 16, false}, {1000, 1000, false}};
   const char* mode = std::getenv("LDM_COST_POINTS");
   if (mode && !std::strcmp(mode, "full")) {
+    points.push_back({8192, 2048, false});
     points.push_back({65536, 16, false});
     points.push_back({65536, 16384, false});
     points.push_back({1u << 20, 16, false});
     points.push_back({1u << 20, 16384, false});
+  }
+  // LDM_COST_POINT=N:k keeps only the points of that size and k
+  if (const char* only = std::getenv("LDM_COST_POINT")) {
+    unsigned count = 0;
+    unsigned k = 0;
+    if (std::sscanf(only, "%u:%u", &count, &k) != 2) bench.fail("LDM_COST_POINT %s is not N:k", only);
+    points.erase(std::remove_if(points.begin(), points.end(),
+                                [&](const Point& point) { return point.count != count || point.k != k; }),
+                 points.end());
+    if (points.empty()) bench.fail("LDM_COST_POINT %s names no point of the sweep", only);
   }
 
   UploadRing ring;
@@ -1277,6 +1289,7 @@ LDM_TEST(select_cost, 512) {
                 " beats, allowance %.0f, ratio %.3f %s\n",
                 point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, allowance, ratio,
                 ok ? "met" : "MISSED");
+    std::fflush(stdout);
     if (!ok) bench.fail("selection cost missed at N %u k %u: ratio %.3f, %u passes", point.count, point.k, ratio, passes);
   }
   std::printf("LQ SELECT_PACK cost: worst ratio %.3f (target: cycles <= 1.1 x memory beats of the passes used + 500; "
