@@ -93,20 +93,21 @@ gated clock edge after reset (`ldm_upq_chk.a_prod_on_commit` at time 261 or
 looks like the checker history problem of the first case above, where the
 properties were not yet qualified by the first gated edge.
 
-## SELECT_PACK selection cost at N 65,536 and k 16,384
-
-- Test: `make cost-lq` (`select_cost` with the large points, seed 512).
-- Stimulus: a contiguous, word-aligned region of 65,536 elements (dim 128),
-  wide random values, k 16,384, INT8 values, 1,024-byte payload, zero-wait
-  memory.
-- Expected: at most 1.1 x 483,542 beats + 500 = 532,396 cycles from the
-  completion of the CMD_PROD write to the status block's last data phase,
-  with 4 histogram passes from word 14.
-- Seen: 539,466 cycles (ratio 1.013). Every other point meets the target,
-  the closest being N 2^20 (ratio 0.990) and N 65,536 with k 16 (0.989).
-
 ## SELECT_PACK cases settled
 
+- `select_cost` at N 65,536 and k 16,384 (`make cost-lq`): the point took
+  539,466 cycles against 532,396 allowed. A trace of the bus showed two
+  causes. The delta pass kept the bus busy in only about 82% of its cycles,
+  with a gap of about 21 cycles in every 117. At the end of each packet, where
+  the closing packet's chunks and corrections are the only traffic, the bus
+  stood idle while each 16-beat chunk filled the write buffer (the write
+  engine shows a burst only once all of it is buffered), and the packetizer,
+  with at most six write requests unacknowledged, sent about two corrections
+  every three cycles. LQ write bursts are now cut at four beats and the
+  packetizer keeps up to 14 requests open. Both gaps shrank (the delta pass
+  keeps the bus about 92% busy at N 8,192), and the point takes 502,867 cycles
+  (ratio 0.945). N 8,192 with k 2,048, which shows the same traffic in about
+  a minute, was added to the sweep.
 - `select_bus_error`: the producer index is now published after a delta-pass
   write error (the stop falls once the other SELECT_PACK units have reported),
   and a failed producer index write shows as WRITE_ERROR in the status block,
