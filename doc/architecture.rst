@@ -247,12 +247,14 @@ while the other is closed and written. The close computes the scale from the
 largest key of the packet, then a serializer reads the buffer once, emits the
 LEB128 delta and value of each entry through a byte packer, computes the
 CRC-32 at bus width and writes the residual corrections. Corrections of
-adjacent indices share one request of up to 16 words. The packetizer keeps up
-to 14 write requests unacknowledged, enough to cover the write engine's round
-trip at one request a cycle, because the corrections of scattered elements
-are single words. ``ldm_upq`` keeps the slot address as a running sum, checks
-room against UPQ_CONS, advances UPQ_PROD after each packet's acknowledgements
-and writes the producer index at the end.
+adjacent indices share one request of up to 16 words. Corrections further
+apart are not merged, because AHB-Lite has no write strobes and one burst
+would rewrite the words between them. The packetizer keeps up to 14 write
+requests unacknowledged, enough to cover the write engine's round trip at one
+request a cycle, because the corrections of scattered elements are single
+words. ``ldm_upq`` keeps the slot address as a running sum, checks room
+against UPQ_CONS, advances UPQ_PROD after each packet's acknowledgements and
+writes the producer index at the end.
 
 LB bus adapters
 ---------------
