@@ -107,7 +107,10 @@ properties were not yet qualified by the first gated edge.
   packetizer keeps up to 14 requests open. Both gaps shrank (the delta pass
   keeps the bus about 92% busy at N 8,192), and the point takes 502,867 cycles
   (ratio 0.945). N 8,192 with k 2,048, which shows the same traffic in about
-  a minute, was added to the sweep.
+  a minute, was added to the sweep. The two points at N 2^20 were run alone
+  (`LDM_COST_POINT`, so with other random values than in the whole sweep)
+  and took 7,602,313 cycles at k 16 (ratio 0.942) and 7,627,622 at k 16,384
+  (ratio 0.941), each with 4 passes.
 - `select_bus_error`: the producer index is now published after a delta-pass
   write error (the stop falls once the other SELECT_PACK units have reported),
   and a failed producer index write shows as WRITE_ERROR in the status block,
