@@ -3,8 +3,10 @@ Test plan
 
 This plan maps every feature of the Loudi-EMB interface specification to the
 tests that exercise it and to the cover points that show it was reached. It
-covers the LQ build. The LB build has no testbench yet, so its streams,
-AXI ports and bfloat16 datapaths appear only as gaps.
+covers the LQ build. The LB build has its own top-level tests
+(``make test-lb``) for GATHER, FENCE, its bus ports and the pooled-vector
+stream, and a unit testbench of the binary32 units (``make test-fp32``), but
+no cover points yet.
 
 Testbenches
 -----------
@@ -116,6 +118,15 @@ Packet payload limits        ``select_payload`` ``pkt:payload_64``      ``c_pkt_
 Upload ring, full ring       ``select_ring_full``                       ``c_upq_full_wait``
                              ``pkt:ring_full_late_consumer``            ``c_upq_full_resume``
 Producer index publication   ``select_basic`` ``pkt:write_error_prod``  ``c_wr_barrier_publish``
+Two regions of one table     ``select_regions``                         none
+under one round
+State left by a failure      ``spec_lfsr_failed_row``                   none
+(LFSR steps, set pointer,    ``spec_set_pointer_after_failure``
+slots after an UPDATE read   ``spec_update_read_error_slots``
+error, ERR_COUNT, word 14)   ``spec_err_count_writebacks``
+                             ``spec_select_word14``
+                             ``bus_error_opt_row``
+                             ``bus_error_opt_state``
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -139,6 +150,10 @@ Q-channel accept and deny    ``q_accept_idle`` ``q_deny_bursts``        ``c_q_ac
                              ``q_deny_fence`` ``q_deny_halted``         ``c_q_deny_job`` and the
                              ``q_deny_irq`` ``train_q_slots``           other ``c_q_deny`` points
                              ``q_deny_pending``
+Q-channel around a doorbell  ``q_doorbell_race`` ``q_status_race``      ``c_q_accept``
+and a job's last status
+write
+Clock gate per job           ``gate_per_job``                           none
 Idle power                   ``idle_power``                             none
 Gather bandwidth             ``bw_lq``                                  none
 ============================ ========================================== =============================
@@ -568,28 +583,13 @@ Gaps
 
 These features of the specification have no test yet:
 
-- The LB build: the AXI4 master and its response reordering on the real
-  bus, the AXI4-Lite slave, the pooled-vector and gradient streams with
-  their flush, STREAM_ERROR and the bfloat16 and binary32 datapaths.
-- A doorbell that meets a Q-channel request in the same cycle.
+- The LB build beyond GATHER and FENCE: the gradient stream with its flush,
+  and the binary32 datapaths of BACKWARD, UPDATE and SELECT_PACK, which are
+  not built yet. The LB tests have no cover points, and the LB RTL is not in
+  the line and branch coverage.
 - An abort that meets the job's own failure in the same cycle. The ordering
   rule says the failure that came first is reported, and no test places the
   two together.
-- Operand isolation of idle pooling lanes is not checked by any test or
-  cover point.
-
-Two tests fail and are listed in the top-level bench's known issues, so they
-do not fail ``make test-top``. Their cover points are reached by
-``bus_error_opt_single`` instead.
-
-- ``bus_error_opt_row`` and ``bus_error_opt_state`` place a read error on an
-  optimizer row or state word while other rows of the UPDATE are in flight.
-  The write-engine checker's ``a_unit_whole`` fails, because it takes
-  ``wr_req_more`` to link requests of one client, as the port table of the
-  microarchitecture says, while the optimizer and the write engine use it to
-  link a row to its state word on the next client. With the checkers off,
-  the reference model expects every row before the failing one to be
-  written back, and the design writes back only the rows whose write-back
-  was already issued and keeps the others in the slot buffer. The UPDATE
-  failure rule of the specification allows the design's outcome, so the
-  model and the port table have to be settled against it.
+- Operand isolation of idle pooling and accumulator lanes is checked by
+  bound assertions (``ldm_pool_lane_iso_chk`` and ``ldm_gacc_lane_iso_chk``)
+  in every top-level test, but has no cover point.
