@@ -56,7 +56,12 @@ read_sdc $::env(SYNTH_SDC)
 set_layout_estimate -figures {derate 0.10 wires 2.0}
 
 # BUILD
-synthesize -effort medium
+# The stages guide the equivalence check of the layout.
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -effort medium -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize -effort medium
+}
 
 # REPORTS
 set out $::env(SYNTH_OUT)

@@ -77,3 +77,25 @@ SYNTH_SOURCES := $(filter %.v %.vh,$(shell cat $(LQ_SYN_F) 2>/dev/null)) $(wildc
 
 $(SYNTH_NETLIST): $(LQ_SYN_F) $(SYNTH_SOURCES) $(SDC) tools/synth.sh tools/synth.tcl
 	@$(MAKE) --no-print-directory synth
+
+# LAYOUT
+# make pnr lays out every unit in PNR_UNITS in turn, or UNIT alone. Each unit is
+# synthesized, routed by laypnr under OpenROAD-flow-scripts, checked against
+# its reports and proved equal to its RTL. FLOW_HOME holds the flow.
+PNR_DIR := $(BUILD)/pnr
+
+.PHONY: pnr pnr-eq
+pnr:
+	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@failed=""; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  tools/pnr.sh all $$unit $(PNR_DIR)/$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: every unit passed"
+
+pnr-eq:
+	@test -n "$(UNIT)" || { echo "pnr-eq: name the unit with UNIT="; exit 1; }
+	tools/pnr.sh eq $(UNIT) $(PNR_DIR)/$(UNIT)

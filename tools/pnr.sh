@@ -1,0 +1,139 @@
+#!/usr/bin/env bash
+# Layout of one unit: synthesis, the stock flow on laypnr, the report check and
+# the equivalence of the routed netlist with the unit's RTL.
+set -euo pipefail
+
+if [ $# -ne 3 ]; then
+  echo "usage: $0 synth|layout|check|eq|all UNIT OUT_DIR" >&2
+  exit 2
+fi
+step=$1
+unit=$2
+out=$3
+
+for var in PDK_ROOT FLOW_HOME; do
+  if [ -z "${!var:-}" ]; then
+    echo "pnr: $var is not set" >&2
+    exit 1
+  fi
+done
+for tool in gatesyn laypnr eqcheck; do
+  command -v "$tool" >/dev/null || { echo "pnr: $tool is not on PATH" >&2; exit 1; }
+done
+
+root=$(pwd -P)
+list=rtl/ldm_lq_syn.f
+sdc=syn/pnr/unit.sdc
+config=$root/syn/pnr/config.mk
+libs_ref=$PDK_ROOT/ihp-sg13g2/libs.ref
+std_lib=$libs_ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+netlist=$out/synth/$unit.v
+flow=$out/flow
+reports=$flow/reports/ihp-sg13g2/$unit/base
+results=$flow/results/ihp-sg13g2/$unit/base
+logs=$flow/logs/ihp-sg13g2/$unit/base
+
+# SYNTHESIS
+run_synth() {
+  rm -rf "$out/synth"
+  mkdir -p "$out/synth"
+  SYNTH_STAGES=$out/synth/stages tools/synth.sh "$out/synth" "$unit" "$list" "$sdc" "$libs_ref"
+}
+
+# LAYOUT
+# One make call runs every stage. A failed stage leaves its log in $logs.
+run_layout() {
+  [ -f "$netlist" ] || { echo "pnr: no netlist $netlist" >&2; exit 1; }
+  rm -rf "$flow"
+  local status=0
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$flow" \
+    PNR_UNIT="$unit" PNR_NETLIST="$netlist" \
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${NUM_CORES:-3}" \
+    finish >"$out/flow.log" 2>&1 || status=$?
+  if [ "$status" -ne 0 ]; then
+    tail -20 "$out/flow.log" >&2
+    echo "pnr: $unit: the flow failed with status $status, see $out/flow.log" >&2
+    exit "$status"
+  fi
+}
+
+# REPORT CHECK
+run_check() {
+  python3 syn/pnr/check_reports.py "$unit" "$reports" "$results"
+}
+
+# EQUIVALENCE
+# The checker refuses inputs in its own folder and paths through links, so the
+# inputs are copied one folder below a real working folder.
+run_eq() {
+  local routed=$results/6_final.v
+  [ -f "$routed" ] || { echo "pnr: no routed netlist $routed" >&2; exit 1; }
+  local eq=$out/eq
+  rm -rf "$eq"
+  mkdir -p "$eq/in"
+  cp "$routed" "$eq/in/$unit.v"
+  cp -r "$out/synth/stages" "$eq/in/stages"
+
+  local macros libs
+  macros=$(grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' "$routed" | sort -u || true)
+  libs="'$std_lib'"
+  local ref_libs=(--lib "$std_lib")
+  for macro in $macros; do
+    local lib=$libs_ref/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
+    libs="$libs, '$lib'"
+    ref_libs+=(--lib "$lib")
+  done
+
+  gatesyn ref --top "$unit" "${ref_libs[@]}" --ignore-assertions \
+    -o "$eq/in/ref.v" --findings "$eq/in/ref.findings" -f "$list" \
+    >"$eq/ref.log" 2>&1 || { cat "$eq/ref.log" >&2; exit 1; }
+
+  cat >"$eq/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/$unit.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: ${EQ_WALL_S:-3600}
+report_json: 'eq.json'
+log_file: 'eq.log'
+JOB
+
+  local status=0
+  (cd "$eq" && eqcheck --config job.yaml >eq.out 2>&1) || status=$?
+  tail -5 "$eq/eq.out"
+  if [ "$status" -ne 0 ]; then
+    echo "pnr: $unit: equivalence check ended with status $status, see $eq/eq.out" >&2
+    exit 1
+  fi
+  echo "pnr: $unit: routed netlist proved equal to its RTL"
+}
+
+case $step in
+  synth) run_synth ;;
+  layout) run_layout ;;
+  check) run_check ;;
+  eq) run_eq ;;
+  all)
+    start=$(date +%s)
+    status=0
+    run_synth
+    run_layout
+    (run_check) | tee "$out/check.txt" || status=1
+    (run_eq) || status=1
+    echo "$unit: run time $(( ($(date +%s) - start) / 60 )) min" | tee -a "$out/check.txt"
+    exit "$status"
+    ;;
+  *)
+    echo "pnr: unknown step '$step'" >&2
+    exit 2
+    ;;
+esac
