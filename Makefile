@@ -28,7 +28,13 @@ MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
 SDC    := syn/ldm_lq.sdc
 LB_SDC := syn/ldm_lb.sdc
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls mutants coverage formal clean
+# LAYOUT UNITS
+# The LQ netlist is far past the size at which the layout runs whole, so every
+# unit of the LQ top is laid out alone (syn/pnr/README.rst).
+PNR_UNITS := ldm_apb_slv ldm_ahb_mst ldm_pwr ldm_regs ldm_cmd ldm_idx ldm_pool \
+             ldm_gacc ldm_opt ldm_dfb ldm_topk ldm_pkt ldm_upq ldm_gather ldm_wr
+
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls pnr pnr-eq mutants coverage formal clean
 
 all: lint elab test
 
@@ -42,6 +48,8 @@ help:
 	@echo "make synth-lb synthesis of $(LB_TOP) with timing report (not in CI)"
 	@echo "make synth-fp32  synthesis of each binary32 unit and the LB pooling lane alone (not in CI)"
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
+	@echo "make pnr      layout and equivalence of each unit, or UNIT=name alone (not in CI)"
+	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
 	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel and slot pipeline"

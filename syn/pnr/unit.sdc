@@ -1,0 +1,41 @@
+# One unit of the LQ build, 64 MHz on clk, SG13G2.
+
+set period 15.625
+create_clock -name clk -period $period [get_ports clk]
+
+# Jitter only, since the layout times the clock tree it builds
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
+
+# PORT DELAYS
+# A unit's ports meet the registers of its neighbours, so each side of a
+# boundary is given 30% of the period for its logic and the top-level wires.
+# A path from an input straight to an output keeps 40%. Paths between units
+# are timed whole by the full-size synthesis.
+set data_in [all_inputs -no_clocks]
+set data_out [all_outputs]
+set_input_delay -clock clk -max [expr {0.30 * $period}] $data_in
+set_output_delay -clock clk -max [expr {0.30 * $period}] $data_out
+
+# The earliest input change is a neighbour's clock-to-output at the fast
+# corner, taken from an ideal clock edge. The negative minimum at outputs is
+# the receiver's hold time and the skew between the trees of two units.
+set_input_delay -clock clk -min 0.20 $data_in
+set_output_delay -clock clk -min -0.30 $data_out
+
+# The AHB-Lite responses come through the slave and the interconnect's
+# response mux in the same data phase, as in the constraints of the LQ top.
+set ahb_in [get_ports -quiet {hrdata* hready hresp}]
+if {[llength $ahb_in] > 0} {
+  set_input_delay -clock clk -max [expr {0.60 * $period}] $ahb_in
+}
+
+# RESET
+# rst_n fans out unbuffered until placement has buffered it, so only data pins
+# are timed before then. The layout removes this exception from clock tree
+# synthesis on, where recovery and removal at the reset pins are signed off.
+set_false_path -to [get_pins -hierarchical */RESET_B]
+
+# ELECTRICAL
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_in
+set_load 0.02 $data_out
