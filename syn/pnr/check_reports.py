@@ -19,8 +19,8 @@ def parse_signoff(path, errors):
                 figures["slack"][(words[1], words[2])] = float(words[3])
             elif words[0] == "path" and len(words) == 6:
                 figures["path"][(words[1], words[2])] = (float(words[3]), words[4], words[5])
-            elif words[0] == "reset_pins" and len(words) == 4 and words[2] == "timed":
-                figures["reset_pins"] = (int(words[1]), int(words[3]))
+            elif words[0] == "reset_pins" and len(words) == 6 and words[2:5:2] == ["timed", "tied"]:
+                figures["reset_pins"] = (int(words[1]), int(words[3]), int(words[5]))
             elif words[0] == "nets" and len(words) == 4 and words[2] == "unrouted":
                 figures["nets"] = (int(words[1]), int(words[3]))
             elif words[0] == "cells" and len(words) == 4 and words[2] == "macros":
@@ -80,7 +80,7 @@ def main():
     if "reset_pins" not in figures:
         errors.append("no count of reset pins")
     else:
-        pins, timed = figures["reset_pins"]
+        pins, timed, _ = figures["reset_pins"]
         if timed != pins:
             errors.append(f"{pins - timed} of {pins} reset pins have no recovery check")
     sdc = needed["sdc"].read_text()

@@ -21,15 +21,36 @@ foreach corner $::env(CORNERS) {
 }
 
 # RESET PINS
-# Every asynchronous reset pin must have a timed recovery check by now.
-set reset_pins [get_pins -quiet -hierarchical */RESET_B]
+# Every reset pin that a tie cell does not hold must have a timed recovery
+# check by now. Registers without a reset are flops with the pin tied high.
+set reset_pins {}
+set tied 0
+array set net_tied {}
+foreach pin [get_pins -quiet -hierarchical */RESET_B] {
+  set net [get_nets -quiet -of_objects $pin]
+  set name [get_full_name $net]
+  if {![info exists net_tied($name)]} {
+    set net_tied($name) 0
+    foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+      set cell [get_property [get_cells -of_objects $driver] ref_name]
+      if {[string match {*tie[hl]*} $cell]} {
+        set net_tied($name) 1
+      }
+    }
+  }
+  if {$net_tied($name)} {
+    incr tied
+  } else {
+    lappend reset_pins $pin
+  }
+}
 set timed 0
 if {[llength $reset_pins] > 0} {
   set ends [find_timing_paths -to $reset_pins -path_delay max \
     -endpoint_path_count 1 -group_path_count [llength $reset_pins]]
   set timed [llength $ends]
 }
-puts $out "reset_pins [llength $reset_pins] timed $timed"
+puts $out "reset_pins [llength $reset_pins] timed $timed tied $tied"
 
 # ROUTING
 # A signal net with more than one pin and no wire is left unrouted.
