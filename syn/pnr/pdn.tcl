@@ -33,7 +33,10 @@ proc stripe_pitch {span} {
   while {$pitch > 12.0 && $span < 2.5 * $pitch} {
     set pitch [expr {$pitch / 2.0}]
   }
-  return $pitch
+  return [on_grid $pitch]
+}
+proc on_grid {length} {
+  return [format "%.2f" [expr {round($length / 0.01) * 0.01}]]
 }
 set pitch_x [stripe_pitch $core_width]
 set pitch_y [stripe_pitch $core_height]
@@ -42,9 +45,9 @@ set pitch_y [stripe_pitch $core_height]
 define_pdn_grid -name core -voltage_domains CORE -pins {TopMetal1 TopMetal2}
 add_pdn_stripe -grid core -layer Metal1 -width 0.44 -followpins
 add_pdn_stripe -grid core -layer TopMetal1 -width 2.2 -pitch $pitch_x \
-  -offset [expr {$pitch_x / 4.0}]
+  -offset [on_grid [expr {$pitch_x / 4.0}]]
 add_pdn_stripe -grid core -layer TopMetal2 -width 2.2 -pitch $pitch_y \
-  -offset [expr {$pitch_y / 4.0}]
+  -offset [on_grid [expr {$pitch_y / 4.0}]]
 add_pdn_connect -grid core -layers {Metal1 TopMetal1}
 add_pdn_connect -grid core -layers {TopMetal1 TopMetal2}
 
