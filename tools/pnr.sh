@@ -65,16 +65,26 @@ run_check() {
 }
 
 # EQUIVALENCE
-# The checker refuses inputs in its own folder and paths through links, so the
-# inputs are copied one folder below a real working folder.
+# Two proofs chain the RTL to the routed netlist: the RTL against the
+# synthesized netlist with the synthesis stages as hints, and that netlist
+# against the routed one register by register. The checker refuses inputs in
+# its own folder and paths through links, so each job runs in a real folder
+# with its inputs one folder below.
+prove() {
+  local job=$1
+  local status=0
+  (cd "$(dirname "$job")" && eqcheck --config "$(basename "$job")" >eq.out 2>&1) || status=$?
+  grep -h 'Verdict' "$(dirname "$job")/eq.out" || tail -5 "$(dirname "$job")/eq.out"
+  return "$status"
+}
+
 run_eq() {
   local routed=$results/6_final.v
   [ -f "$routed" ] || { echo "pnr: no routed netlist $routed" >&2; exit 1; }
+  [ -f "$netlist" ] || { echo "pnr: no netlist $netlist" >&2; exit 1; }
   local eq=$out/eq
   rm -rf "$eq"
-  mkdir -p "$eq/in"
-  cp "$routed" "$eq/in/$unit.v"
-  cp -r "$out/synth/stages" "$eq/in/stages"
+  mkdir -p "$eq/rtl/in" "$eq/routed/in"
 
   local macros libs
   macros=$(grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' "$routed" | sort -u || true)
@@ -86,14 +96,16 @@ run_eq() {
     ref_libs+=(--lib "$lib")
   done
 
+  # RTL AGAINST SYNTHESIS
   gatesyn ref --top "$unit" "${ref_libs[@]}" --ignore-assertions \
-    -o "$eq/in/ref.v" --findings "$eq/in/ref.findings" -f "$list" \
-    >"$eq/ref.log" 2>&1 || { cat "$eq/ref.log" >&2; exit 1; }
-
-  cat >"$eq/job.yaml" <<JOB
+    -o "$eq/rtl/in/ref.v" --findings "$eq/rtl/in/ref.findings" -f "$list" \
+    >"$eq/rtl/ref.log" 2>&1 || { cat "$eq/rtl/ref.log" >&2; exit 1; }
+  cp "$netlist" "$eq/rtl/in/synth.v"
+  cp -r "$out/synth/stages" "$eq/rtl/in/stages"
+  cat >"$eq/rtl/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/$unit.v', 'in/ref.v.boxes']
+  - ['in/synth.v', 'in/ref.v.boxes']
 verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [$libs]
@@ -103,15 +115,39 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: ${EQ_WALL_S:-3600}
+threads: ${NUM_CORES:-3}
+report_json: 'eq.json'
+log_file: 'eq.log'
+JOB
+
+  # SYNTHESIS AGAINST LAYOUT
+  cp "$netlist" "$eq/routed/in/synth.v"
+  cp "$routed" "$eq/routed/in/routed.v"
+  cat >"$eq/routed/job.yaml" <<JOB
+input_paths:
+  - ['in/synth.v']
+  - ['in/routed.v']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libs]
+mode: strict
+golden_x: free
+clock: ['clk']
+budget_wall_s: ${EQ_WALL_S:-3600}
+threads: ${NUM_CORES:-3}
 report_json: 'eq.json'
 log_file: 'eq.log'
 JOB
 
   local status=0
-  (cd "$eq" && eqcheck --config job.yaml >eq.out 2>&1) || status=$?
-  tail -5 "$eq/eq.out"
+  prove "$eq/rtl/job.yaml" || status=$?
   if [ "$status" -ne 0 ]; then
-    echo "pnr: $unit: equivalence check ended with status $status, see $eq/eq.out" >&2
+    echo "pnr: $unit: RTL against synthesis ended with status $status, see $eq/rtl/eq.out" >&2
+    exit 1
+  fi
+  prove "$eq/routed/job.yaml" || status=$?
+  if [ "$status" -ne 0 ]; then
+    echo "pnr: $unit: synthesis against layout ended with status $status, see $eq/routed/eq.out" >&2
     exit 1
   fi
   echo "pnr: $unit: routed netlist proved equal to its RTL"
