@@ -12,8 +12,10 @@ set_clock_uncertainty -hold 0.05 [get_clocks clk]
 # boundary is given 30% of the period for its logic and the top-level wires.
 # A path from an input straight to an output keeps 40%. Paths between units
 # are timed whole by the full-size synthesis.
+# The power controller's gated unit clocks (outputs clk_*) carry a clock, so
+# like clk they take no port delays. The gate cell's own checks time them.
 set data_in [all_inputs -no_clocks]
-set data_out [all_outputs]
+set data_out [get_ports -quiet -filter "direction == output && name !~ clk_*" *]
 set_input_delay -clock clk -max [expr {0.30 * $period}] $data_in
 set_output_delay -clock clk -max [expr {0.30 * $period}] $data_out
 
@@ -38,4 +40,4 @@ set_false_path -to [get_pins -hierarchical */RESET_B]
 
 # ELECTRICAL
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_in
-set_load 0.02 $data_out
+set_load 0.02 [all_outputs]
