@@ -31,7 +31,6 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_slo
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_GDS       = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/gds/$(m).gds)
-export PNR_MACROS
 
 # FLOORPLAN
 # Pins take every track, and the core grows where a unit's ports need more edge
@@ -50,7 +49,7 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT    = 100
 
 # HOOKS
-export PRE_CTS_TCL       = $(PNR_DIR)time_resets.tcl
+export PRE_CTS_TCL           = $(PNR_DIR)time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
 
 # FINISH
