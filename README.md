@@ -106,9 +106,12 @@ build, with the simulator given in `tools/README.rst`.
 | Bounded proofs of the read engine and the slot pipeline | pass | 8 tasks pass, depths 4 to 24 | `make formal` |
 | Murphi models of the read engine and the slot pipeline | pass, old slot rule deadlocks | as expected | `make model` |
 | Synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack -0.89 ns, total -19.3 ns, all in the accumulator lanes; 322,260 cells, 60,848 registers | `make synth` |
+| Layout of each LQ unit at 64 MHz, slow and fast corners, and equivalence of each routed netlist | every net routed, no DRC violation, no negative setup or hold slack, proved equal | all 15 units pass; worst setup slack 2.92 ns, worst hold slack 0.09 ns | `make pnr` |
 
-Synthesis timing is the tool's own estimate before placement. Layout
-(`make pnr`) is not written yet.
+Synthesis timing is the tool's own estimate before placement. The LQ
+netlist is far past the 40,000 cells up to which a block is laid out whole,
+so `make pnr` lays out every unit of the LQ top alone, from one flow
+configuration and one set of unit constraints (`syn/pnr/README.rst`).
 
 ## Known issues
 
@@ -127,9 +130,9 @@ not built, with its reason.
   power of two, so 128 rows at 64 elements and 64 rows at 128. The slot
   buffer is 32 KB, and 256 rows of 128 elements at 32 bits would need 128 KB.
   We keep the 32 KB figure and state the smaller window.
-- Layout (`make pnr`), equivalence of the routed netlist and the gate-level
-  test from X are not written. The synthesized LQ design has about
-  322,000 cells, above the size at which the flow must be run unit by unit.
+- The gate-level test of the synthesized netlist from X is not written.
+  Paths between units are timed only by the synthesis estimate of the full
+  design, since `make pnr` lays out and times each unit alone.
 - Two mutant rows of the accumulator are open and listed in
   `dv/mutants/known_issues.tsv`, which `make mutants` reports and does not
   run: M23 survives the training tests (only operand isolation is lost), and
