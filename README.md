@@ -125,7 +125,7 @@ before placement.
 | LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.14 ns, no negative slack; 327,135 cells, 61,444 registers, 16 SRAM macros | `make synth` |
 | LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.79 ns, no negative slack; 189,323 cells, 35,747 registers | `make synth-lb` |
 | LQ synthesized netlist: rounds test, and control outputs known after reset from an unknown start | pass | rounds test passes (6 rounds); all 12 control outputs known in the 404 cycles after reset | `make gls` |
-| Unit-by-unit layout of the LQ build | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 15 units pass; worst setup slack 2.92 ns, worst hold slack 0.09 ns (fast corner) | `make pnr` |
+| Unit-by-unit layout of the LQ build | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 15 units pass; worst setup slack 3.16 ns, worst hold slack 0.09 ns (fast corner) | `make pnr` |
 
 Notes on the figures:
 
@@ -142,9 +142,6 @@ Notes on the figures:
   lays out every unit of the LQ top alone, because the LQ netlist is far past
   the 40,000 cells up to which a block is laid out whole
   (`syn/pnr/README.rst`). Paths between units are timed only by `make synth`.
-  The layout figures above come from a run on the RTL as it was before the
-  accumulator, optimizer, write engine, power controller, pooling and command
-  processor changes of this landing.
 
 ## Known issues
 
