@@ -47,14 +47,21 @@ bw-lq: $(TOP_BIN)
 	    echo "LQ gather AHB data-phase occupancy: not measured (see $(TOP_DIR)/logs/bw_lq.log)"; \
 	  exit $$status
 
-# Selection cost sweep, N from 1 to 2^20. The large points run only here.
+# Selection cost sweep, N from 1 to 2^20. The large points run only here,
+# each point in a process of its own, JOBS at a time.
+COST_LQ_POINTS := 1:1 8:2 64:8 1000:16 1000:1000 8192:2048 65536:16 65536:16384 1048576:16 1048576:16384
 cost-lq: $(TOP_BIN)
-	@mkdir -p $(TOP_DIR)/logs
-	@LDM_COST_POINTS=full $(TOP_BIN) +test=select_cost > $(TOP_DIR)/logs/cost_lq.log 2>&1; status=$$?; \
-	  grep -h '^LQ SELECT_PACK cost' $(TOP_DIR)/logs/cost_lq.log; \
-	  grep -q '^LQ SELECT_PACK cost: worst ratio' $(TOP_DIR)/logs/cost_lq.log || \
-	    { echo "LQ SELECT_PACK cost: not measured (see $(TOP_DIR)/logs/cost_lq.log)"; status=1; }; \
-	  tail -1 $(TOP_DIR)/logs/cost_lq.log; \
+	@rm -rf $(TOP_DIR)/logs/cost_lq && mkdir -p $(TOP_DIR)/logs/cost_lq
+	@printf '%s\n' $(COST_LQ_POINTS) | xargs -P $(JOBS) -I{} sh -c \
+	  'LDM_COST_POINTS=full LDM_COST_POINT={} $(TOP_BIN) +test=select_cost > $(TOP_DIR)/logs/cost_lq/point_{}.log 2>&1'; \
+	  status=$$?; \
+	  for point in $(COST_LQ_POINTS); do \
+	    log=$(TOP_DIR)/logs/cost_lq/point_$$point.log; \
+	    grep -h '^LQ SELECT_PACK cost: N' $$log || { echo "LQ SELECT_PACK cost: point $$point not measured (see $$log)"; status=1; }; \
+	    grep -q '^LQ SELECT_PACK cost: worst ratio' $$log || status=1; \
+	  done; \
+	  cat $(TOP_DIR)/logs/cost_lq/point_*.log | awk '/^LQ SELECT_PACK cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
+	    END { printf "LQ SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
 	  exit $$status
 
 # The seeded round regression, 200 rounds of rounds_short (LDM_ROUNDS sets the count)
