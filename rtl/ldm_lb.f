@@ -34,10 +34,17 @@ rtl/core/ldm_idx_fetch.v
 rtl/core/ldm_idx_fifo.v
 rtl/core/ldm_idx_rows.v
 rtl/core/ldm_mul16.v
+rtl/core/ldm_opt_lane_bf16.v
+rtl/core/ldm_opt_param_f32.v
+rtl/core/ldm_opt_rsqrt.v
+rtl/core/ldm_opt_rsqrt_f32.v
+rtl/core/ldm_opt_seed_table.v
+rtl/core/ldm_opt_sumsq_f32.v
 rtl/core/ldm_pool.v
 rtl/core/ldm_pool_lane_bf16.v
 rtl/core/ldm_pool_vec.v
 rtl/core/ldm_pwr.v
+rtl/core/ldm_rb_table.v
 rtl/core/ldm_regs.v
 rtl/core/ldm_wr.v
 

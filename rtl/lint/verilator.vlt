@@ -31,6 +31,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_fp32_mul.v" -match "*'prod_*_s2
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_fp32_*.v" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_bf16_round.v" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_pool_lane_bf16.v" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_opt_*_bf16.v" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_opt_*_f32.v" -match "*'rst_n'*"
 
 // The LQ build writes pooled vectors to memory and leaves the core's stream port open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'vec_*'*"
