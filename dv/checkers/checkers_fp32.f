@@ -3,3 +3,7 @@ dv/checkers/ldm_fp32_add_chk.sv
 dv/checkers/ldm_fp32_mul_chk.sv
 dv/checkers/ldm_bf16_round_chk.sv
 dv/checkers/ldm_pool_lane_bf16_chk.sv
+dv/checkers/ldm_opt_lane_bf16_chk.sv
+dv/checkers/ldm_opt_param_f32_chk.sv
+dv/checkers/ldm_opt_rsqrt_f32_chk.sv
+dv/checkers/ldm_opt_sumsq_f32_chk.sv
