@@ -6,7 +6,8 @@ FP32_TB_SEED    ?= 1
 FP32_TB_COUNT   ?= 40000
 FP32_RTL_F      := rtl/ldm_fp32.f
 FP32_CHECKERS_F := dv/checkers/checkers_fp32.f
-FP32_TOPS       := ldm_fp32_add ldm_fp32_mul ldm_bf16_round ldm_pool_lane_bf16
+FP32_TOPS       := ldm_fp32_add ldm_fp32_mul ldm_bf16_round ldm_pool_lane_bf16 \
+                   ldm_opt_lane_bf16 ldm_opt_sumsq_f32 ldm_opt_param_f32 ldm_opt_rsqrt_f32
 # The pooling lane and its buffers, until the LB build has a file list
 FP32_LANE_RTL   := rtl/wrap/ldm_ram_2p.v $(wildcard rtl/wrap/sim/ldm_macro_2p_*.v) rtl/core/ldm_pool_lane_bf16.v
 FP32_TB_DEPS    := $(filter %.v %.sv %.vh,$(shell cat $(FP32_RTL_F) $(FP32_CHECKERS_F) 2>/dev/null)) $(FP32_LANE_RTL) $(wildcard $(INCLUDE)/*.vh)
