@@ -216,6 +216,39 @@ pieces) and the three-stage adder, and the result is rounded to bfloat16.
 Within a row the twelve partial sums of squares come from four lanes that
 each keep three interleaved sums for the three-stage adder.
 
+The LB update lane (``ldm_opt_lane_bf16``) multiplies the slot gradient by
+the row's multiplier, subtracts the product from the widened element and
+rounds the difference to bfloat16, one element per lane per cycle. The
+multiplier is LR for SGD and ``a = mul(LR, rsqrt(v))`` for Adagrad, so both
+optimizers use the same lane. The lane computes ``mul(g, m)``, which is the
+``mul(LR, g)`` of SGD bit for bit because every NaN is canonical.
+
+``ldm_opt_sumsq_f32`` squares the four elements of a beat and adds lane l of
+beat t into partial ``l + 4 (t mod 3)``. The previous add into that partial
+was issued three beats earlier, so its sum is either on the adder output
+(beats back to back) or in one of the twelve partial registers (beats with
+gaps). The first three beats of a row add to +0, and lanes past dim square
++0, which leaves a partial unchanged because a partial is never -0. When the
+row's last sum leaves the adder, the twelve partials are copied into a
+snapshot, and a partial that the row never reached is copied as +0. The next
+row starts at once. Seven adders reduce the snapshot in the order of
+Loudi-EMB arithmetic. Three form the six pair sums over two cycles, two form
+the three group sums, one adds the first two groups and the last one adds
+the third group. Sharing the adders needs rows of two beats or more, which
+every dim from 8 up gives, and the bound checker asserts it.
+
+``ldm_opt_param_f32`` registers its row input, then computes the mean, s',
+v and a in one pipeline that takes a row in every cycle. The RB lookup is
+registered from ``cfg_dim``. ``ldm_opt_rsqrt_f32`` wraps the LQ seed table
+and Newton step (``ldm_opt_rsqrt``). Its first stage classifies v,
+normalizes a subnormal, makes the exponent even and takes mq. After the
+Newton step it packs y1 with the biased exponent ``126 - E/2``, one less
+when ``y1[15]`` is clear. Over all mq, y1 lies between 32,767 and 65,511, so
+no wider normalization is needed and the result is always a normal number.
+The special values (NaN or negative, zero of either sign, +inf) bypass the
+Newton step with a fixed result. The 38-bit sum field that the entry table
+keeps for LQ carries the binary32 sum in its low word in LB.
+
 Every constant the optimizer needs is a table: RD and RB by dimension and the
 48-entry inverse square root seed. Loudi-EMB arithmetic defines each by a
 formula, and the RTL tables may be generated from it.
@@ -471,6 +504,22 @@ Module               Latency Stages
 ``ldm_bf16_round``   1       round to bfloat16, registered so that the element
                              leaves a flop
 ==================== ======= =====================================================
+
+The LB optimizer's units are built from these three. Their latencies are in
+``ldm_fp32.vh`` too.
+
+======================= ======= ==================================================
+Module                  Latency Stages
+======================= ======= ==================================================
+``ldm_opt_lane_bf16``   9       multiply, subtract from the widened element,
+                                round to bfloat16
+``ldm_opt_sumsq_f32``   23      input register, square, partial add, snapshot and
+                                reduction, counted from the row's last beat
+``ldm_opt_rsqrt_f32``   10      classify and normalize, seed and Newton step (8),
+                                pack
+``ldm_opt_param_f32``   28      input register, mean, s', v, inverse square root,
+                                LR times the root, output register
+======================= ======= ==================================================
 
 A unit has no stall. ``in_valid`` travels down the pipeline beside the
 operands and raises ``out_valid`` exactly the latency later, and every stage
