@@ -5,8 +5,8 @@ This plan maps every feature of the Loudi-EMB interface specification to the
 tests that exercise it and to the cover points that show it was reached. It
 covers the LQ build. The LB build has its own top-level tests
 (``make test-lb``) for GATHER, FENCE, its bus ports and the pooled-vector
-stream, and a unit testbench of the binary32 units (``make test-fp32``), but
-no cover points yet.
+stream, unit testbenches of the binary32 units (``make test-fp32``) and of
+the LB optimizer arithmetic (``make test-optf32``), but no cover points yet.
 
 Testbenches
 -----------
