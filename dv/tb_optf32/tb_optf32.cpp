@@ -128,10 +128,13 @@ class Bench {
   }
 
   // The table parameters are held for a batch, as they are for a job, and
-  // the pipeline drains before they change.
+  // the pipeline drains before they change. Every other batch runs at full
+  // rate, a row in every cycle.
   Outcome RunParam(const std::vector<ParamBatch>& batches, double rate) {
-    std::bernoulli_distribution issue(rate);
-    for (const ParamBatch& batch : batches) {
+    std::bernoulli_distribution gapped(rate);
+    for (size_t index = 0; index < batches.size(); ++index) {
+      const ParamBatch& batch = batches[index];
+      bool full_rate = index % 2 == 0;
       top_->param_cfg_adagrad = batch.adagrad;
       top_->param_cfg_dim = batch.dim;
       top_->param_cfg_eps = batch.eps;
@@ -143,7 +146,7 @@ class Bench {
       size_t next = 0;
       while (next < batch.rows.size()) {
         Idle();
-        if (issue(rng_)) DriveParam(batch, batch.rows[next++]);
+        if (full_rate || gapped(rng_)) DriveParam(batch, batch.rows[next++]);
         Step();
       }
       Drain();
