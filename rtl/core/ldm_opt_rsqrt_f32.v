@@ -62,8 +62,8 @@ module ldm_opt_rsqrt_f32 #(
   wire [SIG_W-1:0] sig_sub = {1'b0, frac} << (lead_zeros + 5'd1);
   wire [SIG_W-1:0] sig = exp_zero ? sig_sub : {1'b1, frac};
 
-  // A subnormal counts as biased exponent -lead_zeros, one below the value
-  // of its leading one, so that E is this minus the bias in both cases.
+  // With its leading one taken as the hidden bit, a subnormal has the biased
+  // exponent -lead_zeros, so E is this minus the bias in both cases.
   wire [SEXP_W-1:0] exp_biased = exp_zero ? -{{(SEXP_W - LZ_W) {1'b0}}, lead_zeros} :
       {{(SEXP_W - LDM_FP32_EXP_W) {1'b0}}, exp_field};
 
