@@ -210,11 +210,9 @@ element. The LQ per-element
 path is one 32 x 16 multiply (two 16 x 16 pieces and an adder level), a
 variable shift, the stochastic-rounding compare and a saturating subtract.
 The LFSR advances 16 shifts per element, which is a fixed XOR network, and
-takes one step per lane per cycle. In LB the same slots in the pipeline carry
-binary32 multiplies (the 24 x 24 significand product from four 16 x 16
-pieces) and the three-stage adder, and the result is rounded to bfloat16.
-Within a row the twelve partial sums of squares come from four lanes that
-each keep three interleaved sums for the three-stage adder.
+takes one step per lane per cycle. In LB the same steps use binary32
+multiplies (the 24 x 24 significand product from four 16 x 16 pieces) and
+the three-stage adder, and the result is rounded to bfloat16.
 
 The LB update lane (``ldm_opt_lane_bf16``) multiplies the slot gradient by
 the row's multiplier, subtracts the product from the widened element and
