@@ -47,10 +47,12 @@ synth-lb:
 	tools/synth.sh $(LB_SYNTH_DIR) $(LB_TOP) $(LB_SYN_F) $(LB_SDC) $(SG13G2)
 
 # SYNTHESIS OF THE BINARY32 UNITS
-# Each unit, and the LB pooling lane built on them, alone at the slow corner.
+# Each unit, and the LB pooling lane and optimizer units built on them, alone
+# at the slow corner.
 # The target fails on a missing report or a negative worst slack.
 FP32_SYNTH_DIR  := $(BUILD)/synth_fp32
-FP32_SYNTH_TOPS := ldm_fp32_add ldm_fp32_mul ldm_bf16_round ldm_pool_lane_bf16
+FP32_SYNTH_TOPS := ldm_fp32_add ldm_fp32_mul ldm_bf16_round ldm_pool_lane_bf16 \
+                   ldm_opt_lane_bf16 ldm_opt_sumsq_f32 ldm_opt_param_f32 ldm_opt_rsqrt_f32
 FP32_SYNTH_LIST := $(FP32_SYNTH_DIR)/units.f
 
 .PHONY: synth-fp32
