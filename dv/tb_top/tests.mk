@@ -16,7 +16,7 @@ TOP_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CUR
 
 TOP_LDFLAGS := -lz
 
-.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds regions-lq top-build top-trace
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds regions-lq opt-rate top-build top-trace
 
 top-build: $(TOP_BIN)
 
@@ -45,6 +45,17 @@ bw-lq: $(TOP_BIN)
 	@$(TOP_BIN) +test=bw_lq > $(TOP_DIR)/logs/bw_lq.log 2>&1; status=$$?; \
 	  grep -h '^LQ gather AHB data-phase occupancy' $(TOP_DIR)/logs/bw_lq.log || \
 	    echo "LQ gather AHB data-phase occupancy: not measured (see $(TOP_DIR)/logs/bw_lq.log)"; \
+	  exit $$status
+
+# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 256 rows each.
+# test-top runs the same test on one slot-buffer window per point.
+opt-rate: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_RATE=full $(TOP_BIN) +test=update_rate > $(TOP_DIR)/logs/opt_rate.log 2>&1; status=$$?; \
+	  count=$$(grep -c '^LQ UPDATE rate: dim' $(TOP_DIR)/logs/opt_rate.log); \
+	  grep -h '^LQ UPDATE rate: dim' $(TOP_DIR)/logs/opt_rate.log; \
+	  [ "$$count" -eq 4 ] || { echo "LQ UPDATE rate: $$count of 4 points measured (see $(TOP_DIR)/logs/opt_rate.log)"; status=1; }; \
+	  tail -1 $(TOP_DIR)/logs/opt_rate.log; \
 	  exit $$status
 
 # Selection cost sweep, N from 1 to 2^20. The large points run only here,
