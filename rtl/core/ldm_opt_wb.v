@@ -50,7 +50,7 @@ module ldm_opt_wb #(
     output reg  [     23:0] ostate_wreq_item,
     output wire             ostate_wreq_more,
     output wire             ostate_wreq_barrier,
-    output reg              ostate_wdat_valid,
+    output wire             ostate_wdat_valid,
     input  wire             ostate_wdat_ready,
     output wire [BUS_W-1:0] ostate_wdat_data,
     output wire             ostate_wdat_last,
@@ -65,8 +65,8 @@ module ldm_opt_wb #(
 
   localparam integer ROW_W = LANES * 16;
   localparam integer WQ_W = 32 + 16 + 1 + ENT_W + 32;
-  localparam integer SQ_W = 32 + 24 + 32 + ENT_W;
   localparam integer DQ_DEPTH = 16;
+  localparam integer SDQ_DEPTH = 2;
 
   // REQUEST QUEUE
   wire            wq_pop;
@@ -89,14 +89,19 @@ module ldm_opt_wb #(
 
   // ROW REQUEST
   // The row request carries more, and the next row request waits until the
-  // state word request has been taken, so a unit is never interleaved.
+  // state word request has been taken, so a unit is never interleaved. A row
+  // with a state word also waits for room in the state data queue, which no
+  // other push can take before its own request is taken.
   wire             row_fire = orow_wreq_valid && orow_wreq_ready;
   wire             st_req_fire = ostate_wreq_valid && ostate_wreq_ready;
   reg              unit_open;
   reg  [ENT_W-1:0] row_ent;
   reg  [     31:0] row_state;
+  reg  [     31:0] row_state_addr;
   wire             unit_open_next = (unit_open && !st_req_fire) || (row_fire && orow_wreq_more);
-  assign wq_pop = wq_valid && (!orow_wreq_valid || row_fire) && !unit_open_next;
+  wire             wq_more = wq_out[32+ENT_W];
+  assign wq_pop = wq_valid && (!orow_wreq_valid || row_fire) && !unit_open_next &&
+      (!wq_more || state_room);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,9 +118,10 @@ module ldm_opt_wb #(
     if (wq_pop) begin
       orow_wreq_addr <= wq_out[WQ_W-1-:32];
       orow_wreq_item <= {8'd0, wq_out[32+ENT_W+1+:16]};
-      orow_wreq_more <= wq_out[32+ENT_W];
+      orow_wreq_more <= wq_more;
       row_ent        <= wq_out[32+:ENT_W];
       row_state      <= wq_out[31:0];
+      row_state_addr <= cfg_state + {14'd0, wq_out[32+ENT_W+1+:16], 2'b00};
     end
   end
 
@@ -146,54 +152,43 @@ module ldm_opt_wb #(
   assign dat_taken = orow_wdat_valid && orow_wdat_ready;
 
   // STATE WORD
-  wire             sq_valid;
-  wire [ SQ_W-1:0] sq_out;
-  wire             st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
-  wire             st_req_free = !ostate_wreq_valid || st_req_fire;
-  wire             st_dat_free = !ostate_wdat_valid || st_dat_fire;
-  wire             sq_pop = sq_valid && st_req_free && st_dat_free;
-  reg  [     31:0] st_data;
-  reg  [ENT_W-1:0] st_ent;
+  // The state request is raised in the cycle after its row request is taken,
+  // when the previous state request has always been taken. Its data word
+  // waits in a queue of its own, so a late data handshake never holds the
+  // next unit.
+  reg [ENT_W-1:0] st_ent;
 
   assign state_push = row_fire && orow_wreq_more;
 
-  ldm_fifo #(
-      .WIDTH(SQ_W),
-      .DEPTH(2)
-  ) u_state_q (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(state_push),
-      .in_ready(state_room),
-      .in_data({
-        cfg_state + {14'd0, orow_wreq_item[15:0], 2'b00}, orow_wreq_item, row_state, row_ent
-      }),
-      .out_valid(sq_valid),
-      .out_ready(sq_pop),
-      .out_data(sq_out)
-  );
-
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ostate_wreq_valid <= 1'b0;
-      ostate_wdat_valid <= 1'b0;
-    end else if (sq_pop) begin
-      ostate_wreq_valid <= 1'b1;
-      ostate_wdat_valid <= 1'b1;
-    end else begin
-      if (st_req_fire) ostate_wreq_valid <= 1'b0;
-      if (st_dat_fire) ostate_wdat_valid <= 1'b0;
-    end
+    if (!rst_n) ostate_wreq_valid <= 1'b0;
+    else if (state_push) ostate_wreq_valid <= 1'b1;
+    else if (st_req_fire) ostate_wreq_valid <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (sq_pop) begin
-      ostate_wreq_addr <= sq_out[SQ_W-1-:32];
-      ostate_wreq_item <= sq_out[32+ENT_W+:24];
-      st_data          <= sq_out[ENT_W+:32];
-      st_ent           <= sq_out[ENT_W-1:0];
+    if (state_push) begin
+      ostate_wreq_addr <= row_state_addr;
+      ostate_wreq_item <= orow_wreq_item;
+      st_ent           <= row_ent;
     end
   end
+
+  wire [31:0] st_data;
+
+  ldm_fifo #(
+      .WIDTH(32),
+      .DEPTH(SDQ_DEPTH)
+  ) u_state_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (state_push),
+      .in_ready (state_room),
+      .in_data  (row_state),
+      .out_valid(ostate_wdat_valid),
+      .out_ready(ostate_wdat_ready),
+      .out_data (st_data)
+  );
 
   assign ostate_wreq_bytes   = 9'd4;
   assign ostate_wreq_more    = 1'b0;
