@@ -1,7 +1,8 @@
 // Bound checker for the optimizer: client handshakes, write-back units, slot frees and queues.
 module ldm_opt_chk #(
     parameter integer LANES = 2,
-    parameter integer BUS_W = 32
+    parameter integer BUS_W = 32,
+    parameter integer NENT  = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -68,7 +69,7 @@ module ldm_opt_chk #(
     input wire             ostate_wdat_last,
     input wire             ostate_wack_valid,
 
-    input wire [     15:0] ent_valid,
+    input wire [ NENT-1:0] ent_valid,
     input wire             take_group,
     input wire [      7:0] grp_index,
     input wire             decide,
@@ -98,7 +99,8 @@ module ldm_opt_chk #(
   end
 
   localparam integer BUS_BYTES = BUS_W / 8;
-  localparam integer SFQ = 32;
+  localparam integer SFQ = 64;  // rows from read-out to slot free, above NENT + 2
+  localparam integer RQ = 64;  // row write requests whose data is not all sent
 
   wire ro_fire = ro_valid && ro_ready;
   wire row_rd_fire = orow_req_valid && orow_req_ready;
@@ -118,12 +120,12 @@ module ldm_opt_chk #(
   reg [31:0] state_acks_owed;
   reg [31:0] words_owed;
   reg [31:0] words_left;
-  reg [31:0] req_words_q[0:15];
-  reg [3:0] rq_head;
-  reg [3:0] rq_tail;
+  reg [31:0] req_words_q[0:RQ-1];
+  reg [5:0] rq_head;
+  reg [5:0] rq_tail;
   reg [7:0] sf_slots[0:SFQ-1];
-  reg [5:0] sf_wr;
-  reg [5:0] sf_rd;
+  reg [6:0] sf_wr;
+  reg [6:0] sf_rd;
   reg job_open;
 
   wire [31:0] req_words = ({23'd0, orow_wreq_bytes} + BUS_BYTES - 1) / BUS_BYTES;
@@ -138,10 +140,10 @@ module ldm_opt_chk #(
       state_acks_owed <= 32'd0;
       words_owed      <= 32'd0;
       words_left      <= 32'd0;
-      rq_head         <= 4'd0;
-      rq_tail         <= 4'd0;
-      sf_wr           <= 6'd0;
-      sf_rd           <= 6'd0;
+      rq_head         <= 6'd0;
+      rq_tail         <= 6'd0;
+      sf_wr           <= 7'd0;
+      sf_rd           <= 7'd0;
       job_open        <= 1'b0;
     end else begin
       if (go) job_open <= 1'b1;
@@ -155,19 +157,19 @@ module ldm_opt_chk #(
       words_owed <= words_owed + (row_wr_fire ? req_words : 32'd0) - {31'd0, row_dat_fire};
       if (row_wr_fire) begin
         req_words_q[rq_tail] <= req_words;
-        rq_tail              <= rq_tail + 4'd1;
+        rq_tail              <= rq_tail + 6'd1;
       end
       if (row_dat_fire) begin
         if (words_left == 32'd0) begin
           words_left <= req_words_q[rq_head] - 32'd1;
-          rq_head    <= rq_head + 4'd1;
+          rq_head    <= rq_head + 6'd1;
         end else words_left <= words_left - 32'd1;
       end
       if (ro_fire && ro_first && !ro_end) begin
-        sf_slots[sf_wr[4:0]] <= ro_slot;
-        sf_wr <= sf_wr + 6'd1;
+        sf_slots[sf_wr[5:0]] <= ro_slot;
+        sf_wr <= sf_wr + 7'd1;
       end
-      if (sf_valid) sf_rd <= sf_rd + 6'd1;
+      if (sf_valid) sf_rd <= sf_rd + 7'd1;
     end
   end
 
@@ -257,9 +259,9 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) sf_valid |-> sf_rd != sf_wr);
   a_sf_order :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   sf_valid |-> sf_slot == sf_slots[sf_rd[4:0]]);
+                   sf_valid |-> sf_slot == sf_slots[sf_rd[5:0]]);
   a_sf_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (sf_wr - sf_rd) <= 6'd18);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (sf_wr - sf_rd) <= NENT[6:0] + 7'd2);
 
   // QUEUES
   a_wq_room :
@@ -272,7 +274,7 @@ module ldm_opt_chk #(
   // REPORT
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   opt_done |-> job_open && !active && (ent_valid == 16'd0) &&
+                   opt_done |-> job_open && !active && (ent_valid == {NENT{1'b0}}) &&
                    (rows_read == 32'd0) && (states_read == 32'd0) &&
                    (row_acks_owed == 32'd0) && (state_acks_owed == 32'd0) &&
                    (words_owed == 32'd0) && (sf_rd == sf_wr));
@@ -290,5 +292,6 @@ endmodule
 
 bind ldm_opt ldm_opt_chk #(
     .LANES(LANES),
-    .BUS_W(BUS_W)
+    .BUS_W(BUS_W),
+    .NENT (NENT)
 ) u_ldm_opt_chk (.*);

@@ -1,6 +1,7 @@
 // Bound checker for the optimizer's entry table: allocation, held rows and spans.
 module ldm_opt_entries_chk #(
     parameter integer NENT   = 16,
+    parameter integer ENT_W  = 4,
     parameter integer NSPAN  = 8,
     parameter integer SPAN_W = 3
 ) (
@@ -9,7 +10,7 @@ module ldm_opt_entries_chk #(
 
     input wire              alloc,
     input wire              held,
-    input wire [       3:0] alloc_ptr,
+    input wire [ ENT_W-1:0] alloc_ptr,
     input wire [SPAN_W-1:0] span_ptr,
     input wire [SPAN_W-1:0] cfg_span_mask,
     input wire [  NENT-1:0] ent_valid,
@@ -58,15 +59,16 @@ module ldm_opt_entries_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    (ent_valid == {NENT{1'b0}}) |-> (span_busy == {NSPAN{1'b0}}));
 
-  // The span pointer wraps over four or eight spans, never fewer
+  // The span pointer wraps over a power of two of spans, never fewer than four
   a_span_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cfg_span_mask == 3'b011) || (cfg_span_mask == 3'b111));
+      (((cfg_span_mask + 1'b1) & cfg_span_mask) == {SPAN_W{1'b0}}) && (cfg_span_mask >= 3));
 
 endmodule
 
 bind ldm_opt_entries ldm_opt_entries_chk #(
     .NENT  (NENT),
+    .ENT_W (ENT_W),
     .NSPAN (NSPAN),
     .SPAN_W(SPAN_W)
 ) u_ldm_opt_entries_chk (.*);

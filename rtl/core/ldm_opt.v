@@ -1,8 +1,9 @@
 // Optimizer: reads each read-out row and its state, applies SGD or Adagrad and writes both back.
 module ldm_opt #(
-    parameter integer ELEM_FMT = 0,
-    parameter integer LANES    = 2,
-    parameter integer BUS_W    = 32
+    parameter integer ELEM_FMT  = 0,
+    parameter integer LANES     = 2,
+    parameter integer BUS_W     = 32,
+    parameter integer BUF_WORDS = 512  // elements of the gradient and row-value buffers
 ) (
     input wire clk,
     input wire rst_n,
@@ -103,16 +104,20 @@ module ldm_opt #(
   `include "ldm_desc.vh"
 
   // SIZES
+  // LB answers rows in two beats at dim 8 on separate read and write channels,
+  // so it holds more rows and cuts the buffers finer than LQ, whose single bus
+  // bounds UPDATE at eight data phases a row.
   localparam integer GRP_W = LANES * 32;  // gradient group
   localparam integer ROW_W = LANES * 16;  // row elements of a group, one bus word
   localparam integer LANE_LOG = $clog2(LANES);
-  localparam integer BUF_DEPTH = 512 / LANES;  // groups of the 512-word buffer
+  localparam integer BUF_DEPTH = BUF_WORDS / LANES;  // groups of a buffer
   localparam integer GA_W = $clog2(BUF_DEPTH);
-  localparam integer NENT = 16;  // rows held from read-out to slot free
-  localparam integer ENT_W = 4;
-  localparam integer NSPAN = 8;  // buffer spans of 64 elements, or four of 128
-  localparam integer SPAN_W = 3;
-  localparam integer SPAN_LOG = $clog2(64 / LANES);  // groups of a narrow span
+  localparam integer NENT = (ELEM_FMT == LDM_FMT_INT16) ? 16 : 32;  // rows from read-out to slot free
+  localparam integer ENT_W = $clog2(NENT);
+  localparam integer NSPAN = (ELEM_FMT == LDM_FMT_INT16) ? 8 : 32;  // spans of the narrowest rows
+  localparam integer SPAN_W = $clog2(NSPAN);
+  localparam integer BUF_LOG = $clog2(BUF_WORDS);
+  localparam integer SPAN_MIN_LOG = BUF_LOG - SPAN_W;  // elements of the smallest span
   localparam integer GC_W = 8;
   localparam integer IN_W = 3 + 16 + 8 + GRP_W;
   localparam integer DQ_DEPTH = 16;
@@ -129,6 +134,26 @@ module ldm_opt #(
   wire [7:0] desc_groups = (desc_dim + LANES[7:0] - 8'd1) >> LANE_LOG;
   wire [8:0] last_group_start = {1'b0, desc_groups - 8'd1} << LANE_LOG;
 
+  // Span size
+  // A span holds the dimension rounded up to a power of two, and never less
+  // than the buffer over NSPAN, so the span count is a power of two as well.
+  function automatic [3:0] ceil_log2;
+    input [7:0] value;
+    integer bit_index;
+    begin
+      ceil_log2 = 4'd0;
+      for (bit_index = 7; bit_index >= 0; bit_index = bit_index - 1) begin
+        if ((ceil_log2 == 4'd0) && (((value - 8'd1) >> bit_index) != 8'd0))
+          ceil_log2 = bit_index[3:0] + 4'd1;
+      end
+    end
+  endfunction
+
+  wire [3:0] dim_log = ceil_log2(desc_dim);
+  wire [3:0] span_log = (dim_log > SPAN_MIN_LOG[3:0]) ? dim_log : SPAN_MIN_LOG[3:0];
+  wire [3:0] span_group_log = span_log - LANE_LOG[3:0];
+  wire [SPAN_W-1:0] span_mask = {SPAN_W{1'b1}} >> (span_log - SPAN_MIN_LOG[3:0]);
+
   wire active;
   reg [31:0] cfg_base;
   reg [15:0] cfg_stride;
@@ -136,7 +161,7 @@ module ldm_opt #(
   reg [7:0] cfg_dim;
   reg [7:0] cfg_groups;
   reg cfg_adagrad;
-  reg cfg_wide;  // more than 64 elements, four spans
+  reg [3:0] cfg_span_shift;  // groups of a span, log2
   reg [15:0] cfg_lr;
   reg [31:0] cfg_eps;
   reg [5:0] cfg_shift;
@@ -159,7 +184,7 @@ module ldm_opt #(
       cfg_dim       <= 8'd0;
       cfg_groups    <= 8'd0;
       cfg_adagrad   <= 1'b0;
-      cfg_wide      <= 1'b0;
+      cfg_span_shift <= 4'd0;
       cfg_lr        <= 16'd0;
       cfg_eps       <= 32'd0;
       cfg_shift     <= 6'd0;
@@ -173,13 +198,13 @@ module ldm_opt #(
       cfg_dim       <= desc_dim;
       cfg_groups    <= desc_groups;
       cfg_adagrad   <= desc_opt == LDM_OPT_ADAGRAD;
-      cfg_wide      <= desc_dim > 8'd64;
+      cfg_span_shift <= span_group_log;
       cfg_lr        <= job_tdesc[LDM_TD_LR*32+:16];
       cfg_eps       <= job_tdesc[LDM_TD_EPS*32+:32];
       cfg_shift     <= job_tdesc[LDM_TD_OPTCFG*32+:6];
       cfg_q         <= job_tdesc[LDM_TD_OPTCFG*32+8+:5];
       cfg_last_mask <= last_mask;
-      cfg_span_mask <= (desc_dim > 8'd64) ? 3'b011 : 3'b111;
+      cfg_span_mask <= span_mask;
     end
   end
 
@@ -201,10 +226,9 @@ module ldm_opt #(
 
   function automatic [GA_W-1:0] span_base;
     input [SPAN_W-1:0] span;
-    input wide;
+    input [3:0] shift;
     begin
-      if (wide) span_base = {{(GA_W - SPAN_W) {1'b0}}, span} << (SPAN_LOG + 1);
-      else span_base = {{(GA_W - SPAN_W) {1'b0}}, span} << SPAN_LOG;
+      span_base = {{(GA_W - SPAN_W) {1'b0}}, span} << shift;
     end
   endfunction
 
@@ -279,7 +303,7 @@ module ldm_opt #(
   wire [ ENT_W-1:0] grp_ent = hd_first ? alloc_ptr : ing_ent;
   wire [SPAN_W-1:0] grp_span = hd_first ? span_ptr : ing_span;
   wire [  GC_W-1:0] grp_index = hd_first ? {GC_W{1'b0}} : ing_grp;
-  wire [  GA_W-1:0] grad_wr_addr = span_base(grp_span, cfg_wide) + grp_index[GA_W-1:0];
+  wire [  GA_W-1:0] grad_wr_addr = span_base(grp_span, cfg_span_shift) + grp_index[GA_W-1:0];
   wire [ LANES-1:0] grp_mask = hd_last ? cfg_last_mask : {LANES{1'b1}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -369,7 +393,7 @@ module ldm_opt #(
       .ostate_rsp_valid(ostate_rsp_valid),
       .ostate_rsp_ready(ostate_rsp_ready),
       .ostate_rsp_last (ostate_rsp_last),
-      .row_wr_base     (span_base(rsp_row_span, cfg_wide)),
+      .row_wr_base     (span_base(rsp_row_span, cfg_span_shift)),
       .row_rsp_end     (row_rsp_end),
       .row_rsp_bad     (row_rsp_bad),
       .state_rsp_end   (state_rsp_end),
@@ -406,7 +430,7 @@ module ldm_opt #(
   wire decide_write = comp_read && !comp_rd_err && !wb_halt;
 
   assign grad_rd_en   = wb_issue;
-  assign grad_rd_addr = span_base(wb_span, cfg_wide) + wb_grp[GA_W-1:0];
+  assign grad_rd_addr = span_base(wb_span, cfg_span_shift) + wb_grp[GA_W-1:0];
   assign row_rd_en    = wb_issue;
   assign row_rd_addr  = grad_rd_addr;
 
