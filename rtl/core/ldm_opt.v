@@ -495,21 +495,6 @@ module ldm_opt #(
     end
   end
 
-  // RANDOM BITS
-  wire [LANES*16-1:0] random;
-
-  ldm_opt_lfsr #(
-      .LANES(LANES)
-  ) u_lfsr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (go),
-      .seed     (job_desc[LDM_JD_SEED*32+:32]),
-      .step_en  (feed2_valid),
-      .step_mask(feed2_mask),
-      .bits     (random)
-  );
-
   // DATAPATH OF THE ELEMENT FORMAT
   wire [LANES-1:0] lane_valid;
   wire [LANES-1:0] lane_last;
@@ -517,6 +502,21 @@ module ldm_opt #(
 
   generate
     if (ELEM_FMT == LDM_FMT_INT16) begin : g_i16
+      // RANDOM BITS
+      wire [LANES*16-1:0] random;
+
+      ldm_opt_lfsr #(
+          .LANES(LANES)
+      ) u_lfsr (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .load     (go),
+          .seed     (job_desc[LDM_JD_SEED*32+:32]),
+          .step_en  (feed2_valid),
+          .step_mask(feed2_mask),
+          .bits     (random)
+      );
+
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         ldm_opt_lane_i16 u_lane (
             .clk       (clk),
@@ -575,6 +575,9 @@ module ldm_opt #(
           .out_state  (par_state)
       );
     end else begin : g_bf16
+      // LB rounds to nearest even and scales by the multiplier alone
+      wire unused_i16_cfg = &{1'b0, cfg_lr, cfg_shift, cfg_q, cfg_rd, feed2_shift, feed2_mask};
+
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         ldm_opt_lane_bf16 u_lane (
             .clk       (clk),
@@ -707,6 +710,8 @@ module ldm_opt #(
       .cfg_adagrad    (cfg_adagrad),
       .cfg_span_mask  (cfg_span_mask),
       .alloc          (alloc),
+      .grad_end       (take_group && hd_last),
+      .grad_ent       (grp_ent),
       .hd_row         (hd_row),
       .hd_slot        (hd_slot),
       .can_alloc      (can_alloc),

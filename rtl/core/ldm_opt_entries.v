@@ -15,6 +15,8 @@ module ldm_opt_entries #(
 
     // ALLOCATION
     input  wire              alloc,
+    input  wire              grad_end,   // last group of a row enters the gradient buffer
+    input  wire [ ENT_W-1:0] grad_ent,
     input  wire [      15:0] hd_row,
     input  wire [       7:0] hd_slot,
     output wire              can_alloc,
@@ -98,7 +100,8 @@ module ldm_opt_entries #(
 
   // ENTRIES
   reg     [  NENT-1:0] ent_read;  // row and state reads issued
-  reg     [  NENT-1:0] ent_grad_done;
+  reg     [  NENT-1:0] ent_grad_in;  // gradient in the buffer
+  reg     [  NENT-1:0] ent_grad_done;  // sum of squares taken
   reg     [  NENT-1:0] ent_row_done;
   reg     [  NENT-1:0] ent_state_done;
   reg     [  NENT-1:0] ent_rd_err;
@@ -146,13 +149,15 @@ module ldm_opt_entries #(
   // ENTRY READ PORTS
   wire [SPAN_W-1:0] launch_span = ent_span[launch_ptr];
 
-  assign launch = ent_valid[launch_ptr] && ent_grad_done[launch_ptr] &&
-      !ent_launched[launch_ptr] &&
-      (!cfg_adagrad || !ent_read[launch_ptr] || ent_state_done[launch_ptr]);
+  // SGD needs neither the sum of squares nor the state word, so its row starts
+  // the parameter pipeline at once and the pipeline's latency overlaps the read.
+  assign launch = ent_valid[launch_ptr] && !ent_launched[launch_ptr] &&
+      (!cfg_adagrad || (ent_grad_done[launch_ptr] &&
+                        (!ent_read[launch_ptr] || ent_state_done[launch_ptr])));
   assign launch_sumsq = span_sumsq[launch_span];
   assign launch_state = span_old_state[launch_span];
 
-  assign comp_ready = ent_valid[comp_ptr] && ent_param_done[comp_ptr] &&
+  assign comp_ready = ent_valid[comp_ptr] && ent_param_done[comp_ptr] && ent_grad_in[comp_ptr] &&
       !ent_decided[comp_ptr] && (ent_row_done[comp_ptr] || !ent_read[comp_ptr]);
   assign comp_read = ent_read[comp_ptr];
   assign comp_rd_err = ent_rd_err[comp_ptr];
@@ -213,6 +218,7 @@ module ldm_opt_entries #(
     if (!rst_n) begin
       ent_valid       <= {NENT{1'b0}};
       ent_read        <= {NENT{1'b0}};
+      ent_grad_in     <= {NENT{1'b0}};
       ent_grad_done   <= {NENT{1'b0}};
       ent_row_done    <= {NENT{1'b0}};
       ent_state_done  <= {NENT{1'b0}};
@@ -245,6 +251,7 @@ module ldm_opt_entries #(
       if (alloc) begin
         ent_valid[alloc_ptr]       <= 1'b1;
         ent_read[alloc_ptr]        <= !halt;
+        ent_grad_in[alloc_ptr]     <= 1'b0;
         ent_grad_done[alloc_ptr]   <= 1'b0;
         ent_row_done[alloc_ptr]    <= 1'b0;
         ent_state_done[alloc_ptr]  <= 1'b0;
@@ -260,6 +267,7 @@ module ldm_opt_entries #(
         alloc_ptr                  <= alloc_ptr + ENT_ONE;
         span_ptr                   <= (span_ptr + SPAN_ONE) & cfg_span_mask;
       end
+      if (grad_end) ent_grad_in[grad_ent] <= 1'b1;
       if (sq_valid) ent_grad_done[sq_ent] <= 1'b1;
       if (row_rsp_end) begin
         ent_row_done[rsp_row_ptr] <= 1'b1;
