@@ -184,13 +184,58 @@ Optimizer
 
 ``ldm_opt`` takes a row's gradient from a slot read-out into its gradient
 buffer of 512 words and issues the row read and, for Adagrad, the state word
-read two cycles after the read-out starts. The buffer is split into eight
-spans of 64 elements, or four of 128 when the dimension is above 64, so four
-to eight rows are buffered, and a span is given back once the lanes have read
-it. The old row values sit in a separate row-value buffer (256 x 32 in LQ,
-128 x 64 in LB). Up to 16 rows are held from read-out until their slot is
-freed, which keeps the read and write channels busy behind 40 cycles of
-latency. Rows are written back in the order they entered.
+read two cycles after the read-out starts. The old row values sit in a
+separate row-value buffer of 512 elements (256 x 32 in LQ, 128 x 64 in LB).
+Both buffers are cut into spans of the dimension rounded up to a power of
+two, but never smaller than 64 elements in LQ or 16 in LB, so LQ holds four
+to eight rows and LB four to 32. A span is given back once the lanes have
+read it. Up to 16 rows in LQ and 32 in LB are held from read-out until their
+slot is freed. Rows are written back in the order they entered.
+
+Rows move through the unit as a pipeline, with every stage working on a
+different row:
+
+- Read-out and reads. A row is allocated an entry and a span with its first
+  gradient group, and its reads leave while the rest of the gradient streams
+  in.
+- Parameters. SGD needs neither the sum of squares nor the state word, so an
+  SGD row enters the parameter pipeline at allocation and its latency (28
+  cycles in LB) overlaps the row read. An Adagrad row enters once its sum of
+  squares and state word are in.
+- Lanes. A row is issued to the lanes once its parameters, its gradient and
+  its old row are in, and the next row is chosen in the cycle that issues
+  the last group of the current one, so the lanes see no gap between rows.
+- Write-back. The state request of a unit follows its row request by one
+  cycle, and its data word waits in a queue of its own, so a unit takes two
+  request cycles.
+- Acknowledgements. An entry is freed, and its slot with it, when its row
+  and state word are acknowledged.
+
+UPDATE at dim 8 is therefore bounded by the memory bus. On LQ the single AHB
+carries four read and four write data phases per row, plus two for the state
+word, and ``make opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows
+per point, cycles from the doorbell to the status block) measures:
+
+========= ========= ============== =====================
+Dimension Optimizer Cycles per row AHB data-phase cycles
+========= ========= ============== =====================
+8         SGD       8.37           97.2%
+8         Adagrad   10.41          97.4%
+128       SGD       129.48         99.3%
+128       Adagrad   131.48         99.3%
+========= ========= ============== =====================
+
+The figures include each job's descriptor fetches and status write, which
+is most of what they hold above 8, 10, 128 and 130.
+
+LB moves a dim-8 row in two read and two write beats on separate channels,
+so its optimizer must take a row every two to three cycles. The LB top-level
+rate is not measured yet, because LB does not yet run UPDATE at the top
+level. Behind 40 cycles of read latency the eight reorder slots allow about
+one burst per five cycles, which is one dim-8 SGD row or half an Adagrad
+row, and with slow write responses the eight hazard entries of the write
+engine bound the write-backs in the same way. There the read and write
+engines, not the optimizer, set the LB rate.
 
 The unit is split into its entry table and spans (``ldm_opt_entries``), the
 row and state reads with the row-value buffer (``ldm_opt_fetch``), the
@@ -464,7 +509,7 @@ Slot buffer            8 x 1024 x 32, two-port          ``ldm_gacc``
 Reorder buffer         8 bursts x 16 beats x bus width  ``ldm_gather``
 Tag store              64 sets x 4 ways x 16-bit tag    ``ldm_idx``
 Pooling accumulators   2 bags x 128 x 32, per lane      ``ldm_pool``
-Optimizer gradient     512 x 32 (4 to 8 rows)           ``ldm_opt``
+Optimizer gradient     512 x 32 (4 to 8 or 32 rows)     ``ldm_opt``
 Optimizer row values   256 x 32 (LQ), 128 x 64 (LB)     ``ldm_opt``
 Histogram              256 x 21 per bank                ``ldm_topk``
 Packet buffers         2 x 512 x (20 + 32)              ``ldm_pkt``
