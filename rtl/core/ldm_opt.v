@@ -161,7 +161,7 @@ module ldm_opt #(
   reg [7:0] cfg_dim;
   reg [7:0] cfg_groups;
   reg cfg_adagrad;
-  reg [3:0] cfg_span_shift;  // groups of a span, log2
+  reg [3:0] cfg_span_log;  // groups of a span, log2
   reg [15:0] cfg_lr;
   reg [31:0] cfg_eps;
   reg [5:0] cfg_shift;
@@ -184,7 +184,7 @@ module ldm_opt #(
       cfg_dim       <= 8'd0;
       cfg_groups    <= 8'd0;
       cfg_adagrad   <= 1'b0;
-      cfg_span_shift <= 4'd0;
+      cfg_span_log  <= 4'd0;
       cfg_lr        <= 16'd0;
       cfg_eps       <= 32'd0;
       cfg_shift     <= 6'd0;
@@ -198,7 +198,7 @@ module ldm_opt #(
       cfg_dim       <= desc_dim;
       cfg_groups    <= desc_groups;
       cfg_adagrad   <= desc_opt == LDM_OPT_ADAGRAD;
-      cfg_span_shift <= span_group_log;
+      cfg_span_log  <= span_group_log;
       cfg_lr        <= job_tdesc[LDM_TD_LR*32+:16];
       cfg_eps       <= job_tdesc[LDM_TD_EPS*32+:32];
       cfg_shift     <= job_tdesc[LDM_TD_OPTCFG*32+:6];
@@ -303,7 +303,7 @@ module ldm_opt #(
   wire [ ENT_W-1:0] grp_ent = hd_first ? alloc_ptr : ing_ent;
   wire [SPAN_W-1:0] grp_span = hd_first ? span_ptr : ing_span;
   wire [  GC_W-1:0] grp_index = hd_first ? {GC_W{1'b0}} : ing_grp;
-  wire [  GA_W-1:0] grad_wr_addr = span_base(grp_span, cfg_span_shift) + grp_index[GA_W-1:0];
+  wire [  GA_W-1:0] grad_wr_addr = span_base(grp_span, cfg_span_log) + grp_index[GA_W-1:0];
   wire [ LANES-1:0] grp_mask = hd_last ? cfg_last_mask : {LANES{1'b1}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -393,7 +393,7 @@ module ldm_opt #(
       .ostate_rsp_valid(ostate_rsp_valid),
       .ostate_rsp_ready(ostate_rsp_ready),
       .ostate_rsp_last (ostate_rsp_last),
-      .row_wr_base     (span_base(rsp_row_span, cfg_span_shift)),
+      .row_wr_base     (span_base(rsp_row_span, cfg_span_log)),
       .row_rsp_end     (row_rsp_end),
       .row_rsp_bad     (row_rsp_bad),
       .state_rsp_end   (state_rsp_end),
@@ -430,7 +430,7 @@ module ldm_opt #(
   wire decide_write = comp_read && !comp_rd_err && !wb_halt;
 
   assign grad_rd_en   = wb_issue;
-  assign grad_rd_addr = span_base(wb_span, cfg_span_shift) + wb_grp[GA_W-1:0];
+  assign grad_rd_addr = span_base(wb_span, cfg_span_log) + wb_grp[GA_W-1:0];
   assign row_rd_en    = wb_issue;
   assign row_rd_addr  = grad_rd_addr;
 
