@@ -50,7 +50,7 @@ help:
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
 	@echo "make pnr      layout and equivalence of each unit, or UNIT=name alone (not in CI)"
 	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"
-	@echo "make opt-rate UPDATE cycles per row at dims 8 and 128 (LQ)"
+	@echo "make opt-rate UPDATE cycles per row at dims 8 and 128, LQ then LB"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
 	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel and slot pipeline"

@@ -47,8 +47,9 @@ bw-lq: $(TOP_BIN)
 	    echo "LQ gather AHB data-phase occupancy: not measured (see $(TOP_DIR)/logs/bw_lq.log)"; \
 	  exit $$status
 
-# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 256 rows each.
-# test-top runs the same test on one slot-buffer window per point.
+# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 256 rows each,
+# on LQ and then on LB. test-top runs the LQ test on one slot-buffer window
+# per point.
 opt-rate: $(TOP_BIN)
 	@mkdir -p $(TOP_DIR)/logs
 	@LDM_RATE=full $(TOP_BIN) +test=update_rate > $(TOP_DIR)/logs/opt_rate.log 2>&1; status=$$?; \
@@ -56,6 +57,7 @@ opt-rate: $(TOP_BIN)
 	  grep -h '^LQ UPDATE rate: dim' $(TOP_DIR)/logs/opt_rate.log; \
 	  [ "$$count" -eq 4 ] || { echo "LQ UPDATE rate: $$count of 4 points measured (see $(TOP_DIR)/logs/opt_rate.log)"; status=1; }; \
 	  tail -1 $(TOP_DIR)/logs/opt_rate.log; \
+	  $(MAKE) --no-print-directory opt-rate-lb || status=1; \
 	  exit $$status
 
 # Selection cost sweep, N from 1 to 2^20. The large points run only here,
