@@ -211,7 +211,7 @@ different row:
 - Acknowledgements. An entry is freed, and its slot with it, when its row
   and state word are acknowledged.
 
-UPDATE at dim 8 is therefore bounded by the memory bus. On LQ the single AHB
+At dim 8 the optimizer therefore keeps up with memory. On LQ the single AHB
 carries four read and four write data phases per row, plus two for the state
 word, and ``make opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows
 per point, cycles from the doorbell to the status block) measures:
@@ -229,24 +229,18 @@ The figures include each job's descriptor fetches and status write, which
 is most of what they hold above 8, 10, 128 and 130.
 
 LB moves a dim-8 row in two read and two write beats on separate channels,
-so its optimizer must take a row every two to three cycles. The LB top-level
-rate is not measured yet, because LB does not yet run UPDATE at the top
-level. Behind 40 cycles of read latency the eight reorder slots allow about
-one burst per five cycles, which is one dim-8 SGD row or half an Adagrad
-row, and with slow write responses the eight hazard entries of the write
-engine bound the write-backs in the same way. There the read and write
-engines, not the optimizer, set the LB rate.
+so its optimizer must take a row every two to three cycles. ``make opt-rate``
+runs the LB test ``update_rate_lb`` after the LQ one, with 40 cycles of read
+latency and 3 of write latency, and measures:
 
-The unit is split into its entry table and spans (``ldm_opt_entries``), the
-row and state reads with the row-value buffer (``ldm_opt_fetch``), the
-write-back sequencing (``ldm_opt_wb``) and the job state and failure report
-(``ldm_opt_report``). After a read error of its own, the optimizer issues no
-further read but still writes back every row ahead of the failing one, and
-the failing row ends the write-backs. The error is reported only when the
-failing row leaves its entry, after every row ahead of it has been
-acknowledged, because the stop that follows the report makes the write
-engine drop the write-backs it has not issued. A write error or any other
-stop ends the decisions at once.
+========= ========= ============== ================
+Dimension Optimizer Cycles per row R channel busy
+========= ========= ============== ================
+8         SGD       7.4            28%
+8         Adagrad   12.4           25%
+128       SGD       36.1           89%
+128       Adagrad   37.6           88%
+========= ========= ============== ================
 
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
@@ -258,6 +252,12 @@ The LFSR advances 16 shifts per element, which is a fixed XOR network, and
 takes one step per lane per cycle. In LB the same steps use binary32
 multiplies (the 24 x 24 significand product from four 16 x 16 pieces) and
 the three-stage adder, and the result is rounded to bfloat16.
+
+At dim 8 the read engine, not the optimizer, sets this rate. Every burst
+holds a reorder slot for a round trip of about 44 cycles, and a dim-8 row is
+one burst, plus one more for an Adagrad state word. UPDATE keeps the state
+word client active for SGD too, so one of the eight slots is held back for it
+and seven carry rows.
 
 The LB update lane (``ldm_opt_lane_bf16``) multiplies the slot gradient by
 the row's multiplier, subtracts the product from the widened element and
