@@ -159,9 +159,9 @@ First review
      - 512-word row buffers cut into spans of the rounded dimension, so
        LQ holds four to eight rows and LB four to 32, with 16 and 32
        entries from read-out to slot free.
-     - LQ ``make opt-rate`` (``update_rate``, one window per point in
-       ``make test``). UPDATE of 256 slots on LB behind 40 cycles: not yet
-       written (LB UPDATE not built).
+     - ``make opt-rate``: LQ ``update_rate`` (one window per point in
+       ``make test``), then LB ``update_rate_lb`` (256 slots behind 40
+       cycles, with the R-channel occupancy).
    * - R14
      - A misaligned 64-element bfloat16 row takes two bursts. With six IDs
        for rows the LB R channel was 77 to 82% busy, short of 85%.
