@@ -13,6 +13,7 @@ module ldm_opt_chk #(
     input wire        end_seen,
     input wire [ 7:0] cfg_dim,
     input wire [ 7:0] cfg_groups,
+    input wire [ 3:0] cfg_span_log,
     input wire        cfg_adagrad,
     input wire [31:0] cfg_state,
 
@@ -71,6 +72,7 @@ module ldm_opt_chk #(
 
     input wire [ NENT-1:0] ent_valid,
     input wire             take_group,
+    input wire             hd_last,
     input wire [      7:0] grp_index,
     input wire             decide,
     input wire             decide_write,
@@ -127,6 +129,8 @@ module ldm_opt_chk #(
   reg [6:0] sf_wr;
   reg [6:0] sf_rd;
   reg job_open;
+  reg [31:0] rows_in;  // rows whose whole gradient is in the buffer
+  reg [31:0] rows_decided;
 
   wire [31:0] req_words = ({23'd0, orow_wreq_bytes} + BUS_BYTES - 1) / BUS_BYTES;
   wire [31:0] expected_left = (words_left == 32'd0) ? req_words_q[rq_head] : words_left;
@@ -145,7 +149,11 @@ module ldm_opt_chk #(
       sf_wr           <= 7'd0;
       sf_rd           <= 7'd0;
       job_open        <= 1'b0;
+      rows_in         <= 32'd0;
+      rows_decided    <= 32'd0;
     end else begin
+      if (take_group && hd_last) rows_in <= rows_in + 32'd1;
+      if (decide) rows_decided <= rows_decided + 32'd1;
       if (go) job_open <= 1'b1;
       else if (opt_done) job_open <= 1'b0;
       if (row_wr_fire) unit_open <= orow_wreq_more;
@@ -206,6 +214,13 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ro_fire |-> job_open && !end_seen);
   a_group_in_row :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) take_group |-> grp_index < cfg_groups);
+  a_row_fits_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   take_group |-> ({1'b0, grp_index} >> cfg_span_log) == 9'd0);
+  // A row may enter the parameter pipeline before its gradient is in, but
+  // it reaches the lanes only after its last group.
+  a_decide_after_gradient :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide |-> rows_decided < rows_in);
 
   // WRITE-BACK UNITS
   a_row_wr_hold :
@@ -241,6 +256,9 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_wr_fire |-> !unit_open);
   a_unit_state_next :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) st_wr_fire |-> unit_open);
+  a_state_follows_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   row_wr_fire && orow_wreq_more |=> ostate_wreq_valid);
   a_row_dat_after_req :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_dat_fire |-> words_owed != 32'd0);
   a_row_dat_last :
