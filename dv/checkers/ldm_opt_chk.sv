@@ -123,6 +123,9 @@ module ldm_opt_chk #(
   reg [31:0] words_owed;
   reg [31:0] words_left;
   reg [31:0] req_words_q[0:RQ-1];
+  reg req_more_q[0:RQ-1];
+  reg [31:0] more_rows_begun;  // rows with a state word whose first data word has gone
+  reg [31:0] states_taken;
   reg [5:0] rq_head;
   reg [5:0] rq_tail;
   reg [7:0] sf_slots[0:SFQ-1];
@@ -151,9 +154,12 @@ module ldm_opt_chk #(
       job_open        <= 1'b0;
       rows_in         <= 32'd0;
       rows_decided    <= 32'd0;
+      more_rows_begun <= 32'd0;
+      states_taken    <= 32'd0;
     end else begin
       if (take_group && hd_last) rows_in <= rows_in + 32'd1;
       if (decide) rows_decided <= rows_decided + 32'd1;
+      if (st_wr_fire) states_taken <= states_taken + 32'd1;
       if (go) job_open <= 1'b1;
       else if (opt_done) job_open <= 1'b0;
       if (row_wr_fire) unit_open <= orow_wreq_more;
@@ -165,10 +171,12 @@ module ldm_opt_chk #(
       words_owed <= words_owed + (row_wr_fire ? req_words : 32'd0) - {31'd0, row_dat_fire};
       if (row_wr_fire) begin
         req_words_q[rq_tail] <= req_words;
+        req_more_q[rq_tail]  <= orow_wreq_more;
         rq_tail              <= rq_tail + 6'd1;
       end
       if (row_dat_fire) begin
         if (words_left == 32'd0) begin
+          if (req_more_q[rq_head]) more_rows_begun <= more_rows_begun + 32'd1;
           words_left <= req_words_q[rq_head] - 32'd1;
           rq_head    <= rq_head + 6'd1;
         end else words_left <= words_left - 32'd1;
@@ -256,9 +264,11 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_wr_fire |-> !unit_open);
   a_unit_state_next :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) st_wr_fire |-> unit_open);
-  a_state_follows_row :
+  // The write engine takes a row's data only while it forms that row, so the
+  // state word may not be offered before the row's first word has gone.
+  a_state_after_row_data :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   row_wr_fire && orow_wreq_more |=> ostate_wreq_valid);
+                   st_wr_fire |-> more_rows_begun > states_taken);
   a_row_dat_after_req :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_dat_fire |-> words_owed != 32'd0);
   a_row_dat_last :

@@ -654,6 +654,7 @@ module ldm_opt #(
       .rst_n              (rst_n),
       .cfg_dim            (cfg_dim),
       .cfg_state          (cfg_state),
+      .cfg_adagrad        (cfg_adagrad),
       .req_push           (wb_req_push),
       .req_addr           (comp_addr),
       .req_row            (comp_row),

@@ -11,6 +11,7 @@ module ldm_opt_wb #(
 
     input wire [ 7:0] cfg_dim,
     input wire [31:0] cfg_state,
+    input wire        cfg_adagrad,
 
     // DECIDED ROWS
     input  wire             req_push,
@@ -152,18 +153,35 @@ module ldm_opt_wb #(
   assign dat_taken = orow_wdat_valid && orow_wdat_ready;
 
   // STATE WORD
-  // The state request is raised in the cycle after its row request is taken,
-  // when the previous state request has always been taken. Its data word
+  // The state request waits until the write engine has taken the first data
+  // word of its row, which it takes only for the request it is forming. The
+  // engine would otherwise choose a state word whose data is here ahead of a
+  // row whose data is still in the lanes, and split the unit. The data word
   // waits in a queue of its own, so a late data handshake never holds the
   // next unit.
-  reg [ENT_W-1:0] st_ent;
+  reg  [ENT_W-1:0] st_ent;
+  reg              state_wait;  // row request taken, state request not yet raised
+  reg              row_begun;  // first data word of that row taken
+  reg              dat_at_start;  // the next row data word is the first of its row
+
+  wire             row_begin = dat_taken && dat_at_start && cfg_adagrad;
+  wire             state_raise = state_wait && row_begun;
 
   assign state_push = row_fire && orow_wreq_more;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ostate_wreq_valid <= 1'b0;
-    else if (state_push) ostate_wreq_valid <= 1'b1;
-    else if (st_req_fire) ostate_wreq_valid <= 1'b0;
+    if (!rst_n) begin
+      state_wait        <= 1'b0;
+      row_begun         <= 1'b0;
+      dat_at_start      <= 1'b1;
+      ostate_wreq_valid <= 1'b0;
+    end else begin
+      state_wait <= (state_wait && !state_raise) || state_push;
+      row_begun  <= (row_begun && !state_raise) || row_begin;
+      if (dat_taken) dat_at_start <= orow_wdat_last;
+      if (state_raise) ostate_wreq_valid <= 1'b1;
+      else if (st_req_fire) ostate_wreq_valid <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin
