@@ -126,6 +126,8 @@ module ldm_opt_chk #(
   reg req_more_q[0:RQ-1];
   reg [31:0] more_rows_begun;  // rows with a state word whose first data word has gone
   reg [31:0] states_taken;
+  reg [31:0] more_rows_fired;  // row requests with a state word
+  reg [31:0] state_dat_taken;
   reg [5:0] rq_head;
   reg [5:0] rq_tail;
   reg [7:0] sf_slots[0:SFQ-1];
@@ -156,10 +158,14 @@ module ldm_opt_chk #(
       rows_decided    <= 32'd0;
       more_rows_begun <= 32'd0;
       states_taken    <= 32'd0;
+      more_rows_fired <= 32'd0;
+      state_dat_taken <= 32'd0;
     end else begin
       if (take_group && hd_last) rows_in <= rows_in + 32'd1;
       if (decide) rows_decided <= rows_decided + 32'd1;
       if (st_wr_fire) states_taken <= states_taken + 32'd1;
+      if (row_wr_fire && orow_wreq_more) more_rows_fired <= more_rows_fired + 32'd1;
+      if (st_dat_fire) state_dat_taken <= state_dat_taken + 32'd1;
       if (go) job_open <= 1'b1;
       else if (opt_done) job_open <= 1'b0;
       if (row_wr_fire) unit_open <= orow_wreq_more;
@@ -269,6 +275,10 @@ module ldm_opt_chk #(
   a_state_after_row_data :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    st_wr_fire |-> more_rows_begun > states_taken);
+  // The next row waits until the engine has taken the previous state word.
+  a_row_after_state_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   row_wr_fire |-> state_dat_taken == more_rows_fired);
   a_row_dat_after_req :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) row_dat_fire |-> words_owed != 32'd0);
   a_row_dat_last :

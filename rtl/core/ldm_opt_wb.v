@@ -90,16 +90,20 @@ module ldm_opt_wb #(
 
   // ROW REQUEST
   // The row request carries more, and the next row request waits until the
-  // state word request has been taken, so a unit is never interleaved. A row
-  // with a state word also waits for room in the state data queue, which no
-  // other push can take before its own request is taken.
+  // write engine has taken the state word's data, which it takes only while
+  // it forms the state word. The engine chooses among its queued requests
+  // as their data arrives, so this keeps the next row behind the state word
+  // and a unit is never interleaved. A row with a state word also waits for
+  // room in the state data queue, which no other push can take before its
+  // own request is taken.
   wire             row_fire = orow_wreq_valid && orow_wreq_ready;
   wire             st_req_fire = ostate_wreq_valid && ostate_wreq_ready;
+  wire             st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
   reg              unit_open;
   reg  [ENT_W-1:0] row_ent;
   reg  [     31:0] row_state;
   reg  [     31:0] row_state_addr;
-  wire             unit_open_next = (unit_open && !st_req_fire) || (row_fire && orow_wreq_more);
+  wire             unit_open_next = (unit_open && !st_dat_fire) || (row_fire && orow_wreq_more);
   wire             wq_more = wq_out[32+ENT_W];
   assign wq_pop = wq_valid && (!orow_wreq_valid || row_fire) && !unit_open_next &&
       (!wq_more || state_room);
