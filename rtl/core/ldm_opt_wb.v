@@ -169,7 +169,7 @@ module ldm_opt_wb #(
   reg              dat_at_start;  // the next row data word is the first of its row
 
   wire             row_begin = dat_taken && dat_at_start && cfg_adagrad;
-  wire             state_raise = state_wait && row_begun;
+  wire             state_raise = state_wait && (row_begun || row_begin);
 
   assign state_push = row_fire && orow_wreq_more;
 
@@ -181,7 +181,7 @@ module ldm_opt_wb #(
       ostate_wreq_valid <= 1'b0;
     end else begin
       state_wait <= (state_wait && !state_raise) || state_push;
-      row_begun  <= (row_begun && !state_raise) || row_begin;
+      row_begun  <= (row_begun || row_begin) && !state_raise;
       if (dat_taken) dat_at_start <= orow_wdat_last;
       if (state_raise) ostate_wreq_valid <= 1'b1;
       else if (st_req_fire) ostate_wreq_valid <= 1'b0;
