@@ -205,9 +205,13 @@ different row:
 - Lanes. A row is issued to the lanes once its parameters, its gradient and
   its old row are in, and the next row is chosen in the cycle that issues
   the last group of the current one, so the lanes see no gap between rows.
-- Write-back. The state request of a unit follows its row request by one
-  cycle, and its data word waits in a queue of its own, so a unit takes two
-  request cycles.
+- Write-back. A row request leaves as soon as the row is issued to the
+  lanes. For Adagrad the state request of its unit is raised only once the
+  write engine has taken the row's first data word, and the next row request
+  waits until the engine has taken the state word's data. The engine chooses
+  among its queued requests as their data arrives, so without these waits it
+  could issue a state word ahead of its row, or the next row between a row
+  and its state word, and split the unit.
 - Acknowledgements. An entry is freed, and its slot with it, when its row
   and state word are acknowledged.
 
@@ -239,7 +243,7 @@ Dimension Optimizer Cycles per row R channel busy
 8         SGD       7.4            28%
 8         Adagrad   12.4           25%
 128       SGD       36.1           89%
-128       Adagrad   37.6           88%
+128       Adagrad   40.1           83%
 ========= ========= ============== ================
 
 For Adagrad the sum of squares is taken while the gradient streams in, and a
@@ -257,7 +261,10 @@ At dim 8 the read engine, not the optimizer, sets this rate. Every burst
 holds a reorder slot for a round trip of about 44 cycles, and a dim-8 row is
 one burst, plus one more for an Adagrad state word. UPDATE keeps the state
 word client active for SGD too, so one of the eight slots is held back for it
-and seven carry rows.
+and seven carry rows. At dim 128 an Adagrad row costs about four cycles more
+than an SGD row, because the write engine forms the next row only after it
+has taken the state word, and the next row request only then leaves the
+optimizer.
 
 The LB update lane (``ldm_opt_lane_bf16``) multiplies the slot gradient by
 the row's multiplier, subtracts the product from the widened element and
@@ -715,7 +722,11 @@ write client 2 whose ``wr_req_more`` is set, followed by its state word on
 write client 3. Once the
 first burst of a unit has been issued, the rest of the unit is issued even
 after ``wr_stop``. A unit that has not started when ``wr_stop`` is high is
-accepted, not issued, and acknowledged with ``wr_ack_err``.
+accepted, not issued, and acknowledged with ``wr_ack_err``. ``ldm_wr`` takes
+its queued requests in the order their data arrives and does not hold a
+unit together across the two clients, so the optimizer offers a state word
+only after ``ldm_wr`` has taken its row's first data word, and its next row
+only after the state word's data.
 
 The first failing write of a job is captured as ``wr_err_tag`` (client number
 in bits ``[27:24]``, item in ``[23:0]``) and ``wr_err_addr`` (the request's
