@@ -224,7 +224,7 @@ per point, cycles from the doorbell to the status block) measures:
 Dimension Optimizer Cycles per row AHB data-phase cycles
 ========= ========= ============== =====================
 8         SGD       8.37           97.2%
-8         Adagrad   10.41          97.4%
+8         Adagrad   10.40          97.5%
 128       SGD       129.48         99.3%
 128       Adagrad   131.48         99.3%
 ========= ========= ============== =====================
