@@ -192,6 +192,17 @@ to eight rows and LB four to 32. A span is given back once the lanes have
 read it. Up to 16 rows in LQ and 32 in LB are held from read-out until their
 slot is freed. Rows are written back in the order they entered.
 
+The unit is split into its entry table and spans (``ldm_opt_entries``), the
+row and state reads with the row-value buffer (``ldm_opt_fetch``), the
+write-back sequencing (``ldm_opt_wb``) and the job state and failure report
+(``ldm_opt_report``). After a read error of its own, the optimizer issues no
+further read but still writes back every row ahead of the failing one, and
+the failing row ends the write-backs. The error is reported only when the
+failing row leaves its entry, after every row ahead of it has been
+acknowledged, because the stop that follows the report makes the write
+engine drop the write-backs it has not issued. A write error or any other
+stop ends the decisions at once.
+
 Rows move through the unit as a pipeline, with every stage working on a
 different row:
 
@@ -246,6 +257,15 @@ Dimension Optimizer Cycles per row R channel busy
 128       Adagrad   40.1           83%
 ========= ========= ============== ================
 
+At dim 8 the read engine, not the optimizer, sets this rate. Every burst
+holds a reorder slot for a round trip of about 44 cycles, and a dim-8 row is
+one burst, plus one more for an Adagrad state word. UPDATE keeps the state
+word client active for SGD too, so one of the eight slots is held back for it
+and seven carry rows. At dim 128 an Adagrad row costs about four cycles more
+than an SGD row, because the write engine forms the next row only after it
+has taken the state word, and the next row request only then leaves the
+optimizer.
+
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
 seed lookup and the Newton step before the update is applied element by
@@ -256,15 +276,6 @@ The LFSR advances 16 shifts per element, which is a fixed XOR network, and
 takes one step per lane per cycle. In LB the same steps use binary32
 multiplies (the 24 x 24 significand product from four 16 x 16 pieces) and
 the three-stage adder, and the result is rounded to bfloat16.
-
-At dim 8 the read engine, not the optimizer, sets this rate. Every burst
-holds a reorder slot for a round trip of about 44 cycles, and a dim-8 row is
-one burst, plus one more for an Adagrad state word. UPDATE keeps the state
-word client active for SGD too, so one of the eight slots is held back for it
-and seven carry rows. At dim 128 an Adagrad row costs about four cycles more
-than an SGD row, because the write engine forms the next row only after it
-has taken the state word, and the next row request only then leaves the
-optimizer.
 
 The LB update lane (``ldm_opt_lane_bf16``) multiplies the slot gradient by
 the row's multiplier, subtracts the product from the widened element and
