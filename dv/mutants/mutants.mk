@@ -4,16 +4,22 @@ MUTANTS_DIR     := $(BUILD)/mutants
 MUTANTS_JOBS    ?= 0
 MUTANTS_BUILD_JOBS ?= 0
 MUTANTS_KNOWN   ?= dv/mutants/known_issues.tsv
+MUTANTS_ROWS    ?=
 
 .PHONY: mutants mutants-equiv
 
 # Rows listed as known issues are reported but not run, so they do not fail
-# the step; every other row must be killed or settled.
-mutants:
+# the step; every other row must be killed or settled. MUTANTS_ROWS names the
+# rows to run, default all. The binary32 bench takes its vectors from this
+# tree's build, because they depend on no RTL.
+mutants: fp32-vectors
 	@awk -F '\t' '{print "known issue, not run: " $$1 ": " $$2}' $(MUTANTS_KNOWN)
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS_TABLE) --settled $(MUTANTS_SETTLED) \
 	  --work $(MUTANTS_DIR) --jobs $(MUTANTS_JOBS) --build-jobs $(MUTANTS_BUILD_JOBS) \
-	  $$(awk -F '\t' -v known=$(MUTANTS_KNOWN) 'FILENAME == known {open[$$1] = 1; next} FNR > 1 && !($$1 in open) {print $$1}' \
+	  --fp32-vectors $(abspath $(FP32_TB_VECTORS)) \
+	  $$(awk -F '\t' -v known=$(MUTANTS_KNOWN) -v rows="$(MUTANTS_ROWS)" \
+	    'BEGIN {n = split(rows, list, " "); for (i = 1; i <= n; i++) want[list[i]] = 1} \
+	     FILENAME == known {open[$$1] = 1; next} FNR > 1 && !($$1 in open) && (n == 0 || $$1 in want) {print $$1}' \
 	    $(MUTANTS_KNOWN) $(MUTANTS_TABLE))
 
 # Equivalence proofs of the survivors that the settled list marks as proved.

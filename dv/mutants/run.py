@@ -43,11 +43,56 @@ def select_command(bench):
                                f"+test={name}", "+seed=1"]
 
 
+def lb_build(name):
+    return ["build/tb_lb/obj/Vtb_lb"]
+
+
+def lb_command(copy, name):
+    return [os.path.join(copy, "build", "tb_lb", "obj", "Vtb_lb"), f"+test={name}"]
+
+
+# The binary32 bench runs every group named in its groups file, so a row's
+# copy gets a folder that names only the row's group. The vectors depend on
+# no RTL and are made once, outside the copies.
+FP32_VECTORS = {"dir": ""}
+
+
+def fp32_build(name):
+    return ["build/fp32_tb/obj/Vtb_fp32"]
+
+
+def fp32_command(copy, name):
+    folder = os.path.join(copy, "build", "fp32_group", name)
+    os.makedirs(folder, exist_ok=True)
+    source = os.path.join(FP32_VECTORS["dir"], f"{name}.vec")
+    target = os.path.join(folder, f"{name}.vec")
+    if os.path.exists(source) and not os.path.exists(target):
+        os.symlink(source, target)
+    with open(os.path.join(folder, "groups.txt"), "w") as handle:
+        handle.write(f"{name}\n")
+    return [os.path.join(copy, "build", "fp32_tb", "obj", "Vtb_fp32"), f"+vectors={folder}", "+seed=1"]
+
+
+def fp32_verdict(name, code, lines, stops):
+    """Judges the row's group alone. The closing reset group of a lone random
+    group has no directed vectors and fails, so the exit status is not used."""
+    if any(line.startswith(f"PASS {name}:") for line in lines):
+        return "survived", next(line for line in lines if line.startswith(f"PASS {name}:"))
+    failed = [line for line in lines if line.startswith(f"FAIL {name}:")]
+    if failed:
+        return "killed", failed[0]
+    if stops or (code is not None and code < 0):
+        return "killed", stops[-1] if stops else f"signal {-code}"
+    return "no verdict", lines[-1] if lines else ""
+
+
 BENCHES = {
     "gather": {"build": gather_build, "command": gather_command},
     "top": {"build": top_build, "command": top_command},
     "topk": {"build": select_build("topk"), "command": select_command("topk")},
     "pkt": {"build": select_build("pkt"), "command": select_command("pkt")},
+    "lb": {"build": lb_build, "command": lb_command},
+    "fp32": {"build": fp32_build, "command": fp32_command, "verdict": fp32_verdict},
 }
 
 
@@ -148,6 +193,8 @@ def verdict_of(bench, copy, test, log):
     stops = [line for line in lines + errors.splitlines() if line.startswith("FAIL") or "Assertion failed" in line]
     if code is None:
         return "time-out", ""
+    if "verdict" in bench:
+        return bench["verdict"](test, code, lines, [line for line in stops if "Assertion failed" in line])
     if code == 0 and last.startswith("PASS"):
         return "survived", last
     # A failed assertion stops the simulator before the bench prints its result.
@@ -206,10 +253,12 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=0, help="jobs of each bench build, default the CPUs left over")
     parser.add_argument("--settled", default="", help="survivors proved equivalent or waived")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
+    parser.add_argument("--fp32-vectors", default="build/fp32_tb/vectors", help="vectors of the binary32 bench")
     parser.add_argument("ids", nargs="*", help="rows to run, default all")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
+    FP32_VECTORS["dir"] = os.path.abspath(args.fp32_vectors)
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     rows = [row for row in read_table(args.table) if not args.ids or row["id"] in args.ids]
