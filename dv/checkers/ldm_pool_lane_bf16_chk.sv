@@ -19,18 +19,38 @@ module ldm_pool_lane_bf16_chk #(
     input wire                 out_rd_buf,
     input wire                 product_valid,
     input wire                 sum_valid,
-    input wire [         31:0] weight_s1
+    input wire [         31:0] weight_s1,
+    input wire                 late1_valid,
+    input wire                 hit0,
+    input wire                 hit1,
+    input wire                 hit2,
+    input wire                 stored0,
+    input wire                 stored1
 );
 
+  reg reset_seen;
   reg past_valid;
+
+  initial reset_seen = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      reset_seen <= 1'b1;
       past_valid <= 1'b0;
     end else begin
       past_valid <= 1'b1;
     end
   end
+
+  // RESET STATE
+  // The stage valids and the accumulator's source selects are control state,
+  // so each must be cleared by the reset and not by the first elements.
+  // Sampled on the falling edge, after the asynchronous reset has settled.
+  /* verilator lint_off SYNCASYNCNET */
+  a_reset_state :
+  assert property (@(negedge clk) !rst_n && reset_seen |-> en == '0 && !late1_valid && !hit0 && !hit1 &&
+                                                         !hit2 && !stored0 && !stored1);
+  /* verilator lint_on SYNCASYNCNET */
 
   // RECENT ADDS
   reg [1:0] recent_valid;
