@@ -8,12 +8,12 @@ FORMAL_MK := 1
 SBY ?= sby
 
 FORMAL_DIR    := $(BUILD)/formal
-FORMAL_GATHER := ids hazard beats order slots words
+FORMAL_GATHER := ids hazard beats order slots words lb_ids lb_hazard lb_beats lb_order lb_slots lb_words
 FORMAL_WR     := writes bursts
 FORMAL_QCH    := qchannel reach
 FORMAL_GACC   := interlock order
 
-GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv rtl/wrap/ldm_ram_2p.v \
+GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv formal/ldm_macro_2p_256x32.v rtl/wrap/ldm_ram_2p.v \
   rtl/core/ldm_gather.v rtl/core/ldm_gather_req.v rtl/core/ldm_gather_align.v
 WR_FV_SRC     := formal/ldm_wr.sby formal/ldm_wr_fv.sv rtl/wrap/ldm_fifo.v rtl/core/ldm_wr.v
 QCH_FV_SRC    := formal/ldm_qchannel.sby formal/ldm_qchannel_fv.sv formal/ldm_clk_gate_fv.v \

@@ -367,7 +367,8 @@ module ldm_gather_fv #(
 
 `ifdef FV_INV_REQ
   // Request queues and the splitter
-  localparam int REQ_BEATS = 65;  // bus words of one request at most
+  // bus words of one request at most, 256 bytes from the last halfword of a word
+  localparam int REQ_BEATS = (256 + 2 * BUS_BYTES - 3) / BUS_BYTES;
   localparam int WORD_LIMIT = ADDR_LIMIT / BUS_BYTES;
 
   for (genvar k = 0; k < NRC; k++) begin : g_inv_req
