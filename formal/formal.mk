@@ -1,6 +1,6 @@
 # Formal proofs of the read engine, the write engine's hazard table, the
-# Q-channel and the slot pipeline. Each task runs in its own work folder, and
-# the tasks run in parallel.
+# Q-channel, the slot pipeline and the LB bus and stream adapters. Each task
+# runs in its own work folder, and the tasks run in parallel.
 
 ifndef FORMAL_MK
 FORMAL_MK := 1
@@ -26,6 +26,17 @@ GACC_FV_SRC   := formal/ldm_gacc.sby formal/ldm_gacc_fv.sv formal/ldm_macro_2p_1
 FORMAL_RESULTS := $(FORMAL_GATHER:%=$(FORMAL_DIR)/gather_%.result) \
   $(FORMAL_WR:%=$(FORMAL_DIR)/wr_%.result) $(FORMAL_QCH:%=$(FORMAL_DIR)/qchannel_%.result) \
   $(FORMAL_GACC:%=$(FORMAL_DIR)/gacc_%.result)
+
+# LB BUS AND STREAM ADAPTERS
+FORMAL_SKID := beats
+FORMAL_AXIS := packets reach
+FORMAL_AXI  := read write worder reach
+SKID_FV_SRC := formal/ldm_skid_buffer.sby formal/ldm_skid_buffer_fv.sv rtl/lb/ldm_skid_buffer.v
+AXIS_FV_SRC := formal/ldm_axis_out.sby formal/ldm_axis_out_fv.sv rtl/lb/ldm_axis_out.v
+AXI_FV_SRC  := formal/ldm_axi_mst.sby formal/ldm_axi_mst_fv.sv rtl/lb/ldm_skid_buffer.v rtl/lb/ldm_axi_mst.v
+
+FORMAL_RESULTS += $(FORMAL_SKID:%=$(FORMAL_DIR)/skid_%.result) \
+  $(FORMAL_AXIS:%=$(FORMAL_DIR)/axis_out_%.result) $(FORMAL_AXI:%=$(FORMAL_DIR)/axi_mst_%.result)
 
 .PHONY: formal formal-runs
 
@@ -69,5 +80,29 @@ $(FORMAL_DIR)/gacc_%.result: $(GACC_FV_SRC)
 	@test -f $(FORMAL_DIR)/gacc_$*/PASS || { tail -n 20 $(FORMAL_DIR)/gacc_$*.log; \
 	  echo "gacc $*: FAIL"; exit 1; }
 	@echo "gacc $*: PASS" >$@
+
+$(FORMAL_DIR)/skid_%.result: $(SKID_FV_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/skid_$* ldm_skid_buffer.sby $* \
+	  >$(abspath $(FORMAL_DIR))/skid_$*.log 2>&1 || true
+	@test -f $(FORMAL_DIR)/skid_$*/PASS || { tail -n 20 $(FORMAL_DIR)/skid_$*.log; \
+	  echo "skid $*: FAIL"; exit 1; }
+	@echo "skid $*: PASS" >$@
+
+$(FORMAL_DIR)/axis_out_%.result: $(AXIS_FV_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/axis_out_$* ldm_axis_out.sby $* \
+	  >$(abspath $(FORMAL_DIR))/axis_out_$*.log 2>&1 || true
+	@test -f $(FORMAL_DIR)/axis_out_$*/PASS || { tail -n 20 $(FORMAL_DIR)/axis_out_$*.log; \
+	  echo "axis_out $*: FAIL"; exit 1; }
+	@echo "axis_out $*: PASS" >$@
+
+$(FORMAL_DIR)/axi_mst_%.result: $(AXI_FV_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/axi_mst_$* ldm_axi_mst.sby $* \
+	  >$(abspath $(FORMAL_DIR))/axi_mst_$*.log 2>&1 || true
+	@test -f $(FORMAL_DIR)/axi_mst_$*/PASS || { tail -n 20 $(FORMAL_DIR)/axi_mst_$*.log; \
+	  echo "axi_mst $*: FAIL"; exit 1; }
+	@echo "axi_mst $*: PASS" >$@
 
 endif

@@ -281,6 +281,31 @@ module ldm_axi_mst_chk (
   a_b_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) b_fire |-> wr_count[m_axi_bid] > 0);
 
+  // MEMORY PORT IDS
+  // A read ID stays open on the memory port until its last beat has been
+  // handed back, and a write response names an ID with a burst still open.
+  bit [NID-1:0] mem_rd_open;
+  int           mem_wr_count [NID];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_rd_open = '0;
+      for (int i = 0; i < NID; i++) mem_wr_count[i] = 0;
+    end else begin
+      if (mem_r_fire && mem_r_last) mem_rd_open[mem_r_id] = 1'b0;
+      if (mem_ar_fire) mem_rd_open[mem_ar_id] = 1'b1;
+      if (mem_b_fire && mem_wr_count[mem_b_id] > 0) mem_wr_count[mem_b_id]--;
+      if (mem_aw_fire) mem_wr_count[mem_aw_id]++;
+    end
+  end
+
+  a_mem_r_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_r_valid |-> mem_rd_open[mem_r_id]);
+
+  a_mem_b_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      mem_b_valid |-> mem_wr_count[mem_b_id] > 0);
+
   // WRITE DATA PER ADDRESS
   // W bursts follow the AW order and may run ahead of their address. aw_lens
   // holds the lengths of addresses whose data has not ended, w_ahead the beat

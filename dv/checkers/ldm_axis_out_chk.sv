@@ -83,6 +83,37 @@ module ldm_axis_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && out_open |-> m_axis_tuser[15:0] == out_bag);
 
+  // PACKET LENGTH
+  // Row sizes of the packets that have entered the port, oldest first, and
+  // the beats of the oldest one that have left it.
+  int       packet_dims[$];
+  int       out_beat;
+  bit       dims_any;
+  int       head_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_dims.delete();
+      out_beat = 0;
+    end else begin
+      if (beat_taken) begin
+        if (m_axis_tlast) begin
+          if (packet_dims.size() > 0) void'(packet_dims.pop_front());
+          out_beat = 0;
+        end else begin
+          out_beat++;
+        end
+      end
+      if (vec_valid && vec_ready && !in_open) packet_dims.push_back(int'(vec_dim));
+    end
+    dims_any   = packet_dims.size() > 0;
+    head_beats = dims_any ? (packet_dims[0] + 3) >> 2 : 0;
+  end
+
+  a_packet_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> dims_any && m_axis_tlast == (out_beat + 1 == head_beats));
+
   a_invalid_on_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && m_axis_tuser[16] |-> m_axis_tlast);
