@@ -44,13 +44,12 @@ module ldm_pool_lane_bf16_chk #(
 
   // RESET STATE
   // The stage valids and the accumulator's source selects are control state,
-  // so each must be cleared by the reset and not by the first elements.
-  // Sampled on the falling edge, after the asynchronous reset has settled.
-  /* verilator lint_off SYNCASYNCNET */
+  // so each must be cleared by the reset and not by the first elements. The
+  // lane clock is gated off in reset, so they are checked at its first edge.
   a_reset_state :
-  assert property (@(negedge clk) !rst_n && reset_seen |-> en == '0 && !late1_valid && !hit0 && !hit1 &&
-                                                         !hit2 && !stored0 && !stored1);
-  /* verilator lint_on SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_seen && !past_valid |-> en == '0 && !late1_valid && !hit0 && !hit1 && !hit2 && !stored0 &&
+                                    !stored1);
 
   // RECENT ADDS
   reg [1:0] recent_valid;
