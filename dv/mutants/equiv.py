@@ -107,7 +107,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--root", default=".")
     parser.add_argument("--work", required=True)
-    parser.add_argument("--files", default="rtl/ldm_lq.f")
+    parser.add_argument("--files", default="rtl/ldm_lq.f,rtl/ldm_lb.f,rtl/ldm_fp32.f",
+                        help="file lists, comma separated; a row takes the first that holds its file")
     parser.add_argument("--include", default="rtl/include")
     parser.add_argument("--reduced", default="", help="rows proved on the unit's own logic, comma separated")
     parser.add_argument("ids", nargs="+")
@@ -116,12 +117,16 @@ def main():
     root = os.path.abspath(args.root)
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
-    files = file_list(root, args.files)
+    lists = [file_list(root, path) for path in args.files.split(",")]
     include = os.path.join(root, args.include)
     verdicts = []
     for row in read_table(args.table):
         if row["id"] in args.ids:
-            verdict = prove(root, work, row, files, include, row["id"] in args.reduced.split(","))
+            files = next((names for names in lists if os.path.join(root, row["file"]) in names), None)
+            if files is None:
+                verdict = "not proved (no file list holds the row's file)"
+            else:
+                verdict = prove(root, work, row, files, include, row["id"] in args.reduced.split(","))
             verdicts.append(verdict)
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
             sys.stdout.flush()
