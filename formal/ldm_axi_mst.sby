@@ -1,20 +1,17 @@
 [tasks]
 read proof
 write proof
-worder
+worder proof
 reach
 
 [options]
 proof: mode prove
 proof: depth 4
-worder: mode bmc
-worder: depth 12
 reach: mode cover
 reach: depth 12
 
 [engines]
 proof: smtbmc yices
-worder: abc bmc3
 reach: smtbmc yices
 
 [script]

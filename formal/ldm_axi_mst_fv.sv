@@ -63,7 +63,9 @@ module ldm_axi_mst_fv (
     input logic        aw_spare_valid,
     input logic [38:0] aw_spare_data,
     input logic        b_spare_valid,
-    input logic [ 3:0] b_spare_data
+    input logic [ 3:0] b_spare_data,
+    input logic        w_spare_valid,
+    input logic [72:0] w_spare_data
 );
 
   localparam int NID = 8;
@@ -358,104 +360,145 @@ module ldm_axi_mst_fv (
   // WRITE BURST ORDER
   // One burst number is chosen for the run. On the memory port the write
   // engine gives that burst as many W beats as its address asks for, in
-  // either order, and the property asks the same of the AXI side.
+  // either order, and the property asks the same of the AXI side. The burst
+  // counts stop one past the chosen number, so that they never wrap.
   logic [3:0] pick;  // left undriven, so every burst number is covered
   logic [3:0] pick_q;
 
   always_ff @(posedge clk) if (start) pick_q <= pick;
 
-  logic [3:0] mem_aw_n;
-  logic [3:0] mem_w_n;
+  wire  [4:0] after_pick = {1'b0, pick_q} + 5'd1;
+  logic [4:0] mem_aw_n;
+  logic [4:0] mem_w_n;
   logic [4:0] mem_w_beat;
-  logic       mem_aw_seen;
   logic [4:0] mem_aw_beats;
-  logic       mem_w_done;
   logic [4:0] mem_w_total;
-  logic [3:0] aw_n;
-  logic [3:0] w_n;
+  logic [4:0] aw_n;
+  logic [4:0] w_n;
   logic [4:0] w_beat;
-  logic       aw_seen;
   logic [4:0] aw_beats;
-  logic       w_done;
   logic [4:0] w_total;
+  wire        mem_aw_seen = mem_aw_n == after_pick;
+  wire        mem_w_done = mem_w_n == after_pick;
+  wire        aw_seen = aw_n == after_pick;
+  wire        w_done = w_n == after_pick;
+  wire        mem_aw_at = mem_aw_n == {1'b0, pick_q};
+  wire        mem_w_at = mem_w_n == {1'b0, pick_q};
+  wire        aw_at = aw_n == {1'b0, pick_q};
+  wire        w_at = w_n == {1'b0, pick_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_aw_n    <= '0;
-      mem_w_n     <= '0;
-      mem_w_beat  <= '0;
-      mem_aw_seen <= 1'b0;
-      mem_w_done  <= 1'b0;
-      aw_n        <= '0;
-      w_n         <= '0;
-      w_beat      <= '0;
-      aw_seen     <= 1'b0;
-      w_done      <= 1'b0;
+      mem_aw_n   <= '0;
+      mem_w_n    <= '0;
+      mem_w_beat <= '0;
+      aw_n       <= '0;
+      w_n        <= '0;
+      w_beat     <= '0;
     end else begin
-      if (mem_aw_fire) begin
-        mem_aw_n <= mem_aw_n + 4'd1;
-        if (mem_aw_n == pick_q) begin
-          mem_aw_seen  <= 1'b1;
-          mem_aw_beats <= {1'b0, mem_aw_len} + 5'd1;
-        end
+      if (mem_aw_fire && !mem_aw_seen) begin
+        mem_aw_n <= mem_aw_n + 5'd1;
+        if (mem_aw_at) mem_aw_beats <= {1'b0, mem_aw_len} + 5'd1;
       end
       if (mem_w_fire) begin
         mem_w_beat <= mem_w_last ? 5'd0 : mem_w_beat + 5'd1;
-        if (mem_w_last) mem_w_n <= mem_w_n + 4'd1;
-        if (mem_w_last && mem_w_n == pick_q) begin
-          mem_w_done  <= 1'b1;
-          mem_w_total <= mem_w_beat + 5'd1;
-        end
+        if (mem_w_last && !mem_w_done) mem_w_n <= mem_w_n + 5'd1;
+        if (mem_w_last && mem_w_at) mem_w_total <= mem_w_beat + 5'd1;
       end
-      if (aw_fire) begin
-        aw_n <= aw_n + 4'd1;
-        if (aw_n == pick_q) begin
-          aw_seen  <= 1'b1;
-          aw_beats <= {1'b0, m_axi_awlen[3:0]} + 5'd1;
-        end
+      if (aw_fire && !aw_seen) begin
+        aw_n <= aw_n + 5'd1;
+        if (aw_at) aw_beats <= {1'b0, m_axi_awlen[3:0]} + 5'd1;
       end
       if (w_fire) begin
         w_beat <= m_axi_wlast ? 5'd0 : w_beat + 5'd1;
-        if (m_axi_wlast) w_n <= w_n + 4'd1;
-        if (m_axi_wlast && w_n == pick_q) begin
-          w_done  <= 1'b1;
-          w_total <= w_beat + 5'd1;
-        end
+        if (m_axi_wlast && !w_done) w_n <= w_n + 5'd1;
+        if (m_axi_wlast && w_at) w_total <= w_beat + 5'd1;
       end
     end
   end
 
   // An address held at the port already fixes its burst's length.
-  wire       mem_aw_known = mem_aw_seen || (mem_aw_valid && mem_aw_n == pick_q);
+  wire       mem_aw_known = mem_aw_seen || (mem_aw_valid && mem_aw_at);
   wire [4:0] mem_known_beats = mem_aw_seen ? mem_aw_beats : {1'b0, mem_aw_len} + 5'd1;
-  wire       aw_known = aw_seen || (m_axi_awvalid && aw_n == pick_q);
+  wire       aw_known = aw_seen || (m_axi_awvalid && aw_at);
   wire [4:0] known_beats = aw_seen ? aw_beats : {1'b0, m_axi_awlen[3:0]} + 5'd1;
 
   always_comb begin
-    if (rst_n && mem_w_valid && mem_w_n == pick_q) begin
+    if (rst_n && mem_w_valid && mem_w_at) begin
       assume (mem_w_beat < 5'd16);
       if (mem_aw_known) assume (mem_w_last == (mem_w_beat + 5'd1 == mem_known_beats));
     end
-    if (rst_n && mem_aw_valid && mem_aw_n == pick_q && !mem_aw_seen) begin
+    if (rst_n && mem_aw_valid && mem_aw_at) begin
       if (mem_w_done) assume ({1'b0, mem_aw_len} + 5'd1 == mem_w_total);
-      else if (mem_w_n == pick_q) assume ({1'b0, mem_aw_len} >= mem_w_beat);
+      else if (mem_w_at) assume ({1'b0, mem_aw_len} >= mem_w_beat);
     end
   end
 
 `ifdef FV_COVER
   // The environment lets the chosen burst's data end before its address.
-  always_comb if (checking) cp_data_first : cover (aw_fire && aw_n == pick_q && w_done && w_total > 5'd1);
+  always_comb if (checking) cp_data_first : cover (aw_fire && aw_at && w_done && w_total > 5'd1);
 `endif
 
   always_comb begin
     if (checking) begin
-      if (m_axi_wvalid && w_n == pick_q) begin
+      if (m_axi_wvalid && w_at) begin
         ap_w_count : assert (w_beat < 5'd16);
         if (aw_known) ap_w_last : assert (m_axi_wlast == (w_beat + 5'd1 == known_beats));
       end
-      if (m_axi_awvalid && aw_n == pick_q && !aw_seen) begin
+      if (m_axi_awvalid && aw_at) begin
         if (w_done) ap_w_ahead_count : assert ({1'b0, m_axi_awlen[3:0]} + 5'd1 == w_total);
-        else if (w_n == pick_q) ap_w_ahead_open : assert ({1'b0, m_axi_awlen[3:0]} >= w_beat);
+        else if (w_at) ap_w_ahead_open : assert ({1'b0, m_axi_awlen[3:0]} >= w_beat);
+      end
+    end
+  end
+
+  // The W slice holds the beats that the memory port has given and the bus
+  // has not taken. Its oldest beat is beat w_beat of burst w_n, and a beat
+  // after a last one starts the next burst.
+  wire [3:0] aw_spare_len = aw_spare_data[3:0];
+  wire       w_spare_last = w_spare_data[72];
+  wire [1:0] aw_level = 2'(m_axi_awvalid) + 2'(aw_spare_valid);
+  wire [1:0] w_level = 2'(m_axi_wvalid) + 2'(w_spare_valid);
+  wire [1:0] w_lasts = 2'(m_axi_wvalid && m_axi_wlast) + 2'(w_spare_valid && w_spare_last);
+  wire       out_of_pick = m_axi_wvalid && w_at;
+  wire       spare_of_pick = w_spare_valid && (m_axi_wlast ? (w_n + 5'd1 == {1'b0, pick_q}) : w_at);
+  wire [4:0] spare_index = m_axi_wlast ? 5'd0 : w_beat + 5'd1;
+
+  always_comb begin
+    if (!start) begin
+      ap_inv_n : assert (mem_aw_n <= after_pick && aw_n <= after_pick && mem_w_n <= after_pick &&
+          w_n <= after_pick);
+      ap_inv_w_spare : assert (!w_spare_valid || m_axi_wvalid);
+      ap_inv_aw_behind : assert (!aw_spare_valid || m_axi_awvalid);
+      if (!mem_aw_seen) ap_inv_aw_count : assert (mem_aw_n == aw_n + 5'(aw_level));
+      else ap_inv_aw_count_end : assert (aw_n + 5'(aw_level) >= after_pick);
+      if (aw_seen) ap_inv_aw_beats : assert (mem_aw_seen && aw_beats == mem_aw_beats);
+      if (mem_aw_seen) ap_inv_aw_beats_range : assert (mem_aw_beats != 5'd0 && mem_aw_beats <= 5'd16);
+      if (mem_aw_seen && !aw_seen) begin
+        ap_inv_aw_place : assert (aw_n + 5'(aw_level) > {1'b0, pick_q} &&
+            (aw_at ? {1'b0, m_axi_awlen[3:0]} : {1'b0, aw_spare_len}) + 5'd1
+            == mem_aw_beats);
+      end
+      if (!mem_w_done) ap_inv_w_count : assert (mem_w_n == w_n + 5'(w_lasts));
+      else ap_inv_w_count_end : assert (w_n + 5'(w_lasts) >= after_pick);
+      if (w_spare_valid && w_spare_last) ap_inv_w_beat_a : assert (mem_w_beat == 5'd0);
+      else if (m_axi_wvalid && m_axi_wlast) ap_inv_w_beat_b : assert (mem_w_beat == 5'(w_spare_valid));
+      else ap_inv_w_beat_c : assert (mem_w_beat == w_beat + 5'(w_level));
+      if (w_done) ap_inv_w_total : assert (mem_w_done && w_total == mem_w_total);
+      if (mem_w_done && mem_aw_seen) ap_inv_w_agree : assert (mem_w_total == mem_aw_beats);
+      if (mem_w_done) ap_inv_w_total_range : assert (mem_w_total != 5'd0 && mem_w_total <= 5'd16);
+      if (mem_w_at && mem_aw_seen) ap_inv_w_open : assert (mem_w_beat < mem_aw_beats);
+      if (mem_w_at) ap_inv_w_open_range : assert (mem_w_beat <= 5'd16);
+      if (w_at && !w_done) ap_inv_w_beat_range : assert (w_beat <= 5'd16);
+      if (out_of_pick) begin
+        ap_inv_out_index : assert (w_beat < 5'd16);
+        if (mem_w_done) ap_inv_out_last : assert (m_axi_wlast == (w_beat + 5'd1 == mem_w_total));
+        else ap_inv_out_open : assert (!m_axi_wlast);
+      end
+      if (spare_of_pick) begin
+        ap_inv_spare_index : assert (spare_index < 5'd16);
+        if (mem_w_done) ap_inv_spare_last : assert (w_spare_last == (spare_index + 5'd1 == mem_w_total));
+        else ap_inv_spare_open : assert (!w_spare_last);
       end
     end
   end
@@ -472,5 +515,7 @@ bind ldm_axi_mst ldm_axi_mst_fv u_axi_mst_fv (
     .aw_spare_data (u_aw_slice.spare_data),
     .b_spare_valid (u_b_slice.spare_valid),
     .b_spare_data  (u_b_slice.spare_data),
+    .w_spare_valid (u_w_slice.spare_valid),
+    .w_spare_data  (u_w_slice.spare_data),
     .*
 );
