@@ -285,7 +285,7 @@ module ldm_axi_mst_chk (
   // A read ID stays open on the memory port until its last beat has been
   // handed back, and a write response names an ID with a burst still open.
   bit [NID-1:0] mem_rd_open;
-  int           mem_wr_count [NID];
+  int           mem_wr_count[NID];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -86,10 +86,10 @@ module ldm_axis_out_chk (
   // PACKET LENGTH
   // Row sizes of the packets that have entered the port, oldest first, and
   // the beats of the oldest one that have left it.
-  int       packet_dims[$];
-  int       out_beat;
-  bit       dims_any;
-  int       head_beats;
+  int packet_dims[$];
+  int out_beat;
+  bit dims_any;
+  int head_beats;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
