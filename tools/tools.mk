@@ -18,6 +18,10 @@ COV_OPTS     := --coverage-line --coverage-user
 # with the cells' timing paths and checks off.
 sim_4state = poppy sim -nospecify $(2) --top $(1)
 
+# elab_4state elaborates the same without running it, so that a source error
+# is told apart from a failing run.
+elab_4state = poppy elab -nospecify $(2) --top $(1)
+
 # ELABORATION
 ELAB_DIR := $(BUILD)/elab
 
