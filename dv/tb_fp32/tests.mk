@@ -42,6 +42,25 @@ fp32-tb: $(FP32_TB_BIN)
 
 test-fp32: fp32-tb fp32-vectors
 	$(FP32_TB_BIN) +vectors=$(FP32_TB_VECTORS) +known=$(FP32_TB_KNOWN) +seed=$(FP32_TB_SEED)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-fp32-x
+
+# Four-state run: every result of known operands must be known. The two-state
+# bench above cannot see an unknown bit that a result depends on.
+FP32_X_DIR := $(FP32_TB_DIR)/x
+FP32_X_SRC := -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) $(FP32_LANE_RTL) dv/tb_fp32/tb_fp32_x.sv
+
+.PHONY: fp32-x-elab test-fp32-x
+
+fp32-x-elab:
+	@mkdir -p $(FP32_X_DIR)
+	@$(call elab_4state,tb_fp32_x,$(FP32_X_SRC)) > $(FP32_X_DIR)/elab.log 2>&1 || \
+	  { tail -n 20 $(FP32_X_DIR)/elab.log; echo "fp32_x: does not elaborate"; exit 1; }
+
+test-fp32-x: fp32-x-elab
+	@$(call sim_4state,tb_fp32_x,$(FP32_X_SRC)) > $(FP32_X_DIR)/run.log 2>&1 && \
+	  grep '^PASS fp32_x' $(FP32_X_DIR)/run.log || \
+	  { grep '^FAIL fp32_x' $(FP32_X_DIR)/run.log | head -n 5; tail -n 5 $(FP32_X_DIR)/run.log; \
+	    echo "FAIL fp32_x: the four-state run failed ($(FP32_X_DIR)/run.log)"; exit 1; }
 
 # Waveform build for debugging (TB_VCD=file.vcd)
 fp32-trace:
