@@ -86,6 +86,29 @@ def fp32_verdict(name, code, lines, stops):
     return "no verdict", lines[-1] if lines else ""
 
 
+# The four-state run of the binary32 units is one make target that runs at
+# once, and its elaboration is the build step, so that a source error is no
+# kill.
+MAKE = {"command": "make"}
+
+
+def fp32x_build(name):
+    return ["fp32-x-elab"]
+
+
+def fp32x_command(copy, name):
+    return [MAKE["command"], "-C", copy, "--no-print-directory", "BUILD=build", "test-fp32-x"]
+
+
+def fp32x_verdict(name, code, lines, stops):
+    if code == 0 and any(line.startswith("PASS fp32_x") for line in lines):
+        return "survived", next(line for line in lines if line.startswith("PASS fp32_x"))
+    failed = [line for line in lines if line.startswith("FAIL fp32_x")]
+    if code != 0 and failed:
+        return "killed", failed[0]
+    return "no verdict", lines[-1] if lines else ""
+
+
 BENCHES = {
     "gather": {"build": gather_build, "command": gather_command},
     "top": {"build": top_build, "command": top_command},
@@ -93,6 +116,7 @@ BENCHES = {
     "pkt": {"build": select_build("pkt"), "command": select_command("pkt")},
     "lb": {"build": lb_build, "command": lb_command},
     "fp32": {"build": fp32_build, "command": fp32_command, "verdict": fp32_verdict},
+    "fp32x": {"build": fp32x_build, "command": fp32x_command, "verdict": fp32x_verdict},
 }
 
 
@@ -187,7 +211,7 @@ def build(copy, bench, test, make, jobs, log):
 
 
 def verdict_of(bench, copy, test, log):
-    code, output, errors = run(bench["command"](copy, test), copy, TEST_TIMEOUT_S, log)
+    code, output, errors = run(bench["command"](copy, test), copy, TEST_TIMEOUT_S, log, make_env())
     lines = output.strip().splitlines()
     last = lines[-1] if lines else ""
     stops = [line for line in lines + errors.splitlines() if line.startswith("FAIL") or "Assertion failed" in line]
@@ -259,6 +283,7 @@ def main():
 
     root = os.path.abspath(args.root)
     FP32_VECTORS["dir"] = os.path.abspath(args.fp32_vectors)
+    MAKE["command"] = args.make
     work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
     rows = [row for row in read_table(args.table) if not args.ids or row["id"] in args.ids]
