@@ -6,28 +6,40 @@ module tb_fp32_x;
 
   // Signed zeros, subnormals, normals, infinities and NaNs
   localparam [32*CLASS_VALUES-1:0] CLASSES = {
-    32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h807F_FFFF,
-    32'h0080_0000, 32'h7F7F_FFFF, 32'hFF7F_FFFF, 32'h7F80_0000,
-    32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001, 32'hFFC0_1234,
-    32'h3F80_0000, 32'hBF80_0000, 32'h3F80_8000, 32'h4B7F_FFFF
+    32'h0000_0000,
+    32'h8000_0000,
+    32'h0000_0001,
+    32'h807F_FFFF,
+    32'h0080_0000,
+    32'h7F7F_FFFF,
+    32'hFF7F_FFFF,
+    32'h7F80_0000,
+    32'hFF80_0000,
+    32'h7FC0_0000,
+    32'h7F80_0001,
+    32'hFFC0_1234,
+    32'h3F80_0000,
+    32'hBF80_0000,
+    32'h3F80_8000,
+    32'h4B7F_FFFF
   };
 
-  reg         clk;
-  reg         rst_n;
-  reg         in_valid;
-  reg  [31:0] in_a;
-  reg  [31:0] in_b;
-  reg         in_sub;
-  wire        add_valid;
-  wire [31:0] add_result;
-  wire        mul_valid;
-  wire [31:0] mul_result;
-  wire        round_valid;
-  wire [15:0] round_value;
+  reg            clk;
+  reg            rst_n;
+  reg            in_valid;
+  reg     [31:0] in_a;
+  reg     [31:0] in_b;
+  reg            in_sub;
+  wire           add_valid;
+  wire    [31:0] add_result;
+  wire           mul_valid;
+  wire    [31:0] mul_result;
+  wire           round_valid;
+  wire    [15:0] round_value;
 
-  integer     results;
-  integer     errors;
-  integer     operation;
+  integer        results;
+  integer        errors;
+  integer        operation;
 
   ldm_fp32_add u_add (
       .clk       (clk),
@@ -69,7 +81,7 @@ module tb_fp32_x;
     input integer choice;
     input [31:0] bits;
     begin
-      if (choice % 3 == 0) operand = CLASSES[32*((choice / 3) % CLASS_VALUES)+:32];
+      if (choice % 3 == 0) operand = CLASSES[32*((choice/3)%CLASS_VALUES)+:32];
       else operand = bits;
     end
   endfunction
