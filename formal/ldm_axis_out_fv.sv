@@ -44,13 +44,8 @@ module ldm_axis_out_fv (
 
   // CORE SIDE
   // The core sends a packet of ceil(dim / 4) beats with its row size of 8 to
-  // 128 elements, holds a beat until it is taken, sends nothing while a cut
-  // packet is owed and cuts only between beats.
-  logic         hold_q;
-  logic [127:0] data_q;
-  logic         last_q;
-  logic [ 15:0] bag_q;
-  logic [  7:0] dim_q;
+  // 128 elements, sends nothing while a cut packet is owed and cuts only
+  // between beats. It may drop a beat that was not taken.
   logic         core_open;
   logic [  5:0] core_beat;
   logic [  7:0] core_dim;
@@ -60,12 +55,10 @@ module ldm_axis_out_fv (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q    <= 1'b0;
       core_open <= 1'b0;
       core_beat <= '0;
       core_dim  <= '0;
     end else begin
-      hold_q <= vec_valid && !vec_ready;
       if (core_take) begin
         core_open <= !vec_last;
         core_beat <= vec_last ? 6'd0 : core_beat + 6'd1;
@@ -78,22 +71,11 @@ module ldm_axis_out_fv (
     end
   end
 
-  always_ff @(posedge clk) begin
-    data_q <= vec_data;
-    last_q <= vec_last;
-    bag_q  <= vec_bag;
-    dim_q  <= vec_dim;
-  end
-
   always_comb begin
     if (rst_n && vec_valid) begin
       assume (beat_dim >= 8'd8 && beat_dim <= 8'd128);
       assume (vec_last == (core_beat + 6'd1 == core_beats));
       assume (!owe && !vec_cut);
-    end
-    if (!start && hold_q) begin
-      assume (vec_valid);
-      assume (vec_data == data_q && vec_last == last_q && vec_bag == bag_q && vec_dim == dim_q);
     end
   end
 
