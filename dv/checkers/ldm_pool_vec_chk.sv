@@ -16,7 +16,10 @@ module ldm_pool_vec_chk #(
     input wire [    15:0] vec_bag,
     input wire [     1:0] buf_free,
     input wire            read_go,
-    input wire            out_idle
+    input wire            out_idle,
+    input wire            rec_valid,
+    input wire [     5:0] rec_count,
+    input wire            rec_empty
 );
 
   reg past_valid;
@@ -44,6 +47,13 @@ module ldm_pool_vec_chk #(
       sent_bag <= vec_bag;
     end
   end
+
+  // FINISHED BAGS
+  // The mean scales by a table reciprocal of the lookup count, so a bag that
+  // is not empty must hold 1 to 32 lookups.
+  a_bag_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_empty |-> rec_count >= 6'd1 && rec_count <= 6'd32);
 
   // DATA QUEUE
   a_queue_room :
