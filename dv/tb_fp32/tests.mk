@@ -47,7 +47,9 @@ test-fp32: fp32-tb fp32-vectors
 # Four-state run: every result of known operands must be known. The two-state
 # bench above cannot see an unknown bit that a result depends on.
 FP32_X_DIR := $(FP32_TB_DIR)/x
-FP32_X_SRC := -f $(FP32_RTL_F) -f $(FP32_CHECKERS_F) $(FP32_LANE_RTL) dv/tb_fp32/tb_fp32_x.sv
+FP32_X_SRC := -I$(INCLUDE) rtl/core/ldm_mul16.v rtl/core/ldm_fp32_add.v rtl/core/ldm_fp32_mul.v \
+              rtl/core/ldm_bf16_round.v dv/checkers/ldm_fp32_add_chk.sv dv/checkers/ldm_fp32_mul_chk.sv \
+              dv/checkers/ldm_bf16_round_chk.sv dv/tb_fp32/tb_fp32_x.sv
 
 .PHONY: fp32-x-elab test-fp32-x
 
