@@ -60,6 +60,9 @@ module ldm_pkt_ser #(
   localparam integer HDR_SLOTS = 4;  // 20 header bytes in groups of five
   localparam [7:0] MAGIC = 8'h4C;
   localparam [7:0] VERSION = 8'h01;
+  localparam integer EXP_W = (ELEM_FMT == LDM_FMT_INT16) ? 4 : 6;  // scale exponent
+  localparam integer QLAT = (ELEM_FMT == LDM_FMT_INT16) ? 3 : 4;  // quantizer stages
+  localparam integer CTL_W = 3 + 40 + EXP_W;
 
   // STATES
   localparam [1:0] S_IDLE = 2'd0;
@@ -70,37 +73,30 @@ module ldm_pkt_ser #(
   reg cur_buf;
   reg [10:0] slot;  // header slots, then entries
   reg [10:0] slot_end;
-  reg [3:0] pkt_exp;
+  reg [EXP_W-1:0] pkt_exp;
   reg [15:0] pkt_scale;
   reg [15:0] seq;
   reg [159:0] header;
 
   // SCALE
   wire [31:0] kmax_cur = meta_kmax[cur_buf*32+:32];
-  wire [3:0] scale_exp;
+  wire [EXP_W-1:0] scale_exp;
   wire [15:0] scale_bits;
 
   // SLOT PIPELINE
+  // Slots are read in p1, leave the buffer in p2 and then travel beside the
+  // quantizer, whose last stage feeds the group queue.
   reg valid_p1;
   reg valid_p2;
-  reg valid_p3;
-  reg valid_p4;
-  reg valid_p5;
-  reg [46:0] ctl_p1;  // header, first, last, 40 header bytes, exponent
-  reg [46:0] ctl_p2;
-  reg [2:0] ctl_p3;  // header, last, run end
-  reg [2:0] ctl_p4;
-  reg [2:0] ctl_p5;
-  reg [39:0] hdr_p3;
-  reg [39:0] hdr_p4;
-  reg [39:0] hdr_p5;
-  reg [20:0] delta_p3;
-  reg [20:0] delta_p4;
-  reg [20:0] delta_p5;
-  reg [20:0] index_p3;
-  reg [20:0] index_p4;
-  reg [20:0] index_p5;
+  reg [QLAT-1:0] valid_q;
+  reg [CTL_W-1:0] ctl_p1;  // header, first, last, 40 header bytes, exponent
+  reg [CTL_W-1:0] ctl_p2;
+  reg [2:0] ctl_q[0:QLAT-1];  // header, last, run end
+  reg [39:0] hdr_q[0:QLAT-1];
+  reg [20:0] delta_q[0:QLAT-1];
+  reg [20:0] index_q[0:QLAT-1];
   reg [20:0] prev_index;
+  integer stage;
 
   wire [CLOG_GRP:0] grp_count_q;
   wire grp_empty;
@@ -109,8 +105,15 @@ module ldm_pkt_ser #(
   wire grp_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [3:0] in_flight = {3'd0, valid_p1} + {3'd0, valid_p2} + {3'd0, valid_p3} +
-      {3'd0, valid_p4} + {3'd0, valid_p5};
+  reg [3:0] in_flight;
+
+  always @(*) begin
+    in_flight = {3'd0, valid_p1} + {3'd0, valid_p2};
+    for (stage = 0; stage < QLAT; stage = stage + 1) begin
+      in_flight = in_flight + {3'd0, valid_q[stage]};
+    end
+  end
+
   wire credit = ({1'b0, grp_count_q} + {1'b0, in_flight}) < GRP_DEPTH[4:0];
   wire issue = (state == S_SLOTS) && !halt && credit;
   wire issue_entry = issue && (slot >= HDR_SLOTS[10:0]);
@@ -139,7 +142,7 @@ module ldm_pkt_ser #(
       cur_buf         <= 1'b0;
       slot            <= 11'd0;
       slot_end        <= 11'd0;
-      pkt_exp         <= 4'd0;
+      pkt_exp         <= {EXP_W{1'b0}};
       pkt_scale       <= 16'd0;
       seq             <= 16'd0;
       header          <= 160'd0;
@@ -207,28 +210,22 @@ module ldm_pkt_ser #(
     if (!rst_n) begin
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
-      valid_p3 <= 1'b0;
-      valid_p4 <= 1'b0;
-      valid_p5 <= 1'b0;
+      valid_q  <= {QLAT{1'b0}};
     end else if (flush) begin
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
-      valid_p3 <= 1'b0;
-      valid_p4 <= 1'b0;
-      valid_p5 <= 1'b0;
+      valid_q  <= {QLAT{1'b0}};
     end else begin
       valid_p1 <= issue;
       valid_p2 <= valid_p1;
-      valid_p3 <= valid_p2;
-      valid_p4 <= valid_p3;
-      valid_p5 <= valid_p4;
+      valid_q  <= {valid_q[QLAT-2:0], valid_p2};
     end
   end
 
   // SLOT RECORDS
-  wire        hdr_p2 = ctl_p2[46];
-  wire        first_p2 = ctl_p2[45];
-  wire        last_p2 = ctl_p2[44];
+  wire        hdr_p2 = ctl_p2[CTL_W-1];
+  wire        first_p2 = ctl_p2[CTL_W-2];
+  wire        last_p2 = ctl_p2[CTL_W-3];
   wire [20:0] index_p2 = rd_data[52:32];
   wire [31:0] acc_p2 = rd_data[31:0];
   wire        run_end_p2 = rd_data[53];
@@ -242,29 +239,31 @@ module ldm_pkt_ser #(
     end
     if (valid_p1) ctl_p2 <= ctl_p1;
     if (valid_p2) begin
-      ctl_p3   <= {hdr_p2, last_p2, run_end_p2};
-      hdr_p3   <= ctl_p2[43:4];
-      delta_p3 <= index_p2 - base_p2;
-      index_p3 <= index_p2;
+      ctl_q[0]   <= {hdr_p2, last_p2, run_end_p2};
+      hdr_q[0]   <= ctl_p2[EXP_W+:40];
+      delta_q[0] <= index_p2 - base_p2;
+      index_q[0] <= index_p2;
       if (!hdr_p2) prev_index <= index_p2;
     end
-    if (valid_p3) begin
-      ctl_p4   <= ctl_p3;
-      hdr_p4   <= hdr_p3;
-      delta_p4 <= delta_p3;
-      index_p4 <= index_p3;
-    end
-    if (valid_p4) begin
-      ctl_p5   <= ctl_p4;
-      hdr_p5   <= hdr_p4;
-      delta_p5 <= delta_p4;
-      index_p5 <= index_p4;
+    for (stage = 1; stage < QLAT; stage = stage + 1) begin
+      if (valid_q[stage-1]) begin
+        ctl_q[stage]   <= ctl_q[stage-1];
+        hdr_q[stage]   <= hdr_q[stage-1];
+        delta_q[stage] <= delta_q[stage-1];
+        index_q[stage] <= index_q[stage-1];
+      end
     end
   end
 
+  wire        valid_out = valid_q[QLAT-1];
+  wire [ 2:0] ctl_out = ctl_q[QLAT-1];
+  wire [39:0] hdr_out = hdr_q[QLAT-1];
+  wire [20:0] delta_out = delta_q[QLAT-1];
+  wire [20:0] index_out = index_q[QLAT-1];
+
   // QUANTIZATION
-  wire [15:0] value_p5;
-  wire [31:0] resid_p5;
+  wire [15:0] value_out;
+  wire [31:0] resid_out;
 
   generate
     if (ELEM_FMT == LDM_FMT_INT16) begin : g_int16
@@ -276,10 +275,24 @@ module ldm_pkt_ser #(
           .scale_bits(scale_bits),
           .in_valid  (valid_p2 && !hdr_p2),
           .in_acc    (acc_p2),
-          .in_exp    (ctl_p2[3:0]),
+          .in_exp    (ctl_p2[EXP_W-1:0]),
           .in_raw    (cfg_raw),
-          .out_value (value_p5),
-          .out_resid (resid_p5)
+          .out_value (value_out),
+          .out_resid (resid_out)
+      );
+    end else begin : g_bf16
+      ldm_pkt_quant_bf16 u_quant (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .kmax      (kmax_cur),
+          .scale_exp (scale_exp),
+          .scale_bits(scale_bits),
+          .in_valid  (valid_p2 && !hdr_p2),
+          .in_acc    (acc_p2),
+          .in_exp    (ctl_p2[EXP_W-1:0]),
+          .in_raw    (cfg_raw),
+          .out_value (value_out),
+          .out_resid (resid_out)
       );
     end
   endgenerate
@@ -293,46 +306,46 @@ module ldm_pkt_ser #(
   always @(*) begin
     leb = {
       1'b0,
-      delta_p5[20:14],
-      delta_p5[20:14] != 7'd0,
-      delta_p5[13:7],
-      delta_p5[20:7] != 14'd0,
-      delta_p5[6:0]
+      delta_out[20:14],
+      delta_out[20:14] != 7'd0,
+      delta_out[13:7],
+      delta_out[20:7] != 14'd0,
+      delta_out[6:0]
     };
-    if (delta_p5[20:14] != 7'd0) leb_len = 2'd3;
-    else if (delta_p5[13:7] != 7'd0) leb_len = 2'd2;
+    if (delta_out[20:14] != 7'd0) leb_len = 2'd3;
+    else if (delta_out[13:7] != 7'd0) leb_len = 2'd2;
     else leb_len = 2'd1;
     entry_bytes = 40'd0;
     case (leb_len)
       2'd1: begin
         entry_bytes[7:0] = leb[7:0];
-        if (cfg_raw) entry_bytes[23:8] = value_p5;
-        else entry_bytes[15:8] = value_p5[7:0];
+        if (cfg_raw) entry_bytes[23:8] = value_out;
+        else entry_bytes[15:8] = value_out[7:0];
       end
       2'd2: begin
         entry_bytes[15:0] = leb[15:0];
-        if (cfg_raw) entry_bytes[31:16] = value_p5;
-        else entry_bytes[23:16] = value_p5[7:0];
+        if (cfg_raw) entry_bytes[31:16] = value_out;
+        else entry_bytes[23:16] = value_out[7:0];
       end
       default: begin
         entry_bytes[23:0] = leb;
-        if (cfg_raw) entry_bytes[39:24] = value_p5;
-        else entry_bytes[31:24] = value_p5[7:0];
+        if (cfg_raw) entry_bytes[39:24] = value_out;
+        else entry_bytes[31:24] = value_out[7:0];
       end
     endcase
     entry_count = {1'b0, leb_len} + (cfg_raw ? 3'd2 : 3'd1);
   end
 
   // GROUP QUEUE
-  wire hdr_p5_flag = ctl_p5[2];
+  wire hdr_flag = ctl_out[2];
   wire [GRP_W-1:0] grp_in = {
-    hdr_p5_flag,
-    ctl_p5[1],
-    hdr_p5_flag ? hdr_p5 : entry_bytes,
-    hdr_p5_flag ? 3'd5 : entry_count,
-    resid_p5,
-    index_p5,
-    ctl_p5[0]
+    hdr_flag,
+    ctl_out[1],
+    hdr_flag ? hdr_out : entry_bytes,
+    hdr_flag ? 3'd5 : entry_count,
+    resid_out,
+    index_out,
+    ctl_out[0]
   };
   wire [GRP_W-1:0] grp_head;
   wire grp_pop = grp_valid && grp_ready;
@@ -344,7 +357,7 @@ module ldm_pkt_ser #(
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (flush),
-      .push_count(valid_p5),
+      .push_count(valid_out),
       .push_data (grp_in),
       .pop       (grp_pop),
       .head      (grp_head),
