@@ -16,12 +16,16 @@ rtl/wrap/sim/ldm_macro_2p_256x32.v
 rtl/wrap/sim/ldm_macro_2p_512x32.v
 
 // CORE
+rtl/core/ldm_bf16_round.v
 rtl/core/ldm_cmd.v
 rtl/core/ldm_cmd_check.v
 rtl/core/ldm_cmd_fence.v
 rtl/core/ldm_cmd_fetch.v
 rtl/core/ldm_cmd_report.v
 rtl/core/ldm_core.v
+rtl/core/ldm_dfb.v
+rtl/core/ldm_dfb_lane_f32.v
+rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_fp32_add.v
 rtl/core/ldm_fp32_mul.v
 rtl/core/ldm_gather.v
@@ -40,12 +44,20 @@ rtl/core/ldm_opt_rsqrt.v
 rtl/core/ldm_opt_rsqrt_f32.v
 rtl/core/ldm_opt_seed_table.v
 rtl/core/ldm_opt_sumsq_f32.v
+rtl/core/ldm_pkt.v
+rtl/core/ldm_pkt_frame.v
+rtl/core/ldm_pkt_out.v
+rtl/core/ldm_pkt_quant_bf16.v
+rtl/core/ldm_pkt_ser.v
 rtl/core/ldm_pool.v
 rtl/core/ldm_pool_lane_bf16.v
 rtl/core/ldm_pool_vec.v
 rtl/core/ldm_pwr.v
 rtl/core/ldm_rb_table.v
 rtl/core/ldm_regs.v
+rtl/core/ldm_topk.v
+rtl/core/ldm_topk_bank.v
+rtl/core/ldm_upq.v
 rtl/core/ldm_wr.v
 
 // LB TOP LEVEL
