@@ -21,7 +21,7 @@ struct WriteOut {
   bool more = false;
   bool barrier = false;
   bool dat_valid = false;
-  uint32_t data = 0;
+  uint64_t data = 0;  // up to a 64-bit bus
   bool dat_last = false;
 };
 
@@ -42,7 +42,7 @@ struct ReadOut {
 struct ReadIn {
   bool req_ready = false;
   bool rsp_valid = false;
-  uint32_t data = 0;
+  uint64_t data = 0;
   bool rsp_last = false;
   bool rsp_err = false;
 };
@@ -162,7 +162,7 @@ class WriteClient {
     if (out.dat_valid && in.dat_ready) {
       size_t open = open_data();
       if (open >= records.size()) {
-        violation("data word 0x%08x without a request", out.data);
+        violation("data word 0x%016llx without a request", static_cast<unsigned long long>(out.data));
       } else {
         WriteRecord& record = records[open];
         uint32_t word = record.words_in++;
@@ -267,8 +267,8 @@ class ReadClient {
       for (uint32_t n = 0; n < head.bytes; n++) head.image[n] = mem_.read8(head.addr + n);
     }
     if (percent(gap_percent)) return;
-    uint32_t word = 0;
-    for (uint32_t b = 0; b < bus_bytes_; b++) word |= uint32_t(head.image[head.word * bus_bytes_ + b]) << (8 * b);
+    uint64_t word = 0;
+    for (uint32_t b = 0; b < bus_bytes_; b++) word |= uint64_t(head.image[head.word * bus_bytes_ + b]) << (8 * b);
     in.rsp_valid = true;
     in.data = word;
     in.rsp_last = head.word + 1 == words_of(head.bytes, bus_bytes_);

@@ -21,6 +21,13 @@ namespace {
 namespace sel = ldm::select;
 
 constexpr uint32_t kOpSelectPack = 4;
+
+// The LB build of the bench defines TB_LB: binary32 acc and a 64-bit bus.
+#ifndef TB_LB
+#define TB_LB 0
+#endif
+constexpr bool kLb = TB_LB != 0;
+constexpr uint32_t kBusBytes = kLb ? 8 : tb::kBusBytes;
 constexpr uint32_t kWriteError = 0x08;
 constexpr uint32_t kAborted = 0x09;
 
@@ -48,6 +55,7 @@ struct Job {
     p.region = f.first;
     p.payload = f.payload;
     p.raw = f.raw;
+    p.lb = kLb;
     return p;
   }
 };
@@ -67,8 +75,8 @@ class Bench : public tb::UnitBench<Vtb_pkt> {
   Bench(const std::string& name, uint64_t seed)
       : tb::UnitBench<Vtb_pkt>(name, seed),
         rng(seed),
-        pkt_w("pkt", mem, rng, tb::kBusBytes),
-        upq_w("upq", mem, rng, tb::kBusBytes) {
+        pkt_w("pkt", mem, rng, kBusBytes),
+        upq_w("upq", mem, rng, kBusBytes) {
     upq_w.others_busy = [this]() { return !pkt_w.idle(); };
     pkt_w.others_busy = [this]() { return !upq_w.idle(); };
   }
@@ -118,7 +126,8 @@ class Bench : public tb::UnitBench<Vtb_pkt> {
         if (!got.ok) fail("packet " + std::to_string(cons_) + " rejected by the unpacker: " + got.error);
         else if (seen != want) fail("packet " + std::to_string(cons_) + " differs from the model");
         if (got.ok && ((cons_ - prod_start_) & 0xFFFF) < packets_.size())
-          for (const ldm::UnpackedEntry& entry : got.entries) sent_[entry.index] = ldm::dequantize_lq(got, entry);
+          for (const ldm::UnpackedEntry& entry : got.entries)
+            sent_[entry.index] = kLb ? int64_t(ldm::dequantize_lb(got, entry)) : ldm::dequantize_lq(got, entry);
         consumed_++;
         expected_slots_.erase(it);
       }
@@ -449,7 +458,7 @@ Job make_job(Bench& bench, std::vector<sel::Entry> entries, bool raw, uint32_t p
   job.tdesc[2] = 128 | (bench.draw(0, 15) << 8);
   job.tdesc[3] = 256;
   job.tdesc[4] = 0x18000000;
-  for (sel::Entry& e : entries) e.key = sel::key_lq(static_cast<int32_t>(e.acc));
+  for (sel::Entry& e : entries) e.key = kLb ? sel::key_lb(e.acc) : sel::key_lq(static_cast<int32_t>(e.acc));
   job.entries = entries;
   // Residual-out holds acc of every element, as the delta pass left it
   for (uint32_t i = 0; i < count; i++) bench.mem.write32(kResOut + 4 * i, 0xA5A50000u + i);
@@ -457,7 +466,7 @@ Job make_job(Bench& bench, std::vector<sel::Entry> entries, bool raw, uint32_t p
   return job;
 }
 
-int32_t random_acc(Bench& bench) {
+int32_t random_acc_lq(Bench& bench) {
   int32_t acc = 0;
   while (acc == 0) {
     switch (bench.draw(0, 4)) {
@@ -471,7 +480,32 @@ int32_t random_acc(Bench& bench) {
   return acc;
 }
 
+// LB acc values gather around an exponent field drawn per job, so packets
+// see every scale from the clamp at -24 to the clamp at 15. A selected acc
+// is never a NaN or a zero.
+uint32_t lb_center = 127;
+
+uint32_t random_acc_lb(Bench& bench) {
+  uint32_t bits = 0;
+  while ((bits & 0x7FFFFFFFu) == 0 || sel::is_nan32(bits)) {
+    uint32_t sign = bench.draw(0, 1) << 31;
+    uint32_t low = lb_center > 12 ? lb_center - 12 : 0;
+    switch (bench.draw(0, 9)) {
+      case 0: bits = bench.draw(0, UINT32_MAX); break;
+      case 1: bits = sign | bench.draw(1, 0x7FFFFF); break;
+      case 2: bits = sign | (bench.draw(0, 40) ? (lb_center << 23) | 0x7E0000u : 0x7F800000u); break;
+      default: bits = sign | (bench.draw(low, lb_center) << 23) | bench.draw(0, 0x7FFFFF); break;
+    }
+  }
+  return bits;
+}
+
+int32_t random_acc(Bench& bench) {
+  return kLb ? static_cast<int32_t>(random_acc_lb(bench)) : random_acc_lq(bench);
+}
+
 Job random_job(Bench& bench, uint32_t max_entries, int raw = -1, uint32_t payload = 0) {
+  lb_center = bench.draw(1, 254);
   uint32_t count = bench.draw(1, 1u << bench.draw(4, 20));
   uint32_t wanted = bench.draw(0, std::min(max_entries, count));
   std::vector<uint32_t> picks;
@@ -531,11 +565,21 @@ void check_success(Bench& bench, const Job& job, const Outcome& got) {
   if (got.se_taken != job.entries.size()) bench.fail("not every element was taken");
   check_residuals(bench, job, packets);
 
-  // Error feedback: acc equals the decoded value sent plus the new residual
+  // Error feedback: acc equals the decoded value sent plus the new residual,
+  // and in LB the residual is acc minus the decoded value, rounded once
   if (bench.sent().size() != job.entries.size())
     bench.fail("consumer decoded " + std::to_string(bench.sent().size()) + " entries, expected " +
                std::to_string(job.entries.size()));
   for (const sel::Entry& e : job.entries) {
+    if (kLb) {
+      auto it = bench.sent().find(e.index);
+      uint32_t residual = bench.mem.read32(kResOut + 4 * e.index);
+      if (it == bench.sent().end() || sel::sub32(e.acc, static_cast<uint32_t>(it->second)) != residual) {
+        bench.fail("residual of element " + std::to_string(e.index) + " is not acc minus the value sent");
+        break;
+      }
+      continue;
+    }
     auto it = bench.sent().find(e.index);
     int64_t residual = static_cast<int32_t>(bench.mem.read32(kResOut + 4 * e.index));
     if (it == bench.sent().end() || it->second + residual != static_cast<int32_t>(e.acc)) {
@@ -616,7 +660,51 @@ void test_wide_delta_boundary(Bench& bench) {
   if (bench.ok()) run_and_check(bench, make_job(bench, entries, false, 64, 1u << 20));
 }
 
+uint32_t float_bits(double value) {
+  float f = static_cast<float>(value);
+  uint32_t bits;
+  std::memcpy(&bits, &f, sizeof bits);
+  return bits;
+}
+
+// LB scales at both clamps, at the exact 127 * 2^x0 boundary and on rounding halves.
+void scale_clamp_lb(Bench& bench) {
+  const uint32_t huge[] = {0x7F800000u, 0x7F7FFFFFu, 0x4B800000u, 0x4E800000u, 0x501502F9u};
+  const uint32_t tiny[] = {0x00000001u, 0x007FFFFFu, 0x00800000u, 0x2B8CBCCCu, 0x33FFFFFFu, 0x34000000u};
+  for (int n = 0; n < 4 && bench.ok(); n++) {
+    std::vector<sel::Entry> entries;
+    for (uint32_t i = 0; i < 300; i += bench.draw(1, 4)) {
+      uint32_t sign = bench.draw(0, 1) << 31;
+      uint32_t bits = (n < 2) ? huge[bench.draw(0, 4)] : tiny[bench.draw(0, 5)];
+      if (bench.draw(0, 3) == 0) bits = (n < 2) ? float_bits(bench.draw(1, 255)) : bench.draw(1, 0xFFFF);
+      entries.push_back({i, sign | bits, 0});
+    }
+    run_and_check(bench, make_job(bench, entries, n & 1, bench.draw(64, 300), 300));
+  }
+  // kmax of exactly 127 * 2^x0, then one unit in the last place above it
+  for (uint32_t above : {0u, 1u}) {
+    std::vector<sel::Entry> entries;
+    for (uint32_t i = 0; i < 120; i++) {
+      uint32_t exponent = 100 + (i % 50);
+      entries.push_back({i, (exponent << 23) | (0x7E0000u + above), 0});
+    }
+    if (bench.ok()) run_and_check(bench, make_job(bench, entries, false, 64, 120));
+  }
+  // Halves on the rounding boundary: with kmax 127 the scale is 1
+  std::vector<sel::Entry> halves;
+  for (uint32_t i = 0; i < 100; i++) {
+    double value = (static_cast<double>(i % 60) + 0.5) * (i & 1 ? -1 : 1);
+    halves.push_back({i, float_bits(value), 0});
+  }
+  halves.push_back({100, float_bits(127.0), 0});
+  if (bench.ok()) run_and_check(bench, make_job(bench, halves, false, 1024, 101));
+}
+
 void test_scale_clamp(Bench& bench) {
+  if (kLb) {
+    scale_clamp_lb(bench);
+    return;
+  }
   // Keys at and near 2^31 - 1 push the exponent to its limit of 15, where the clamp acts
   for (int n = 0; n < 4 && bench.ok(); n++) {
     std::vector<sel::Entry> entries;

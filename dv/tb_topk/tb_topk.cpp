@@ -18,6 +18,13 @@ namespace {
 
 constexpr uint32_t kOpSelectPack = 4;
 
+// The LB build of the bench defines TB_LB: binary32 acc and a 64-bit bus.
+#ifndef TB_LB
+#define TB_LB 0
+#endif
+constexpr bool kLb = TB_LB != 0;
+constexpr uint32_t kBusBytes = kLb ? 8 : tb::kBusBytes;
+
 // MEMORY MAP OF A JOB
 constexpr uint32_t kTableBase = 0x10000000;
 constexpr uint32_t kSnapBase = 0x18000000;
@@ -57,10 +64,10 @@ class Bench : public tb::UnitBench<Vtb_topk> {
   Bench(const std::string& name, uint64_t seed)
       : tb::UnitBench<Vtb_topk>(name, seed),
         rng(seed),
-        cur("cur", mem, rng, tb::kBusBytes),
-        snap("snap", mem, rng, tb::kBusBytes),
-        res("res", mem, rng, tb::kBusBytes),
-        rout("rout", mem, rng, tb::kBusBytes) {
+        cur("cur", mem, rng, kBusBytes),
+        snap("snap", mem, rng, kBusBytes),
+        res("res", mem, rng, kBusBytes),
+        rout("rout", mem, rng, kBusBytes) {
     auto hazard = [this](uint32_t addr, uint32_t bytes) { return rout.pending_overlap(addr, bytes); };
     cur.hazard = hazard;
     snap.hazard = hazard;
@@ -261,6 +268,13 @@ struct Shape {
   uint32_t pad = 0;  // extra bytes per row
 };
 
+// In LB a test value v becomes the binary32 pattern of sign and |v|, so its
+// key is |v| (capped at +inf) as in LQ, and no value turns into a NaN.
+uint32_t lb_pattern(int32_t v) {
+  uint32_t magnitude = v < 0 ? 0u - static_cast<uint32_t>(v) : static_cast<uint32_t>(v);
+  return (v < 0 ? 0x80000000u : 0u) | std::min<uint32_t>(magnitude, 0x7F800000u);
+}
+
 // Fills a table and snapshot with zeros and writes acc values straight into
 // residual-in, so a test sets every key it wants.
 Job make_job(Bench& bench, const Shape& shape, uint32_t first, const std::vector<int32_t>& acc, uint32_t k) {
@@ -281,6 +295,14 @@ Job make_job(Bench& bench, const Shape& shape, uint32_t first, const std::vector
   for (uint32_t i = 0; i < acc.size(); i++) {
     uint32_t flat = first + i;
     uint32_t offset = (flat / shape.dim) * job.tdesc[3] + 2 * (flat % shape.dim);
+    if (kLb) {
+      // Equal finite elements give sub(x, x) = +0, and add(+0, res) = res
+      uint16_t same = static_cast<uint16_t>(bench.draw(0, 0x7F7F) | (bench.draw(0, 1) << 15));
+      bench.mem.write16(kTableBase + offset, same);
+      bench.mem.write16(kSnapBase + offset, same);
+      bench.mem.write32(kResIn + 4 * i, lb_pattern(acc[i]));
+      continue;
+    }
     int32_t delta = 0;
     // Split some of acc into cur - snap to exercise the subtraction
     if (bench.draw(0, 1) && acc[i] > -20000 && acc[i] < 20000) delta = acc[i] / 2;
@@ -321,7 +343,7 @@ Job random_job(Bench& bench, uint32_t max_count, uint32_t k_max) {
 // CHECKS
 
 ldm::select::Result expect_of(const Bench& bench, const Job& job) {
-  return ldm::select::plan(bench.mem, job.desc, job.tdesc, 4096, false);
+  return ldm::select::plan(bench.mem, job.desc, job.tdesc, 4096, kLb);
 }
 
 // Read counts per region word, filled from the client requests.
@@ -355,7 +377,8 @@ void check_success(Bench& bench, const Job& job, const ldm::select::Result& want
   if (got.dfb.fail)
     bench.fail("dfb failed with code " + std::to_string(got.dfb.code) + " item " + std::to_string(got.dfb.item));
   if (got.topk.fail) bench.fail("topk failed with code " + std::to_string(got.topk.code));
-  if (got.dfb.extra != 0) bench.fail("dfb_nan is " + std::to_string(got.dfb.extra) + " in LQ");
+  if (got.dfb.extra != want.region.nan_count)
+    bench.fail("dfb_nan is " + std::to_string(got.dfb.extra) + ", expected " + std::to_string(want.region.nan_count));
   if (got.topk.extra != want.selection.passes)
     bench.fail("topk_passes " + std::to_string(got.topk.extra) + ", expected " +
                std::to_string(want.selection.passes) + " (" + ldm::select::describe(want.selection) + ")");

@@ -37,3 +37,26 @@ test-topk: topk-tb
 topk-trace:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TOPK_TB_DIR)/trace/Vtb_topk TOPK_TB_BIN=$(TOPK_TB_DIR)/trace/Vtb_topk \
 	  SIM_OPTS='$(SIM_OPTS) --trace'
+
+# LB BUILD
+# The same bench with binary32 lanes and a 64-bit bus. Its expected values
+# come from the model's LB arithmetic.
+TOPK_LB_DIR   := $(BUILD)/select_tb/topk_lb
+TOPK_LB_BIN   := $(TOPK_LB_DIR)/obj/Vtb_topk
+TOPK_LB_KNOWN := dv/tb_topk/known_issues_lb.txt
+TOPK_LB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+
+.PHONY: test-topk-lb topk-lb-tb
+
+$(TOPK_LB_BIN): dv/tb_topk/tb_topk.sv $(TOPK_TB_CPP) $(TOPK_TB_HDR) $(TOPK_LB_DEPS) $(LB_RTL_F) $(LB_CHECKERS_F)
+	@mkdir -p $(@D)
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_topk \
+	  -GELEM_FMT=1 -GBUS_BYTES=8 -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_topk/tb_topk.sv \
+	  $(abspath $(TOPK_TB_CPP)) -CFLAGS "$(TOPK_TB_FLAGS) -DTB_LB=1" -LDFLAGS -lz \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+topk-lb-tb: $(TOPK_LB_BIN)
+
+test-topk-lb: topk-lb-tb
+	$(PYTHON) dv/tb_topk/run_tests.py --known $(TOPK_LB_KNOWN) --logs $(TOPK_LB_DIR)/logs \
+	  --seeds $(TOPK_TB_SEEDS) $(if $(TOPK_TB_TESTS),--tests $(TOPK_TB_TESTS)) $(TOPK_LB_BIN)
