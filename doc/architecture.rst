@@ -21,10 +21,9 @@ Parameter       Meaning                  LQ        LB
 =============== ======================== ========= =========
 
 The core derives from ``ELEM_FMT`` the set of jobs the build runs, one bit
-per opcode, and passes it to the command processor. LB runs GATHER and FENCE
-for now, so the core leaves out the accumulator, the optimizer and the
-selection units (``g_train`` and ``g_select`` generate blocks) and ties their
-channels idle. The command processor ends the other jobs with UNSUPPORTED
+per opcode, and passes it to the command processor. LB runs GATHER,
+SELECT_PACK and FENCE for now, so the core leaves out the accumulator and the
+optimizer (the ``g_train`` generate block) and ties their channels idle. The command processor ends the other jobs with UNSUPPORTED
 after their table descriptor has been read.
 
 Shared constants sit in ``rtl/include``: ``ldm_defs.vh`` (opcodes, status

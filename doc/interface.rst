@@ -584,7 +584,7 @@ While the logic is in reset, ``S_AXIL_AWREADY``, ``S_AXIL_WREADY``,
 ``S_AXIL_ARREADY``, ``M_AXI_RREADY``, ``M_AXI_BREADY`` and ``S_AXIS_TREADY``
 are low, and so is every valid output.
 
-The LB build runs GATHER and FENCE. BACKWARD, UPDATE and SELECT_PACK are not
+The LB build runs GATHER, SELECT_PACK and FENCE. BACKWARD and UPDATE are not
 built in LB yet: they pass the control word's checks, have their table
 descriptor read and then end with UNSUPPORTED. No job takes gradients, so
 ``S_AXIS_TREADY`` stays low and STATUS.FLUSH stays zero.
