@@ -4,6 +4,7 @@ dv/checkers/ldm_axil_slv_chk.sv
 dv/checkers/ldm_axis_out_chk.sv
 dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_dfb_chk.sv
+dv/checkers/ldm_dfb_lane_f32_chk.sv
 dv/checkers/ldm_fp32_add_chk.sv
 dv/checkers/ldm_fp32_mul_chk.sv
 dv/checkers/ldm_gather_chk.sv
@@ -15,6 +16,7 @@ dv/checkers/ldm_opt_param_f32_chk.sv
 dv/checkers/ldm_opt_rsqrt_f32_chk.sv
 dv/checkers/ldm_opt_sumsq_f32_chk.sv
 dv/checkers/ldm_pkt_chk.sv
+dv/checkers/ldm_pkt_quant_bf16_chk.sv
 dv/checkers/ldm_pool_chk.sv
 dv/checkers/ldm_pool_lane_bf16_chk.sv
 dv/checkers/ldm_pool_vec_chk.sv
