@@ -349,6 +349,36 @@ words. ``ldm_upq`` keeps the slot address as a running sum, checks room
 against UPQ_CONS, advances UPQ_PROD after each packet's acknowledgements and
 writes the producer index at the end.
 
+In LB a beat of the 64-bit bus holds four row elements and two residual
+words, so the delta pass runs two key lanes and each row stream regroups a
+four-element word into two groups. The binary32 lane subtracts the widened
+snapshot element from the widened current element in one adder and adds the
+residual in a second, with the residual delayed to meet the difference. Its
+last stage clears the sign bit for the key, zeroes the key of a NaN and flags
+the NaN for the count. In the later passes the lane feeds -0 and +0 to the
+first adder, so the second one returns the residual-out word unchanged and
+every pass takes the same seven cycles.
+
+The LB quantizer takes the scale exponent from the packet's largest key by a
+compare on its fraction field and a clamp to -24 .. 15, and forms the FP16
+scale bits from that. Its first stage shifts the significand right by
+``150 + x - E`` (E the biased exponent field), rounds half to even, clamps
+to 127 and builds ``val * 2^x`` as a binary32 from the leading one of the
+7-bit magnitude, which is exact. A raw value goes through the shared bfloat16
+rounder instead. The residual comes from a shared binary32 adder as
+``sub(acc, sent)``, so it always uses the value that the packet carries. The
+serializer carries its slot records beside the quantizer for as many stages,
+and the scale exponent in them is six bits wide in LB and four in LQ.
+
+====================== ===== ======= ==========================================
+Module                 Build Latency Stages
+====================== ===== ======= ==========================================
+``ldm_dfb_lane_i16``   LQ    2       saturated sum, magnitude
+``ldm_dfb_lane_f32``   LB    7       difference (3), sum with residual (3), key
+``ldm_pkt_quant_i16``  LQ    3       shift and rounding bit, clamp, residual
+``ldm_pkt_quant_bf16`` LB    4       value and value sent, residual (3)
+====================== ===== ======= ==========================================
+
 LB bus adapters
 ---------------
 

@@ -224,7 +224,8 @@ Second review
        LQ (Loudi-EMB arithmetic, Quantization).
      - Packetizer bench dense payload with the scale clamped at 15 and acc at
        the int32 limits; top-level ``select_invariants`` and
-       ``rounds_short``. LB clamp at -24: not yet written.
+       ``rounds_short``. LB packetizer bench ``scale_clamp`` (``make
+       test-pkt-lb``) with scales clamped at -24 and 15.
    * - S4
      - An LB BACKWARD is aborted after the accelerator has stopped sending.
        The abort waited for the rest of the job's gradient packets and never
