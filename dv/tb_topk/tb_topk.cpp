@@ -591,6 +591,22 @@ void test_alternating_low_byte(Bench& bench) {
   alternating_case(bench, 3, true);
 }
 
+// Keys that differ only in their lowest bit, so the last pass decides on bit 0.
+void test_adjacent_keys(Bench& bench) {
+  for (uint32_t n : {8u, 64u, 999u}) {
+    for (uint32_t k : {1u, n / 2 - 1, n / 2, n / 2 + 1}) {
+      if (!bench.ok()) return;
+      uint32_t base = (bench.draw(0x10000, 0x7FFFFF) & ~1u) << bench.draw(0, 7);
+      std::vector<uint32_t> magnitude(n);
+      for (uint32_t i = 0; i < n; i++) magnitude[i] = base + ((i * 7 + 3) % 5 == 0 ? 1 : (i & 1));
+      Shape shape;
+      shape.dim = 16;
+      shape.rows = n / 16 + 2;
+      run_and_check(bench, make_job(bench, shape, bench.draw(0, 15), signed_values(bench, magnitude), k));
+    }
+  }
+}
+
 void test_k_zero(Bench& bench) {
   bench.strict_m_zero_reads = true;
   for (int n = 0; n < 3 && bench.ok(); n++) {
@@ -812,6 +828,7 @@ const std::vector<tb::Test<Bench>>& tests() {
       {"alternating_two_bins", test_alternating_two_bins},
       {"alternating_three_bins", test_alternating_three_bins},
       {"alternating_low_byte", test_alternating_low_byte},
+      {"adjacent_keys", test_adjacent_keys},
       {"k_zero", test_k_zero},
       {"k_above_nonzero", test_k_above_nonzero},
       {"single_element", test_single_element},
