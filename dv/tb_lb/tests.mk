@@ -12,8 +12,9 @@ LB_RTL      := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2
                $(wildcard $(INCLUDE)/*.vh)
 LB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_lb
 LB_DUMP     := $(LB_DIR)/pool
+LB_SELECT_DUMP := $(LB_DIR)/select
 
-.PHONY: test-lb bw-lb lb-build lb-trace
+.PHONY: test-lb bw-lb cost-lb rounds-lb lb-build lb-trace
 
 lb-build: $(LB_BIN)
 
@@ -24,21 +25,26 @@ $(LB_BIN): dv/tb_lb/tb_lb.sv $(LB_CPP) $(LB_HDR) $(LB_RTL_F) $(LB_CHECKERS_F) $(
 	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_lb/tb_lb.sv $(abspath $(LB_CPP)) \
 	  > $(LB_OBJ)/build.log 2>&1 || (tail -40 $(LB_OBJ)/build.log; exit 1)
 
-# Every test, or the ones named in LB_TESTS, then the NumPy check of every
-# pooled vector that the tests compared
+# Every test, or the ones named in LB_TESTS, then the NumPy checks of every
+# pooled vector and every SELECT_PACK job that the tests compared
 test-lb: $(LB_BIN) pydeps
-	@rm -rf $(LB_DUMP)
-	@mkdir -p $(LB_DUMP)
+	@rm -rf $(LB_DUMP) $(LB_SELECT_DUMP)
+	@mkdir -p $(LB_DUMP) $(LB_SELECT_DUMP)
 	@status=0; \
-	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) dv/tb_top/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
+	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) \
+	    dv/tb_top/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
 	    $(LB_PARALLEL) $(LB_TESTS) > $(LB_DIR)/results.txt 2>&1 || status=1; \
 	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $(LB_DIR)/results.txt; \
 	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/pool_check.py $(LB_DUMP) > $(LB_DIR)/pool_check.txt 2>&1; pstatus=$$?; \
 	  cat $(LB_DIR)/pool_check.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/select_check.py $(LB_SELECT_DUMP) > $(LB_DIR)/select_check.txt 2>&1; \
+	  sstatus=$$?; cat $(LB_DIR)/select_check.txt; \
 	  passed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\1/p' $(LB_DIR)/results.txt); \
 	  failed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\2/p' $(LB_DIR)/results.txt); \
 	  [ -n "$$passed" ] || { passed=0; failed=1; status=1; }; \
 	  if [ $$pstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
+	  if [ $$sstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
+	    if grep -q '^numpy_select ' $(LB_KNOWN); then echo "NumPy selection check failed (known issue)"; else status=1; fi; fi; \
 	  echo "$$passed passed, $$failed failed"; \
 	  exit $$status
 
@@ -50,6 +56,35 @@ bw-lb: $(LB_BIN)
 	    { echo "$$test: not measured (see $(LB_DIR)/logs/$$test.log)"; status=1; }; \
 	  tail -1 $(LB_DIR)/logs/$$test.log; \
 	done; exit $$status
+
+# Selection cost sweep, N from 1 to 2^20, each point in a process of its own,
+# JOBS at a time. test-lb runs the small points.
+COST_LB_POINTS := 1:1 8:2 64:8 1000:16 1000:1000 8192:2048 65536:16 65536:16384 1048576:16 1048576:16384
+cost-lb: $(LB_BIN)
+	@rm -rf $(LB_DIR)/logs/cost_lb && mkdir -p $(LB_DIR)/logs/cost_lb
+	@printf '%s\n' $(COST_LB_POINTS) | xargs -P $(JOBS) -I{} sh -c \
+	  'LDM_COST_POINTS=full LDM_COST_POINT={} $(LB_BIN) +test=select_lb_cost > $(LB_DIR)/logs/cost_lb/point_{}.log 2>&1'; \
+	  status=$$?; \
+	  for point in $(COST_LB_POINTS); do \
+	    log=$(LB_DIR)/logs/cost_lb/point_$$point.log; \
+	    grep -h '^LB SELECT_PACK cost: N' $$log || { echo "LB SELECT_PACK cost: point $$point not measured (see $$log)"; status=1; }; \
+	    grep -q '^LB SELECT_PACK cost: worst ratio' $$log || status=1; \
+	  done; \
+	  cat $(LB_DIR)/logs/cost_lb/point_*.log | awk '/^LB SELECT_PACK cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
+	    END { printf "LB SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
+	  exit $$status
+
+# The seeded LB round regression, 200 rounds of rounds_short_lb (LDM_ROUNDS
+# sets the count), with the NumPy check of every SELECT_PACK
+ROUNDS ?= 200
+rounds-lb: $(LB_BIN) pydeps
+	@rm -rf $(LB_DIR)/rounds_select && mkdir -p $(LB_DIR)/logs $(LB_DIR)/rounds_select
+	@LDM_ROUNDS=$(ROUNDS) LDM_SELECT_DUMP=$(abspath $(LB_DIR)/rounds_select) $(LB_BIN) +test=rounds_short_lb \
+	  > $(LB_DIR)/logs/rounds_lb.log 2>&1; status=$$?; \
+	  grep -h -E '^(round |[0-9]+ passed)' $(LB_DIR)/logs/rounds_lb.log; \
+	  tail -1 $(LB_DIR)/logs/rounds_lb.log; \
+	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/select_check.py $(LB_DIR)/rounds_select || status=1; \
+	  exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)
 lb-trace:

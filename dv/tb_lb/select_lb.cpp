@@ -1,0 +1,535 @@
+#include "select_lb.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <numeric>
+
+#include <unistd.h>
+
+namespace lbsel {
+
+// TABLE, REGION AND DESCRIPTOR
+SelectTable select_table(uint32_t number, uint32_t dim, uint32_t rows, uint32_t stride) {
+  SelectTable table;
+  table.number = number;
+  table.dim = dim;
+  table.rows = rows;
+  table.stride = stride ? stride : 2 * dim;
+  return table;
+}
+
+void write_select_table(Bench& bench, const SelectTable& table) {
+  uint32_t at = kTdescBase + table.number * ldm::kDescBytes;
+  for (uint32_t i = 0; i < 16; i++) bench.poke32(at + 4 * i, 0);
+  bench.poke32(at + 0, table.base);
+  bench.poke32(at + 4, table.rows);
+  bench.poke32(at + 8, table.dim);
+  bench.poke32(at + 12, table.stride);
+  bench.poke32(at + 16, table.snap);
+}
+
+void descriptor_words(const SelectJob& job, uint32_t words[16]) {
+  for (int i = 0; i < 16; i++) words[i] = 0;
+  words[0] = ldm::control_word(ldm::kOpSelectPack, job.table, job.irq, 0, job.raw);
+  words[2] = job.first;
+  words[3] = job.count;
+  words[4] = job.k;
+  words[5] = job.res_in;
+  words[6] = job.res_out;
+  words[7] = job.round;
+  words[8] = job.payload;
+}
+
+void write_select(Bench& bench, uint32_t index, const SelectJob& job) {
+  uint32_t words[16];
+  descriptor_words(job, words);
+  write_descriptor(bench, index, words);
+}
+
+uint32_t current_address(const SelectTable& table, const SelectJob& job, uint32_t i) {
+  uint32_t flat = job.first + i;
+  return table.base + (flat / table.dim) * table.stride + 2 * (flat % table.dim);
+}
+
+uint32_t snapshot_address(const SelectTable& table, const SelectJob& job, uint32_t i) {
+  uint32_t flat = job.first + i;
+  return table.snap + (flat / table.dim) * table.stride + 2 * (flat % table.dim);
+}
+
+void model_selects(Bench& bench) { bench.model.implemented_ops.insert(ldm::kOpSelectPack); }
+
+Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job, const Generator& generate) {
+  Inputs in;
+  in.cur.resize(job.count);
+  in.snap.resize(job.count);
+  in.res.resize(job.count);
+  for (uint32_t i = 0; i < job.count; i++) {
+    generate(i, in.cur[i], in.snap[i], in.res[i]);
+    bench.poke16(current_address(table, job, i), in.cur[i]);
+    bench.poke16(snapshot_address(table, job, i), in.snap[i]);
+    bench.poke32(job.res_in + 4 * i, in.res[i]);
+  }
+  return in;
+}
+
+uint32_t float_bits(float value) {
+  uint32_t bits;
+  std::memcpy(&bits, &value, sizeof bits);
+  return bits;
+}
+
+float bits_float(uint32_t bits) {
+  float value;
+  std::memcpy(&value, &bits, sizeof value);
+  return value;
+}
+
+void set_acc(std::mt19937& rng, uint32_t acc, uint16_t& cur, uint16_t& snap, uint32_t& res) {
+  // Any finite bfloat16 that is not a NaN or an infinity
+  uint16_t value = static_cast<uint16_t>(rng());
+  if (((value >> 7) & 0xFF) == 0xFF) value &= 0xBFFF;
+  cur = value;
+  snap = value;
+  res = acc;
+}
+
+namespace {
+
+// bfloat16 of moderate magnitude with a random sign
+uint16_t moderate_bf16(std::mt19937& rng, int low_exponent, int high_exponent) {
+  uint32_t exponent = static_cast<uint32_t>(127 + low_exponent + static_cast<int>(rng() % (high_exponent - low_exponent + 1)));
+  return static_cast<uint16_t>(((rng() & 1) << 15) | (exponent << 7) | (rng() & 0x7F));
+}
+
+uint32_t moderate_f32(std::mt19937& rng, int low_exponent, int high_exponent) {
+  uint32_t exponent = static_cast<uint32_t>(127 + low_exponent + static_cast<int>(rng() % (high_exponent - low_exponent + 1)));
+  return ((rng() & 1) << 31) | (exponent << 23) | (rng() & 0x7FFFFF);
+}
+
+}  // namespace
+
+Generator random_values(Bench& bench, Spread spread) {
+  std::mt19937* generator = &bench.rng;
+  return [generator, spread](uint32_t, uint16_t& cur, uint16_t& snap, uint32_t& res) {
+    std::mt19937& rng = *generator;
+    switch (spread) {
+      case Spread::kWide:
+        cur = moderate_bf16(rng, -8, 4);
+        snap = rng() % 4 ? moderate_bf16(rng, -8, 4) : cur;
+        res = rng() % 3 ? moderate_f32(rng, -20, 2) : 0;
+        break;
+      case Spread::kTies: {
+        static const uint32_t kValues[] = {0x3F000000, 0xBF000000, 0x3F800000, 0xBF800000, 0x00000000, 0x80000000,
+                                           0x40400000};
+        set_acc(rng, kValues[rng() % 7], cur, snap, res);
+        break;
+      }
+      case Spread::kSparse:
+        if (rng() % 10 == 0) {
+          cur = moderate_bf16(rng, -4, 4);
+          snap = moderate_bf16(rng, -4, 4);
+          res = moderate_f32(rng, -12, -4);
+        } else {
+          set_acc(rng, rng() % 2 ? 0x80000000u : 0, cur, snap, res);
+        }
+        break;
+      case Spread::kSpecial: {
+        static const uint32_t kValues[] = {0x7F800000, 0xFF800000, 0x7FC00000, 0xFFA00001, 0x00000001,
+                                           0x807FFFFF, 0x00400000, 0x7F7FFFFF, 0x80000000, 0x00000000};
+        uint32_t pick = rng() % 16;
+        if (pick < 10) {
+          set_acc(rng, kValues[pick], cur, snap, res);
+        } else {
+          cur = moderate_bf16(rng, -3, 3);
+          snap = moderate_bf16(rng, -3, 3);
+          res = moderate_f32(rng, -6, 0);
+        }
+        break;
+      }
+      case Spread::kTiny:
+        // Subnormal and smallest normal binary32 values
+        set_acc(rng, ((rng() & 1) << 31) | (rng() % 3 ? rng() % 0x800000 : 0x800000 + rng() % 0x800000), cur, snap,
+                res);
+        break;
+    }
+  };
+}
+
+// UPLOAD RING
+void configure_upload(Bench& bench, const UploadRing& ring) {
+  bench.reg_write(ldm::kRegUpqBase, ring.base);
+  bench.reg_write(ldm::kRegUpqSlot, ring.slot);
+  bench.reg_write(ldm::kRegUpqCount, ring.count_log2);
+  bench.reg_write(ldm::kRegUpqPaddr, ring.paddr);
+}
+
+void select_setup(Bench& bench, const UploadRing& ring) {
+  model_selects(bench);
+  bench.poke32(ring.paddr, kProdSentinel);
+  configure_upload(bench, ring);
+  standard_setup(bench, 4);
+}
+
+uint32_t slot_of(const UploadRing& ring, uint32_t number) {
+  return ring.base + (number & ((1u << ring.count_log2) - 1)) * ring.slot;
+}
+
+void Consumer::drain(Bench& bench, uint32_t prod) {
+  while (cons != (prod & 0xFFFF)) {
+    Consumed item;
+    item.number = cons;
+    uint32_t at = slot_of(ring, cons);
+    item.bytes.resize(ring.slot);
+    for (uint32_t n = 0; n < ring.slot; n++) item.bytes[n] = bench.memory.read8(at + n);
+    item.packet = ldm::unpack(item.bytes.data(), item.bytes.size());
+    if (item.packet.ok) item.bytes.resize(item.packet.total_bytes);
+    log.push_back(item);
+    cons = (cons + 1) & 0xFFFF;
+    bench.reg_write(ldm::kRegUpqCons, cons);
+  }
+}
+
+Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options) {
+  Run run;
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_select(bench, index, job);
+  size_t before = bench.status_count();
+  size_t logged = consumer.log.size();
+  run.prod_before = bench.model.regs.upq_prod;
+
+  // The producer index word must be acknowledged before the status block's
+  // address is sent. The earliest response follows its data by the write latency.
+  uint32_t paddr = bench.model.regs.upq_paddr;
+  uint32_t block = bench.model.entry_address(index) + ldm::kStatusOffset;
+  int64_t prod_beat = -1;
+  int64_t block_start = -1;
+  auto write_before = bench.write_hook;
+  auto request_before = bench.request_hook;
+  auto read_before = bench.read_hook;
+  bench.write_hook = [&, write_before](const axi::WriteBeat& beat) {
+    if (write_before) write_before(beat);
+    run.write_beats++;
+    if ((beat.addr & ~7u) == (paddr & ~7u) && ((beat.strb >> (paddr & 4)) & 0xF))
+      prod_beat = static_cast<int64_t>(beat.cycle);
+  };
+  bench.request_hook = [&, request_before](const axi::Request& request) {
+    if (request_before) request_before(request);
+    if (request.write && request.addr + 8u * (request.len + 1u) > block && request.addr < block + 16 && block_start < 0)
+      block_start = static_cast<int64_t>(request.cycle);
+  };
+  bench.read_hook = [&, read_before](const axi::ReadBeat& beat) {
+    if (read_before) read_before(beat);
+    run.read_beats++;
+  };
+  bench.doorbell(1);
+  run.start = bench.cycle();
+  run.read_beats = 0;
+  run.write_beats = 0;
+  while (bench.status_count() <= before) {
+    if (bench.cycle() - run.start > options.max_cycles)
+      throw TestAbort("watchdog: SELECT_PACK status block not written within " + std::to_string(options.max_cycles) +
+                      " cycles");
+    if (options.during) options.during(run);
+    if (options.consume)
+      consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
+    else
+      bench.tick(16);
+  }
+  bench.write_hook = write_before;
+  bench.request_hook = request_before;
+  bench.read_hook = read_before;
+  run.end = bench.status_writes()[before].cycle;
+  uint32_t code = bench.status_writes()[before].words[3] & 0xFF;
+  bool checked = code != ldm::kBadField && code != ldm::kBadTable && code != ldm::kIndexRange &&
+                 code != ldm::kBadOpcode && code != ldm::kUnsupported && code != ldm::kReadError;
+  int64_t latency = bench.axi.timing.write_latency;
+  if (checked)
+    bench.check(prod_beat >= 0 && block_start >= 0 && prod_beat + latency <= block_start,
+                "producer index word written at cycle %" PRId64 ", status block address at %" PRId64, prod_beat,
+                block_start);
+  else if (code != ldm::kReadError)
+    bench.check(prod_beat < 0, "a job that failed its checks wrote the producer index word");
+  for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before].words[i];
+  bench.wait_jobs(before + 1, options.max_cycles);
+  run.prod_after = bench.reg_read(ldm::kRegUpqProd);
+  bench.check(run.prod_after == bench.model.regs.upq_prod, "UPQ_PROD %u, expected %u", run.prod_after,
+              bench.model.regs.upq_prod);
+  consumer.drain(bench, run.prod_after);
+  for (size_t n = logged; n < consumer.log.size(); n++)
+    if (((consumer.log[n].number - run.prod_before) & 0xFFFF) < ((run.prod_after - run.prod_before) & 0xFFFF))
+      run.packets.push_back(consumer.log[n]);
+  return run;
+}
+
+// EXPECTATION
+// Computed with the host's binary32 arithmetic, apart from the model's helpers.
+namespace {
+
+uint32_t host_acc(uint16_t cur, uint16_t snap, uint32_t res) {
+  volatile float a = bits_float(uint32_t(cur) << 16);
+  volatile float b = bits_float(uint32_t(snap) << 16);
+  volatile float delta = a - b;
+  volatile float sum = delta + bits_float(res);
+  return std::isnan(sum) ? 0x7FC00000u : float_bits(sum);
+}
+
+bool nan_bits(uint32_t bits) { return (bits & 0x7FFFFFFFu) > 0x7F800000u; }
+
+uint32_t leb_bytes(uint32_t value) { return value < (1u << 7) ? 1 : value < (1u << 14) ? 2 : 3; }
+
+}  // namespace
+
+Expected expect_from(const Inputs& in, uint32_t k) {
+  Expected e;
+  uint32_t n = static_cast<uint32_t>(in.cur.size());
+  e.acc.resize(n);
+  e.key.resize(n);
+  for (uint32_t i = 0; i < n; i++) {
+    e.acc[i] = host_acc(in.cur[i], in.snap[i], in.res[i]);
+    bool nan = nan_bits(e.acc[i]);
+    e.nan_count += nan;
+    e.key[i] = nan ? 0 : e.acc[i] & 0x7FFFFFFFu;
+    e.nonzero += e.key[i] != 0;
+  }
+  e.m = std::min(k, e.nonzero);
+  std::vector<uint32_t> order(n);
+  std::iota(order.begin(), order.end(), 0u);
+  std::stable_sort(order.begin(), order.end(), [&](uint32_t a, uint32_t b) { return e.key[a] > e.key[b]; });
+  e.selected.assign(order.begin(), order.begin() + e.m);
+  std::sort(e.selected.begin(), e.selected.end());
+  return e;
+}
+
+sel::Result plan_of(Bench& bench, const SelectTable& table, const SelectJob& job, const Expected& expected) {
+  uint32_t words[16];
+  descriptor_words(job, words);
+  uint32_t tdesc[16];
+  for (int i = 0; i < 16; i++)
+    tdesc[i] = bench.model.mem.read32(kTdescBase + table.number * ldm::kDescBytes + 4 * static_cast<uint32_t>(i));
+  sel::Result plan = sel::plan(bench.model.mem, words, tdesc, bench.model.regs.upq_slot, true);
+  if (plan.code != sel::kOk) return plan;
+  bench.check(plan.region.acc == expected.acc, "model acc differs from the host's binary32 arithmetic");
+  bench.check(plan.region.nan_count == expected.nan_count, "model NaN count %u, expected %u", plan.region.nan_count,
+              expected.nan_count);
+  bench.check(plan.selection.indices == expected.selected,
+              "model selection (%zu elements) differs from the stable sort (%zu)", plan.selection.indices.size(),
+              expected.selected.size());
+  bench.check(plan.selection.m == expected.m, "model m %u, expected %u", plan.selection.m, expected.m);
+  bench.check(plan.selection.passes >= 1 && plan.selection.passes <= 4, "model used %u passes",
+              plan.selection.passes);
+  return plan;
+}
+
+// CHECKS
+void check_packets(Bench& bench, const SelectJob& job, const Expected& expected, const Run& run,
+                   const sel::Result* plan) {
+  std::vector<uint32_t> sent_index;
+  std::vector<uint32_t> sent_value(expected.acc.size(), 0);
+  std::vector<bool> is_sent(expected.acc.size(), false);
+  for (size_t n = 0; n < run.packets.size(); n++) {
+    const Consumed& item = run.packets[n];
+    const ldm::UnpackedPacket& packet = item.packet;
+    bench.check(packet.ok, "packet %zu (ring %u): %s", n, item.number, packet.error.c_str());
+    if (!packet.ok) continue;
+    bench.check(packet.table == job.table, "packet %zu: TABLE %u, expected %u", n, packet.table, job.table);
+    uint32_t format = (job.raw ? 1u : 0u) | 2u;
+    bench.check(packet.format == format, "packet %zu: FORMAT 0x%02x, expected 0x%02x", n, packet.format, format);
+    bench.check(packet.round == job.round, "packet %zu: ROUND 0x%08x, expected 0x%08x", n, packet.round, job.round);
+    bench.check(packet.region == job.first, "packet %zu: REGION %u, expected %u", n, packet.region, job.first);
+    bench.check(packet.seq == n, "packet %zu: SEQ %u", n, packet.seq);
+    bench.check(packet.length <= job.payload, "packet %zu: LENGTH %u above PAYLOAD %u", n, packet.length,
+                job.payload);
+    if (plan && n < plan->packets.size())
+      bench.check(item.bytes == plan->packets[n].bytes, "packet %zu: bytes differ from the model", n);
+
+    // INT8 scale from the packet's own entries, by the definition of x0
+    uint32_t kmax = 0;
+    for (const ldm::UnpackedEntry& entry : packet.entries)
+      if (entry.index < expected.key.size()) kmax = std::max(kmax, expected.key[entry.index]);
+    if (!job.raw && kmax) {
+      double magnitude = static_cast<double>(bits_float(kmax));
+      int32_t x = -24;
+      while (x < 15 && magnitude > std::ldexp(127.0, x)) x++;
+      bench.check(packet.exponent == x, "packet %zu: scale 2^%d, expected 2^%d for max 0x%08x", n, packet.exponent, x,
+                  kmax);
+    }
+
+    for (const ldm::UnpackedEntry& entry : packet.entries) {
+      if (entry.index >= expected.acc.size()) {
+        bench.fail("packet %zu: region index %u past N", n, entry.index);
+        continue;
+      }
+      sent_index.push_back(entry.index);
+      is_sent[entry.index] = true;
+      sent_value[entry.index] = ldm::dequantize_lb(packet, entry);
+    }
+  }
+
+  // Packet close rule, from the decoded entries
+  uint32_t value_bytes = job.raw ? 2 : 1;
+  for (size_t n = 0; n + 1 < run.packets.size(); n++) {
+    const ldm::UnpackedPacket& packet = run.packets[n].packet;
+    const ldm::UnpackedPacket& next = run.packets[n + 1].packet;
+    if (!packet.ok || !next.ok || packet.entries.empty() || next.entries.empty()) continue;
+    uint32_t delta = next.entries[0].index - packet.entries.back().index;
+    bench.check(packet.length + leb_bytes(delta) + value_bytes > job.payload,
+                "packet %zu closed at %u bytes although its next entry (%u bytes) fits in %u", n, packet.length,
+                leb_bytes(delta) + value_bytes, job.payload);
+  }
+
+  // SELECTION
+  bench.check(sent_index == expected.selected, "%zu elements sent, expected %zu (stable sort of the keys)",
+              sent_index.size(), expected.selected.size());
+  bench.check(sent_index.size() == expected.m, "%zu elements sent, expected min(k, nonzero) = %u", sent_index.size(),
+              expected.m);
+  uint32_t least_sent = UINT32_MAX;
+  uint32_t most_kept = 0;
+  for (uint32_t i = 0; i < expected.key.size(); i++) {
+    if (is_sent[i])
+      least_sent = std::min(least_sent, expected.key[i]);
+    else
+      most_kept = std::max(most_kept, expected.key[i]);
+  }
+  if (!sent_index.empty())
+    bench.check(least_sent >= most_kept, "a withheld key 0x%08x is above a sent key 0x%08x", most_kept, least_sent);
+  for (uint32_t i : sent_index)
+    bench.check(expected.key[i] != 0, "element %u sent with a zero key (acc 0x%08x)", i, expected.acc[i]);
+
+  // ERROR FEEDBACK on the design's residual-out: acc minus the sent value,
+  // or acc itself for an element not sent
+  uint32_t broken = 0;
+  for (uint32_t i = 0; i < expected.acc.size(); i++) {
+    uint32_t res_out = bench.memory.read32(job.res_out + 4 * i);
+    uint32_t want = is_sent[i] ? sel::sub32(expected.acc[i], sent_value[i]) : expected.acc[i];
+    if (res_out != want && broken++ < 4)
+      bench.fail("element %u: residual-out 0x%08x, acc 0x%08x minus sent 0x%08x is 0x%08x", i, res_out,
+                 expected.acc[i], sent_value[i], want);
+  }
+  if (broken > 4) bench.fail("error feedback broken on %u elements in all", broken);
+}
+
+void check_success(Bench& bench, const SelectJob& job, const Expected& expected, const Run& run,
+                   const sel::Result& plan) {
+  uint32_t packets = static_cast<uint32_t>(plan.packets.size());
+  bench.check(run.code() == ldm::kOk, "SELECT_PACK status 0x%08x, expected OK", run.status[3]);
+  bench.check(run.status[0] == 0, "ITEM %u, expected 0", run.status[0]);
+  bench.check(run.status[1] == packets, "COUNT %u, expected %u packets", run.status[1], packets);
+  bench.check(run.status[2] == plan.word14(), "word 14 0x%08x, expected 0x%08x", run.status[2], plan.word14());
+  bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count, "word 14 counts %u NaN elements, expected %u",
+              run.status[2] & 0x1FFFFF, expected.nan_count);
+  bench.check(run.passes() >= 1 && run.passes() <= 4, "word 14 reports %u histogram passes", run.passes());
+  bench.check(run.prod_after == ((run.prod_before + packets) & 0xFFFF), "UPQ_PROD %u after the job, expected %u",
+              run.prod_after, (run.prod_before + packets) & 0xFFFF);
+  uint32_t word = bench.memory.read32(bench.model.regs.upq_paddr);
+  bench.check(word == run.prod_after, "published producer word 0x%08x, expected %u", word, run.prod_after);
+  bench.check(run.packets.size() == packets, "%zu packets read from the ring, expected %u", run.packets.size(),
+              packets);
+
+  uint32_t differ = 0;
+  for (uint32_t i = 0; i < job.count; i++) {
+    uint32_t seen = bench.memory.read32(job.res_out + 4 * i);
+    uint32_t want = bench.model.mem.read32(job.res_out + 4 * i);
+    if (seen != want && differ++ < 4) bench.fail("residual-out[%u] 0x%08x, model 0x%08x", i, seen, want);
+  }
+  if (differ > 4) bench.fail("residual-out differs from the model in %u words in all", differ);
+  check_packets(bench, job, expected, run, &plan);
+}
+
+Run run_and_check(Bench& bench, Consumer& consumer, const SelectTable& table, const SelectJob& job,
+                  const Inputs& in, const RunOptions& options) {
+  Expected expected = expect_from(in, job.k);
+  sel::Result plan = plan_of(bench, table, job, expected);
+  Run run = run_select(bench, consumer, job, options);
+  check_success(bench, job, expected, run, plan);
+  // A failed job halts the ring, so the test cannot go on.
+  if (run.code() != ldm::kOk) throw TestAbort("SELECT_PACK expected to pass ended with status " + std::to_string(run.code()));
+  dump_job(bench, job, in, run);
+  bench.note("N %u k %u: m %u, %zu packets, passes %u, %" PRIu64 " cycles", job.count, job.k, expected.m,
+             plan.packets.size(), plan.selection.passes, run.cycles());
+  return run;
+}
+
+void expect_failed(Bench& bench, const Run& run, uint32_t code, uint32_t tag_high) {
+  bench.check(run.code() == code, "status 0x%08x, expected code 0x%02x", run.status[3], code);
+  bench.tick(4);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusHalted) != 0, "STATUS 0x%08x: HALTED not set after a failed job", status);
+  bench.check(bench.irq_error(), "irq_error low after a failed job");
+  uint32_t tag = bench.reg_read(ldm::kRegErrTag);
+  bench.check((tag >> 24) == tag_high, "ERR_TAG 0x%08x, expected bits [31:24] 0x%02x", tag, tag_high);
+  bench.check((tag & 0xFFFFFF) == run.status[0], "ERR_TAG 0x%08x does not carry ITEM %u", tag, run.status[0]);
+  bench.check(run.status[2] == 0, "word 14 0x%08x of a failed job, expected zero", run.status[2]);
+  bench.check_error_registers();
+}
+
+void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
+  for (uint32_t i = 0; i < job.count; i++) {
+    uint32_t seen = bench.memory.read32(job.res_in + 4 * i);
+    if (seen != in.res[i]) {
+      bench.fail("residual-in[%u] 0x%08x after a failed job, expected 0x%08x", i, seen, in.res[i]);
+      return;
+    }
+  }
+}
+
+void clear_and_resume(Bench& bench) {
+  bench.clear_errors();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.resume();
+}
+
+void compare_by_seq(Bench& bench, const Run& failed, const Run& rerun) {
+  for (const Consumed& item : failed.packets) {
+    if (!item.packet.ok) {
+      bench.fail("packet %u of the failed run: %s", item.number, item.packet.error.c_str());
+      continue;
+    }
+    bool found = false;
+    for (const Consumed& again : rerun.packets) {
+      if (!again.packet.ok || again.packet.seq != item.packet.seq) continue;
+      found = true;
+      bench.check(again.bytes == item.bytes, "packet SEQ %u differs between the failed run and the rerun",
+                  item.packet.seq);
+    }
+    bench.check(found, "packet SEQ %u of the failed run is missing from the rerun", item.packet.seq);
+  }
+}
+
+// NUMPY DUMP
+void dump_job(Bench& bench, const SelectJob& job, const Inputs& in, const Run& run) {
+  static FILE* file = nullptr;
+  static bool opened = false;
+  const char* folder = std::getenv("LDM_SELECT_DUMP");
+  if (!folder) return;
+  if (!opened) {
+    opened = true;
+    std::string path = std::string(folder) + "/select_" + std::to_string(::getpid()) + ".txt";
+    file = std::fopen(path.c_str(), "w");
+    if (!file) bench.fail("cannot write the selection dump %s", path.c_str());
+  }
+  if (!file) return;
+  std::fprintf(file, "job %u %u %u %u %u %u %u\n", job.table, job.raw ? 1 : 0, job.first, job.count, job.k,
+               job.payload, job.round);
+  std::fprintf(file, "cur");
+  for (uint16_t value : in.cur) std::fprintf(file, " %04x", value);
+  std::fprintf(file, "\nsnap");
+  for (uint16_t value : in.snap) std::fprintf(file, " %04x", value);
+  std::fprintf(file, "\nres");
+  for (uint32_t value : in.res) std::fprintf(file, " %08x", value);
+  std::fprintf(file, "\nout");
+  for (uint32_t i = 0; i < job.count; i++) std::fprintf(file, " %08x", bench.memory.read32(job.res_out + 4 * i));
+  std::fprintf(file, "\n");
+  for (const Consumed& item : run.packets) {
+    std::fprintf(file, "packet ");
+    for (uint8_t byte : item.bytes) std::fprintf(file, "%02x", byte);
+    std::fprintf(file, "\n");
+  }
+  std::fprintf(file, "end\n");
+  std::fflush(file);
+}
+
+}  // namespace lbsel

@@ -1,0 +1,187 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+#include "select_lb.h"
+
+using namespace lbsel;
+
+namespace {
+
+constexpr uint32_t kResidualSpan = 0x00040000;  // two arrays per table
+constexpr uint32_t kSnapSpan = 0x00040000;
+constexpr uint32_t kUploadSlot = 1048;
+constexpr uint32_t kUploadLog2 = 6;
+
+// A table with its snapshot, its fixed SELECT_PACK region and its two
+// residual arrays
+struct RoundTable {
+  Table table;
+  uint32_t snap = 0;
+  uint32_t first = 0;
+  uint32_t count = 0;
+  uint32_t res_in = 0;
+  uint32_t res_out = 0;
+};
+
+uint32_t pick(std::mt19937& rng, std::initializer_list<uint32_t> values) {
+  return *(values.begin() + rng() % values.size());
+}
+
+RoundTable round_table(Bench& bench, uint32_t number) {
+  std::mt19937& rng = bench.rng;
+  RoundTable round;
+  uint32_t dim = pick(rng, {8, 12, 16, 24, 32, 40, 64, 100, 128});
+  uint32_t rows = 64 + rng() % 500;
+  uint32_t pad = rng() % 3 == 0 ? 2 * (1 + rng() % 8) : 0;
+  round.table = make_table(number, dim, rows, rng() % 2 ? 2 : 0, 2 * dim + pad);
+  write_table(bench, round.table);
+  fill_random(bench, round.table);
+
+  // Snapshot: most elements equal to the row, the rest drawn afresh
+  round.snap = kSnapBase + number * kSnapSpan + (rng() % 2 ? 2 : 0);
+  bench.poke32(kTdescBase + number * ldm::kDescBytes + 16, round.snap);
+  for (uint32_t r = 0; r < rows; r++)
+    for (uint32_t e = 0; e < dim; e++) {
+      uint32_t offset = r * round.table.stride + 2 * e;
+      uint16_t value = bench.memory.read16(round.table.base + offset);
+      bench.poke16(round.snap + offset, rng() % 4 ? value : random_bf16(bench));
+    }
+
+  uint32_t elements = rows * dim;
+  round.count = std::min<uint32_t>(elements, 64 + rng() % 2000);
+  round.first = rng() % (elements - round.count + 1);
+  round.res_in = kResInBase + number * kResidualSpan;
+  round.res_out = round.res_in + kResidualSpan / 2;
+  for (uint32_t i = 0; i < round.count; i++)
+    bench.poke32(round.res_in + 4 * i, rng() % 3 ? float_bits(static_cast<float>(static_cast<int>(rng() % 2001) - 1000) / 4096.0f) : 0);
+  return round;
+}
+
+// The region's inputs as the design's memory holds them
+Inputs region_inputs(Bench& bench, const RoundTable& round) {
+  Inputs in;
+  SelectTable shape = select_table(round.table.number, round.table.dim, round.table.rows, round.table.stride);
+  shape.base = round.table.base;
+  shape.snap = round.snap;
+  SelectJob job;
+  job.first = round.first;
+  job.count = round.count;
+  for (uint32_t i = 0; i < round.count; i++) {
+    in.cur.push_back(bench.memory.read16(current_address(shape, job, i)));
+    in.snap.push_back(bench.memory.read16(snapshot_address(shape, job, i)));
+    in.res.push_back(bench.memory.read32(round.res_in + 4 * i));
+  }
+  return in;
+}
+
+}  // namespace
+
+// ROUNDS OF GATHER AND SELECT_PACK
+// LDM_ROUNDS sets the number of rounds (make rounds-lb runs 200).
+LDM_TEST(rounds_short_lb, 711) {
+  uint32_t rounds = 4;
+  if (const char* text = std::getenv("LDM_ROUNDS")) rounds = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
+  std::mt19937& rng = bench.rng;
+  bench.set_cycle_limit(UINT64_MAX);
+  UploadRing ring;
+  ring.slot = kUploadSlot;
+  ring.count_log2 = kUploadLog2;
+  select_setup(bench, ring);
+  Consumer consumer{ring};
+
+  std::vector<RoundTable> tables;
+  uint32_t table_count = 1 + rng() % 8;
+  for (uint32_t n = 0; n < table_count; n++) tables.push_back(round_table(bench, n));
+
+  uint32_t passed = 0;
+  uint32_t failed = 0;
+  for (uint32_t r = 0; r < rounds; r++) {
+    int errors_before = bench.errors();
+    RoundTable& round = tables[rng() % tables.size()];
+    const Table& table = round.table;
+    busy_system(bench, 2 + static_cast<int>(rng() % 40));
+    bench.sink.stall_percent = static_cast<int>(rng() % 50);
+    bench.reads.clear();
+    bench.requests.clear();
+
+    // Bag list, with a few hot rows now and then to force repeats
+    Gather gather = gather_slot(0);
+    gather.table = table.number;
+    gather.pool = rng() % 3;
+    uint32_t bags = 1 + rng() % 12;
+    uint32_t hot = rng() % 3 == 0 ? 1 + rng() % 8 : table.rows;
+    random_bags(bench, gather, bags, 1, rng() % 4 == 0 ? 32 : 12, hot, 10);
+    write_lists(bench, gather);
+
+    // SELECT_PACK of the table's region
+    SelectJob select;
+    select.table = table.number;
+    select.raw = rng() % 2;
+    select.first = round.first;
+    select.count = round.count;
+    select.k = std::min<uint32_t>(rng() % 5 == 0 ? round.count + rng() % 100 : rng() % (round.count / 2 + 1), 16384);
+    select.res_in = round.res_in;
+    select.res_out = round.res_out;
+    select.round = 0x100 + r;
+    select.payload = 64 + rng() % 961;
+
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_gather(bench, index, gather);
+    write_select(bench, index + 1, select);
+    const uint32_t jobs = 2;
+    size_t before = bench.status_count();
+    size_t logged = consumer.log.size();
+    uint32_t prod_before = bench.model.regs.upq_prod;
+    bench.doorbell(jobs);
+    uint64_t start = bench.cycle();
+    while (bench.status_count() < before + jobs) {
+      if (bench.cycle() - start > 3000000) throw TestAbort("watchdog: round " + std::to_string(r) + " did not end");
+      bench.tick(64);
+      consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
+    }
+    bench.wait_jobs(before + jobs);
+    consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
+    for (size_t n = 0; n < jobs; n++) {
+      uint32_t status = bench.status_writes()[before + n].words[3];
+      bench.check((status & 0xFF) == ldm::kOk, "round %u job %zu: status 0x%08x", r, n, status);
+    }
+    bench.drain_stream(400);
+    bench.check_stream(false);
+
+    // Packets and residuals against the stable sort, images against the model
+    Run run;
+    for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before + jobs - 1].words[i];
+    run.prod_before = prod_before;
+    run.prod_after = bench.model.regs.upq_prod;
+    for (size_t n = logged; n < consumer.log.size(); n++) run.packets.push_back(consumer.log[n]);
+    Inputs in = region_inputs(bench, round);
+    Expected expected = expect_from(in, select.k);
+    check_packets(bench, select, expected, run, nullptr);
+    bench.check(run.packets.size() == run.status[1], "round %u: %zu packets read, COUNT %u", r, run.packets.size(),
+                run.status[1]);
+    bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count, "round %u: word 14 0x%08x, expected %u NaN elements",
+                r, run.status[2], expected.nan_count);
+    dump_job(bench, select, in, run);
+    std::vector<std::string> messages;
+    bench.model.compare(bench.memory, messages, 8);
+    for (const std::string& message : messages) bench.fail("round %u: %s", r, message.c_str());
+    bench.reg_expect(ldm::kRegUpqProd, bench.model.regs.upq_prod, "UPQ_PROD");
+    bench.reg_expect(ldm::kRegStatus, bench.model.status_idle(false), "STATUS");
+    bench.reg_expect(ldm::kRegIrqStatus, bench.model.regs.irq_status, "IRQ_STATUS");
+    bench.check(bench.irq_done(), "round %u: irq_done low", r);
+    bench.check(!bench.irq_error(), "round %u: irq_error high", r);
+    bench.reg_write(ldm::kRegIrqStatus, 3);
+    std::swap(round.res_in, round.res_out);
+
+    bool ok = bench.errors() == errors_before;
+    ok ? passed++ : failed++;
+    std::printf("round %u: table %u dim %u pool %u bags %u lookups %zu k %u N %u payload %u %s: %s\n", r,
+                table.number, table.dim, gather.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
+                select.raw ? "raw" : "int8", ok ? "pass" : "FAIL");
+    std::fflush(stdout);
+    if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted)) throw TestAbort("round " + std::to_string(r) + " halted the ring");
+  }
+  std::printf("%u passed, %u failed\n", passed, failed);
+  bench.finish();
+}

@@ -1,0 +1,831 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <numeric>
+
+#include "select_lb.h"
+
+using namespace lbsel;
+
+namespace {
+
+// Reads of the region's inputs whose beats came after the given cycle.
+size_t region_reads(Bench& bench, const SelectTable& table, const SelectJob& job, uint64_t since) {
+  return bench.reads_in(table.base, table.base + table.rows * table.stride, since) +
+         bench.reads_in(table.snap, table.snap + table.rows * table.stride, since) +
+         bench.reads_in(job.res_in, job.res_in + 4 * job.count, since) +
+         bench.reads_in(job.res_out, job.res_out + 4 * job.count, since);
+}
+
+// A region of N elements in a table of the given dim, with room to spare.
+SelectTable table_for(uint32_t number, uint32_t dim, uint32_t first, uint32_t count, uint32_t pad = 0) {
+  uint32_t rows = (first + count + dim - 1) / dim + 1;
+  return select_table(number, dim, rows, 2 * dim + pad);
+}
+
+}  // namespace
+
+// BASIC JOBS AT DIM 8 AND 128
+LDM_TEST(select_lb_basic, 601) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  Consumer consumer{ring};
+  SelectTable narrow = select_table(2, 8, 4);
+  write_select_table(bench, narrow);
+
+  SelectJob job;
+  job.table = 2;
+  job.first = 8;
+  job.count = 8;
+  job.k = 2;
+  job.round = 0x00010007;
+  const float accs[8] = {0.5f, -300.0f, 12.25f, 7000.0f, -6999.0f, 0.0f, 1.0f, -2.0f};
+  Inputs in = fill_region(bench, narrow, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, float_bits(accs[i]), c, s, r);
+  });
+  run_and_check(bench, consumer, narrow, job, in);
+
+  // Raw bfloat16 values
+  SelectJob raw = job;
+  raw.raw = true;
+  raw.res_out = kResOutBase + 0x1000;
+  raw.round = 0x00010008;
+  raw.k = 3;
+  run_and_check(bench, consumer, narrow, raw, in);
+
+  // Dim 128, rows with a padded stride and a region across rows
+  SelectTable wide = select_table(5, 128, 8, 264);
+  write_select_table(bench, wide);
+  SelectJob across = job;
+  across.table = 5;
+  across.first = 100;
+  across.count = 600;
+  across.k = 40;
+  across.res_in = kResInBase + 0x2000;
+  across.res_out = kResOutBase + 0x2000;
+  Inputs wide_in = fill_region(bench, wide, across, random_values(bench, Spread::kWide));
+  run_and_check(bench, consumer, wide, across, wide_in);
+  across.raw = true;
+  across.res_out = kResOutBase + 0x4000;
+  run_and_check(bench, consumer, wide, across, wide_in);
+  bench.finish();
+}
+
+// ALL MAGNITUDES EQUAL
+LDM_TEST(select_lb_equal, 602) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  busy_system(bench, 8);
+  Consumer consumer{ring};
+  SelectTable table = select_table(0, 16, 64);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.count = 8;
+  job.k = 2;
+  Inputs eight = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, i % 2 ? 0xC2C80000u : 0x42C80000u, c, s, r);  // -100, 100
+  });
+  Run run = run_and_check(bench, consumer, table, job, eight);
+  bench.check(run.passes() == 4, "N 8, all equal: %u passes, expected 4", run.passes());
+
+  SelectJob large = job;
+  large.first = 100;
+  large.count = 300;
+  large.k = 100;
+  large.res_in = kResInBase + 0x1000;
+  large.res_out = kResOutBase + 0x1000;
+  Inputs many = fill_region(bench, table, large, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, i % 3 ? 0x3DCCCCCDu : 0xBDCCCCCDu, c, s, r);  // 0.1 and -0.1
+  });
+  run = run_and_check(bench, consumer, table, large, many);
+  bench.check(run.passes() == 4, "N 300, all equal: %u passes, expected 4", run.passes());
+
+  // The whole boundary bin taken in the first pass
+  large.k = 300;
+  large.res_out = kResOutBase + 0x2000;
+  large.raw = true;
+  run = run_and_check(bench, consumer, table, large, many);
+  bench.check(run.passes() == 1, "N 300, all taken: %u passes, expected 1", run.passes());
+  bench.finish();
+}
+
+// K OF ZERO
+LDM_TEST(select_lb_k0, 603) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  busy_system(bench, 6);
+  Consumer consumer{ring};
+  SelectTable table = select_table(1, 24, 40, 52);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.table = 1;
+  job.first = 5;
+  job.count = 200;
+  job.k = 0;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  uint64_t since = bench.cycle();
+  Run run = run_and_check(bench, consumer, table, job, in);
+  bench.check(run.status[1] == 0 && run.packets.empty(), "k 0 sent %u packets", run.status[1]);
+  bench.check(run.passes() == 1, "k 0: %u passes, expected 1", run.passes());
+  size_t out_reads = bench.reads_in(job.res_out, job.res_out + 4 * job.count, since);
+  bench.check(out_reads == 0, "k 0 read residual-out %zu times", out_reads);
+
+  // An all-zero region with k zero
+  SelectJob zero = job;
+  zero.first = 400;
+  zero.count = 50;
+  zero.res_in = kResInBase + 0x1000;
+  zero.res_out = kResOutBase + 0x1000;
+  Inputs none = fill_region(bench, table, zero, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, i % 2 ? 0x80000000u : 0, c, s, r);
+  });
+  run_and_check(bench, consumer, table, zero, none);
+  bench.finish();
+}
+
+// K ABOVE THE NONZERO COUNT
+LDM_TEST(select_lb_k_above, 604) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  busy_system(bench, 6);
+  Consumer consumer{ring};
+  SelectTable table = select_table(3, 32, 40);
+  write_select_table(bench, table);
+
+  // 37 non-zero elements among 500
+  SelectJob job;
+  job.table = 3;
+  job.first = 33;
+  job.count = 500;
+  job.k = 100;
+  std::vector<uint32_t> positions(job.count);
+  std::iota(positions.begin(), positions.end(), 0u);
+  std::shuffle(positions.begin(), positions.end(), bench.rng);
+  std::vector<bool> live(job.count, false);
+  for (uint32_t n = 0; n < 37; n++) live[positions[n]] = true;
+  Generator sparse = random_values(bench, Spread::kWide);
+  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    if (live[i]) {
+      do sparse(i, c, s, r);
+      while (ldm::select::key_lb(ldm::select::acc_lb(c, s, r)) == 0);
+    } else {
+      set_acc(bench.rng, 0, c, s, r);
+    }
+  });
+  Run run = run_and_check(bench, consumer, table, job, in);
+
+  job.k = 16384;
+  job.res_out = kResOutBase + 0x1000;
+  job.raw = true;
+  run_and_check(bench, consumer, table, job, in);
+
+  // No non-zero element at all
+  SelectJob zero = job;
+  zero.first = 600;
+  zero.count = 64;
+  zero.k = 5;
+  zero.res_in = kResInBase + 0x2000;
+  zero.res_out = kResOutBase + 0x2000;
+  Inputs none = fill_region(bench, table, zero, [&](uint32_t, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, bench.rng() % 2 ? 0x80000000u : 0, c, s, r);
+  });
+  run = run_and_check(bench, consumer, table, zero, none);
+  bench.check(run.status[1] == 0, "an all-zero region sent %u packets", run.status[1]);
+  bench.finish();
+}
+
+// NAN, INFINITIES AND THE SCALE LIMITS
+// Each group of eight elements fills one INT8 packet of a 64-byte payload
+// closed by the ninth entry, so every packet has its own kmax: subnormal
+// (scale 2^-24), the smallest normal, +inf and the largest finite value (both
+// 2^15, with values clamped to 127), and one at 127 x 2^-24 exactly.
+LDM_TEST(select_lb_special, 605) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  busy_system(bench, 6);
+  Consumer consumer{ring};
+  SelectTable table = select_table(4, 40, 64, 84);
+  write_select_table(bench, table);
+
+  const uint32_t kGroup[][4] = {
+      {0x00000003, 0x80000001, 0x00000002, 0x007FFFFF},  // subnormal kmax
+      {0x00800000, 0x80000005, 0x00000080, 0x00400001},  // smallest normal kmax
+      {0x7F800000, 0x3F800000, 0xC7000000, 0x47800000},  // +inf
+      {0xFF7FFFFF, 0x7F000000, 0x42FE0000, 0xC6FE0000},  // largest finite
+      {0x00FE0000, 0x80FE0000, 0x00000001, 0x00000002},  // values around 127 x 2^-24
+      {0x4B7E0000, 0xCB7E0001, 0x4B7F0000, 0x3F000000},  // fraction just above 0x7E0000
+  };
+  const size_t groups = sizeof kGroup / sizeof kGroup[0];
+  std::vector<uint32_t> accs;
+  for (size_t g = 0; g < groups; g++) {
+    for (int n = 0; n < 4; n++) accs.push_back(kGroup[g][n]);
+    accs.push_back(0x7FC00000);  // NaN, counted, never selected
+    accs.push_back(g % 2 ? 0xFFC12345u : 0x7F800001u);
+    accs.push_back(0);
+    accs.push_back(0x80000000);
+  }
+
+  // Each group far from the next, so a group's NaN and zeros separate it in
+  // index and the packets close on the 64-byte payload with three-byte deltas
+  SelectJob job;
+  job.table = 4;
+  job.count = static_cast<uint32_t>(accs.size()) * 64;
+  job.k = 16384;
+  job.payload = 64;
+  std::vector<uint32_t> value(job.count, 0);
+  for (size_t n = 0; n < accs.size(); n++) value[n * 64] = accs[n];
+  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, value[i], c, s, r);
+  });
+  Expected expected = expect_from(in, job.k);
+  bench.check(expected.nan_count == 2 * groups, "%u NaN elements set up", expected.nan_count);
+  Run run = run_and_check(bench, consumer, table, job, in);
+
+  // One packet of up to 64 bytes per eight entries of two bytes. Which
+  // packets meet each limit is checked on their decoded scales.
+  bool low_limit = false;
+  bool high_limit = false;
+  for (const Consumed& item : run.packets) {
+    low_limit |= item.packet.ok && item.packet.exponent == -24;
+    high_limit |= item.packet.ok && item.packet.exponent == 15;
+  }
+  bench.check(low_limit, "no packet had the scale 2^-24");
+  bench.check(high_limit, "no packet had the scale 2^15");
+
+  // Small k among the specials: +inf and the largest finite values first
+  SelectJob top = job;
+  top.k = 3;
+  top.res_out = kResOutBase + 0x10000;
+  run_and_check(bench, consumer, table, top, in);
+
+  // Raw values: +inf sends +inf with a NaN residual, the largest finite value
+  // rounds to an infinity with an infinite residual
+  SelectJob raw = job;
+  raw.raw = true;
+  raw.res_out = kResOutBase + 0x20000;
+  run_and_check(bench, consumer, table, raw, in);
+  bench.finish();
+}
+
+// INVARIANTS ON RANDOM REGIONS
+LDM_TEST(select_lb_invariants, 606) {
+  UploadRing ring;
+  ring.count_log2 = 3;
+  select_setup(bench, ring);
+  Consumer consumer{ring};
+  const Spread spreads[] = {Spread::kWide, Spread::kTies, Spread::kSparse, Spread::kSpecial,
+                            Spread::kTiny, Spread::kWide, Spread::kTies, Spread::kSpecial};
+  for (uint32_t round = 0; round < 8; round++) {
+    busy_system(bench, 2 + static_cast<int>(bench.rng() % 30));
+    uint32_t dim = 8 + bench.rng() % 121;
+    uint32_t count = 1 + bench.rng() % 2500;
+    uint32_t rows = (count + dim - 1) / dim + 1 + bench.rng() % 40;
+    SelectTable table = select_table(round % 8, dim, rows, 2 * dim + 2 * (bench.rng() % 4));
+    table.base = kRowsBase + 2 * (bench.rng() % 64);
+    table.snap = kSnapBase + 2 * (bench.rng() % 64);
+    write_select_table(bench, table);
+
+    SelectJob job;
+    job.table = table.number;
+    job.count = count;
+    job.first = bench.rng() % (rows * dim - count + 1);
+    job.k = round == 3 ? count + 7 : bench.rng() % (count / 2 + 2);
+    job.raw = bench.rng() % 2;
+    job.payload = 64 + bench.rng() % 961;
+    job.round = bench.rng();
+    job.res_in = kResInBase + 4 * (bench.rng() % 256);
+    job.res_out = kResOutBase + 4 * (bench.rng() % 256);
+    Inputs in = fill_region(bench, table, job, random_values(bench, spreads[round]));
+    bench.note("round %u: dim %u rows %u first %u N %u k %u raw %d payload %u", round, dim, rows, job.first, count,
+               job.k, job.raw, job.payload);
+    run_and_check(bench, consumer, table, job, in);
+  }
+  bench.finish();
+}
+
+// LEB128 DELTA OF THREE BYTES AT A PACKET BOUNDARY
+// With INT8 values and a 64-byte payload the entries below close packets at
+// 62, 64, 64, 61 and 14 bytes. A three-byte delta meets the boundary three
+// ways: it does not fit (packet 0), it fills the packet exactly (packet 2), and
+// it misses by one byte where a two-byte delta would have fitted (packet 3).
+LDM_TEST(select_lb_leb_boundary, 607) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  Consumer consumer{ring};
+  SelectTable table = select_table(4, 128, 545);
+  write_select_table(bench, table);
+
+  std::vector<uint32_t> live;
+  for (uint32_t i = 0; i <= 30; i++) live.push_back(i);
+  for (uint32_t i = 16414; i <= 16444; i++) live.push_back(i);
+  for (uint32_t i = 32827; i <= 32855; i++) live.push_back(i);
+  live.push_back(52855);
+  live.push_back(52856);
+  live.push_back(53057);
+  for (uint32_t i = 53058; i <= 53084; i++) live.push_back(i);
+  for (uint32_t i = 69468; i <= 69473; i++) live.push_back(i);
+
+  SelectJob job;
+  job.table = 4;
+  job.first = 128;
+  job.count = 69500;
+  job.k = 16384;
+  job.payload = 64;
+  std::vector<bool> nonzero(job.count, false);
+  for (uint32_t i : live) nonzero[i] = true;
+  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    uint32_t acc = 0;
+    if (nonzero[i]) acc = float_bits(static_cast<float>(1 + bench.rng() % 5000) * (bench.rng() % 2 ? 0.125f : -0.125f));
+    set_acc(bench.rng, acc, c, s, r);
+  });
+  Run run = run_and_check(bench, consumer, table, job, in);
+
+  const uint32_t first_index[] = {0, 16414, 32827, 52856, 69468};
+  const uint32_t length[] = {62, 64, 64, 61, 14};
+  bench.check(run.packets.size() == 5, "%zu packets, expected 5", run.packets.size());
+  for (size_t n = 0; n < run.packets.size() && n < 5; n++) {
+    const ldm::UnpackedPacket& packet = run.packets[n].packet;
+    if (!packet.ok) continue;
+    bench.check(packet.entries[0].index == first_index[n], "packet %zu starts at %u, expected %u", n,
+                packet.entries[0].index, first_index[n]);
+    bench.check(packet.length == length[n], "packet %zu LENGTH %u, expected %u", n, packet.length, length[n]);
+  }
+  bench.finish();
+}
+
+// PAYLOAD LIMITS
+LDM_TEST(select_lb_payload, 608) {
+  UploadRing ring;
+  ring.count_log2 = 3;
+  select_setup(bench, ring);
+  busy_system(bench, 10);
+  Consumer consumer{ring};
+  SelectTable table = select_table(5, 50, 60, 104);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.table = 5;
+  job.first = 17;
+  job.count = 2500;
+  job.k = 900;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  const uint32_t payloads[] = {64, 1024};
+  uint32_t out = 0;
+  for (uint32_t payload : payloads) {
+    for (bool raw : {false, true}) {
+      job.payload = payload;
+      job.raw = raw;
+      job.res_out = kResOutBase + 0x4000 * out++;
+      job.round = 0x100 + out;
+      Run run = run_and_check(bench, consumer, table, job, in);
+      uint32_t longest = 0;
+      for (const Consumed& item : run.packets) longest = std::max<uint32_t>(longest, item.packet.length);
+      bench.check(longest <= payload && longest + 5 > payload, "payload %u: longest packet %u bytes", payload, longest);
+    }
+  }
+  bench.finish();
+}
+
+// RING FULL
+LDM_TEST(select_lb_ring_full, 609) {
+  UploadRing ring;
+  ring.slot = 88;
+  ring.count_log2 = 1;
+  select_setup(bench, ring);
+  busy_system(bench, 6);
+  Consumer consumer{ring};
+  SelectTable table = select_table(6, 16, 120);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.table = 6;
+  job.count = 1500;
+  job.k = 300;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+
+  // A write into a slot whose packet the consumer has not freed breaks the ring
+  // rule. Each slot's next packet is known and advances once its image is complete.
+  Expected expected = expect_from(in, job.k);
+  sel::Result plan = plan_of(bench, table, job, expected);
+  uint32_t base_number = bench.model.regs.upq_prod;
+  uint32_t next_number[2] = {base_number + (base_number & 1), base_number + 1 - (base_number & 1)};
+  std::vector<bool> covered[2];
+  bool ring_error = false;
+  bench.write_hook = [&](const axi::WriteBeat& beat) {
+    if (beat.addr + 8 <= ring.base || beat.addr >= ring.base + 2 * ring.slot) return;
+    for (uint32_t byte = 0; byte < 8; byte++) {
+      if (!((beat.strb >> byte) & 1)) continue;
+      uint32_t addr = beat.addr + byte;
+      if (addr < ring.base || addr >= ring.base + 2 * ring.slot) continue;
+      uint32_t slot = (addr - ring.base) / ring.slot;
+      uint32_t number = next_number[slot];
+      uint32_t seq = number - base_number;
+      if (((number - consumer.cons) & 0xFFFF) >= 2 && !ring_error) {
+        bench.fail("write to slot %u for packet %u while UPQ_CONS is %u", slot, number, consumer.cons);
+        ring_error = true;
+      }
+      if (seq >= plan.packets.size()) continue;
+      size_t bytes = sel::slot_image(plan.packets[seq]).size();
+      if (covered[slot].size() != bytes) covered[slot].assign(bytes, false);
+      uint32_t offset = addr - slot_of(ring, number);
+      if (offset < bytes) covered[slot][offset] = true;
+      if (std::all_of(covered[slot].begin(), covered[slot].end(), [](bool b) { return b; })) {
+        next_number[slot] += 2;
+        covered[slot].clear();
+      }
+    }
+  };
+
+  // The consumer frees one slot per poll, 400 cycles after it saw it filled.
+  bool seen_full = false;
+  auto poll = [&]() {
+    uint32_t prod = bench.reg_read(ldm::kRegUpqProd);
+    if (((prod - consumer.cons) & 0xFFFF) == 2) seen_full = true;
+    return prod;
+  };
+  RunOptions options;
+  options.consume = false;
+  options.during = [&](Run&) {
+    if (poll() == consumer.cons) {
+      bench.tick(8);
+      return;
+    }
+    bench.tick(400);
+    poll();
+    consumer.drain(bench, consumer.cons + 1);
+  };
+  Run run = run_select(bench, consumer, job, options);
+  bench.write_hook = nullptr;
+  check_success(bench, job, expected, run, plan);
+  dump_job(bench, job, in, run);
+  bench.check(plan.packets.size() > 4, "the job made only %zu packets", plan.packets.size());
+  bench.check(seen_full, "the ring was never seen full while the job ran");
+  bench.finish();
+}
+
+// ABORT
+LDM_TEST(select_lb_abort, 610) {
+  UploadRing ring;
+  ring.slot = 152;
+  ring.count_log2 = 1;
+  select_setup(bench, ring);
+  busy_system(bench, 10);
+  Consumer consumer{ring};
+  SelectTable table = select_table(0, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.count = 3000;
+  job.k = 400;
+  job.payload = 128;
+  job.round = 77;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  Expected expected = expect_from(in, job.k);
+  sel::Result plan = plan_of(bench, table, job, expected);
+
+  // In the delta pass
+  RunOptions early;
+  early.consume = false;
+  uint64_t abort_cycle = 0;
+  early.during = [&](Run& run) {
+    if (!abort_cycle && bench.cycle() - run.start > 600) {
+      bench.abort_job();
+      abort_cycle = bench.cycle();
+    }
+  };
+  Run aborted = run_select(bench, consumer, job, early);
+  expect_failed(bench, aborted, ldm::kAborted, 0);
+  check_residual_in(bench, job, in);
+  bench.check(aborted.status[1] == 0, "abort in the delta pass: COUNT %u", aborted.status[1]);
+  // Requests already made may still go out: two of 256 bytes per read client,
+  // each at most 32 beats, for the three region clients.
+  const size_t kDrainBeats = 3 * 2 * 32;
+  size_t late = region_reads(bench, table, job, abort_cycle + 4);
+  bench.check(late <= kDrainBeats, "%zu region read beats after the abort in the delta pass, at most %zu allowed", late,
+              kDrainBeats);
+  clear_and_resume(bench);
+  Run rerun = run_select(bench, consumer, job);
+  check_success(bench, job, expected, rerun, plan);
+
+  // In mid-pack, while the two-slot ring is full
+  RunOptions full;
+  full.consume = false;
+  abort_cycle = 0;
+  full.during = [&](Run& run) {
+    if (abort_cycle) return;
+    uint32_t prod = bench.reg_read(ldm::kRegUpqProd);
+    if (((prod - run.prod_before) & 0xFFFF) >= 2) {
+      bench.tick(300);
+      bench.abort_job();
+      abort_cycle = bench.cycle();
+    }
+  };
+  aborted = run_select(bench, consumer, job, full);
+  expect_failed(bench, aborted, ldm::kAborted, 0);
+  check_residual_in(bench, job, in);
+  bench.check(aborted.status[1] == 2, "abort with the ring full: COUNT %u, expected 2", aborted.status[1]);
+  bench.check(abort_cycle != 0, "the ring never filled before the abort");
+  late = region_reads(bench, table, job, abort_cycle + 4);
+  bench.check(late <= kDrainBeats, "%zu region read beats after the abort with the ring full, at most %zu allowed",
+              late, kDrainBeats);
+  clear_and_resume(bench);
+  rerun = run_select(bench, consumer, job);
+  check_success(bench, job, expected, rerun, plan);
+  compare_by_seq(bench, aborted, rerun);
+  bench.finish();
+}
+
+// BUS ERRORS ON EVERY CLIENT OF THE JOB
+// SLVERR and DECERR alternate. Every failed run is followed by a rerun that
+// must match the model.
+LDM_TEST(select_lb_bus_error, 611) {
+  UploadRing ring;
+  ring.slot = 152;
+  select_setup(bench, ring);
+  busy_system(bench, 8);
+  Consumer consumer{ring};
+  SelectTable table = select_table(1, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.table = 1;
+  job.count = 2000;
+  job.k = 150;
+  job.payload = 128;
+  job.round = 5;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  Expected expected = expect_from(in, job.k);
+  sel::Result plan = plan_of(bench, table, job, expected);
+  bench.check(plan.selection.passes > 1, "%u passes, expected more than one", plan.selection.passes);
+  bench.check(plan.packets.size() >= 3, "only %zu packets", plan.packets.size());
+
+  auto rerun_checked = [&](const SelectJob& again, const Inputs& again_in, const Expected& want,
+                           const sel::Result& again_plan, const Run& failed) {
+    check_residual_in(bench, again, again_in);
+    clear_and_resume(bench);
+    Run rerun = run_select(bench, consumer, again);
+    check_success(bench, again, want, rerun, again_plan);
+    compare_by_seq(bench, failed, rerun);
+  };
+
+  // Delta pass reads: current values, snapshots, residual-in
+  struct ReadFault {
+    const char* what;
+    uint32_t tag;
+    uint32_t element;
+    uint32_t addr;
+    uint32_t bytes;
+    uint8_t resp;
+  };
+  const ReadFault reads[] = {
+      {"current value", 0x86, 1311, current_address(table, job, 1311), 2, axi::kSlverr},
+      {"snapshot", 0x87, 777, snapshot_address(table, job, 777), 2, axi::kDecerr},
+      {"residual-in", 0x88, 1500, job.res_in + 4 * 1500, 4, axi::kSlverr},
+      {"residual-out, histogram pass", 0x88, 901, job.res_out + 4 * 901, 4, axi::kDecerr},
+  };
+  for (const ReadFault& fault : reads) {
+    bench.inject_read_error(fault.addr, fault.bytes, fault.resp);
+    Run failed = run_select(bench, consumer, job);
+    expect_failed(bench, failed, ldm::kReadError, fault.tag);
+    bench.check(failed.status[1] == 0, "%s: COUNT %u before the emit pass", fault.what, failed.status[1]);
+    bench.check(failed.status[0] <= fault.element, "%s: ITEM %u past the failing element %u", fault.what,
+                failed.status[0], fault.element);
+    rerun_checked(job, in, expected, plan, failed);
+  }
+
+  // Delta pass: residual-out write
+  bench.inject_write_error(job.res_out + 4 * 1234, 4, axi::kSlverr);
+  Run failed = run_select(bench, consumer, job);
+  expect_failed(bench, failed, ldm::kWriteError, 0xC4);
+  uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
+  bench.check(addr == job.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
+              failed.status[0]);
+  rerun_checked(job, in, expected, plan, failed);
+
+  // Emit pass: packet 1 written into its slot
+  uint32_t slot = slot_of(ring, bench.model.regs.upq_prod + 1);
+  bench.inject_write_error(slot + 24, 4, axi::kDecerr);
+  failed = run_select(bench, consumer, job);
+  expect_failed(bench, failed, ldm::kWriteError, 0xC5);
+  bench.check(failed.status[0] == plan.packets[1].entries[0].index, "ITEM %u, expected the first entry %u of packet 1",
+              failed.status[0], plan.packets[1].entries[0].index);
+  bench.check(failed.status[1] == 1, "COUNT %u after a failed packet 1", failed.status[1]);
+  rerun_checked(job, in, expected, plan, failed);
+
+  // Emit pass: residual correction, armed once the first packet is on the bus
+  uint32_t victim = plan.packets.back().entries.back().index;
+  bool armed = false;
+  bench.write_hook = [&](const axi::WriteBeat& beat) {
+    if (armed || beat.addr < ring.base || beat.addr >= ring.base + (ring.slot << ring.count_log2)) return;
+    bench.axi.inject_write_error(job.res_out + 4 * victim, 4, axi::kSlverr);
+    ldm::BusFault fault{job.res_out + 4 * victim, 4, true};
+    fault.emit_only = true;
+    bench.model.faults.push_back(fault);
+    armed = true;
+  };
+  failed = run_select(bench, consumer, job);
+  bench.write_hook = nullptr;
+  bench.check(armed, "no packet write was seen");
+  expect_failed(bench, failed, ldm::kWriteError, 0xC5);
+  rerun_checked(job, in, expected, plan, failed);
+
+  // Emit pass: residual-out read when a single histogram pass is enough
+  SelectJob sparse = job;
+  sparse.first = 2000;
+  sparse.count = 1500;
+  sparse.k = 16384;
+  sparse.res_in = kResInBase + 0x10000;
+  sparse.res_out = kResOutBase + 0x10000;
+  Inputs sparse_in = fill_region(bench, table, sparse, random_values(bench, Spread::kSparse));
+  Expected sparse_expected = expect_from(sparse_in, sparse.k);
+  sel::Result sparse_plan = plan_of(bench, table, sparse, sparse_expected);
+  bench.check(sparse_plan.selection.passes == 1, "%u passes, expected 1", sparse_plan.selection.passes);
+  bench.inject_read_error(sparse.res_out + 4 * 1100, 4, axi::kDecerr);
+  failed = run_select(bench, consumer, sparse);
+  expect_failed(bench, failed, ldm::kReadError, 0x88);
+  addr = bench.reg_read(ldm::kRegErrAddr);
+  bench.check(addr == sparse.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
+              failed.status[0]);
+  rerun_checked(sparse, sparse_in, sparse_expected, sparse_plan, failed);
+
+  // Producer index publication
+  bench.inject_write_error(ring.paddr, 4, axi::kSlverr);
+  failed = run_select(bench, consumer, job);
+  expect_failed(bench, failed, ldm::kWriteError, 0xC6);
+  bench.check(failed.status[1] == plan.packets.size(), "COUNT %u after a failed publication, expected %zu",
+              failed.status[1], plan.packets.size());
+  clear_and_resume(bench);
+  bench.finish();
+}
+
+// DESCRIPTOR CHECKS
+LDM_TEST(select_lb_bad_fields, 612) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  busy_system(bench, 6);
+  Consumer consumer{ring};
+  SelectTable table = select_table(2, 16, 10);
+  write_select_table(bench, table);
+
+  SelectJob good;
+  good.table = 2;
+  good.first = 3;
+  good.count = 100;
+  good.k = 10;
+  fill_region(bench, table, good, random_values(bench, Spread::kWide));
+
+  struct Case {
+    const char* name;
+    uint32_t code;
+    std::function<void(uint32_t* words)> job_edit;
+    std::function<void(SelectTable&)> table_edit;
+  };
+  auto none = [](uint32_t*) {};
+  auto same = [](SelectTable&) {};
+  std::vector<Case> cases = {
+      {"COUNT bit 21", ldm::kBadField, [](uint32_t* w) { w[3] |= 1u << 21; }, same},
+      {"N zero", ldm::kBadField, [](uint32_t* w) { w[3] = 0; }, same},
+      {"k 16385", ldm::kBadField, [](uint32_t* w) { w[4] = 16385; }, same},
+      {"RES_OUT misaligned", ldm::kBadField, [](uint32_t* w) { w[6] += 2; }, same},
+      {"PAYLOAD 63", ldm::kBadField, [](uint32_t* w) { w[8] = 63; }, same},
+      {"POOL 3", ldm::kBadField, [](uint32_t* w) { w[0] |= 3u << 8; }, same},
+      {"SNAP odd", ldm::kBadTable, none, [](SelectTable& t) { t.snap += 1; }},
+      {"dim 129", ldm::kBadTable, none, [](SelectTable& t) { t.dim = 129; t.stride = 258; }},
+      {"region past the table", ldm::kIndexRange, [](uint32_t* w) { w[2] = 160 - 99; }, same},
+  };
+
+  for (const Case& c : cases) {
+    SelectTable bad_table = table;
+    c.table_edit(bad_table);
+    write_select_table(bench, bad_table);
+    uint32_t words[16];
+    descriptor_words(good, words);
+    c.job_edit(words);
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_descriptor(bench, index, words);
+    size_t before = bench.status_count();
+    uint64_t since = bench.cycle();
+    bench.doorbell(1);
+    bench.wait_jobs(before + 1);
+    const auto& block = bench.status_writes()[before];
+    bench.check((block.words[3] & 0xFF) == c.code, "%s: code 0x%02x, expected 0x%02x", c.name, block.words[3] & 0xFF,
+                c.code);
+    size_t reads = region_reads(bench, table, good, since);
+    bench.check(reads == 0, "%s: %zu reads of the region", c.name, reads);
+    bench.tick(4);
+    bench.check_error_registers();
+    clear_and_resume(bench);
+  }
+  write_select_table(bench, table);
+  bench.finish();
+}
+
+// SELECTION COST
+// Cycles run from the AXI4-Lite write response of CMD_PROD to the last write
+// beat of the status block. Beats are the 8-byte data beats that the passes
+// used move on the read and write channels together: the delta pass reads
+// 2N bytes of current values, 2N of snapshots and 4N of residual-in and
+// writes 4N of residual-out, every further histogram pass reads 4N, and the
+// emit pass (when m is not zero) reads 4N and writes the packets' slot images
+// and one beat for every 8-byte word that holds a residual correction. The
+// two channels can run at once, so the count is the one of a bus that moves
+// one beat a cycle. The passes come from word 14. The region is contiguous and
+// 8-byte aligned, and the memory answers after 4 cycles without gaps.
+// LDM_COST_POINTS=full adds the large points, which only the cost target runs,
+// and LDM_COST_POINT=N:k runs one point of the list.
+LDM_TEST(select_lb_cost, 613) {
+  struct Point {
+    uint32_t count;
+    uint32_t k;
+    bool equal;
+  };
+  std::vector<Point> points = {{1, 1, false}, {8, 2, true}, {64, 8, false}, {1000, 16, false}, {1000, 1000, false}};
+  const char* mode = std::getenv("LDM_COST_POINTS");
+  if (mode && !std::strcmp(mode, "full")) {
+    points.push_back({8192, 2048, false});
+    points.push_back({65536, 16, false});
+    points.push_back({65536, 16384, false});
+    points.push_back({1u << 20, 16, false});
+    points.push_back({1u << 20, 16384, false});
+  }
+  if (const char* only = std::getenv("LDM_COST_POINT")) {
+    unsigned count = 0;
+    unsigned k = 0;
+    if (std::sscanf(only, "%u:%u", &count, &k) != 2) bench.fail("LDM_COST_POINT %s is not N:k", only);
+    points.erase(std::remove_if(points.begin(), points.end(),
+                                [&](const Point& point) { return point.count != count || point.k != k; }),
+                 points.end());
+    if (points.empty()) bench.fail("LDM_COST_POINT %s names no point of the sweep", only);
+  }
+
+  UploadRing ring;
+  ring.count_log2 = 10;
+  ring.slot = 1048;
+  select_setup(bench, ring);
+  Consumer consumer{ring};
+  std::printf("LB SELECT_PACK cost window: CMD_PROD write response on AXI4-Lite to the status block's last W beat\n");
+  std::printf("LB SELECT_PACK cost beats: 8-byte beats of both channels, (8N delta reads + 4N delta writes + 4N per "
+              "further histogram pass + 4N emit read + slot images) / 8 + one per corrected 8-byte word, passes from "
+              "word 14, read latency 4\n");
+
+  double worst = 0;
+  for (const Point& point : points) {
+    uint32_t dim = point.count >= 128 ? 128 : 8;
+    SelectTable table = select_table(0, dim, (point.count + dim - 1) / dim);
+    write_select_table(bench, table);
+    SelectJob job;
+    job.count = point.count;
+    job.k = point.k;
+    job.payload = 1024;
+    job.round = point.count;
+    Generator equal = [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+      set_acc(bench.rng, i % 2 ? 0xC29A0000u : 0x429A0000u, c, s, r);
+    };
+    Inputs in = fill_region(bench, table, job, point.equal ? equal : random_values(bench, Spread::kWide));
+    Expected expected = expect_from(in, job.k);
+    sel::Result plan = plan_of(bench, table, job, expected);
+    bench.check(plan.packets.size() < (1u << ring.count_log2), "point N %u: ring too small", point.count);
+
+    RunOptions options;
+    options.consume = false;
+    options.max_cycles = 40ull * point.count + 200000;
+    bench.set_cycle_limit(bench.cycle() + options.max_cycles + 1000000);
+    Run run = run_select(bench, consumer, job, options);
+    check_success(bench, job, expected, run, plan);
+    if (run.code() != ldm::kOk) throw TestAbort("SELECT_PACK of the cost point failed");
+
+    uint32_t passes = run.passes();
+    uint64_t bytes = 12ull * point.count + 4ull * point.count * (passes > 0 ? passes - 1 : 0);
+    uint64_t corrected_words = 0;
+    if (expected.m) {
+      bytes += 4ull * point.count;
+      for (const sel::Packet& packet : plan.packets) bytes += sel::slot_image(packet).size();
+      uint32_t last_word = UINT32_MAX;
+      for (uint32_t i : expected.selected) {
+        uint32_t word = (job.res_out + 4 * i) / 8;
+        corrected_words += word != last_word;
+        last_word = word;
+      }
+    }
+    uint64_t beats = (bytes + 7) / 8 + corrected_words;
+    double allowance = 1.1 * static_cast<double>(beats) + 500;
+    double ratio = static_cast<double>(run.cycles()) / allowance;
+    bool ok = ratio <= 1.0 && passes >= 1 && passes <= 4 && run.code() == ldm::kOk;
+    worst = std::max(worst, ratio);
+    std::printf("LB SELECT_PACK cost: N %u k %u m %u passes %u packets %zu: %" PRIu64 " cycles, %" PRIu64
+                " beats (bus moved %" PRIu64 " R and %" PRIu64 " W), allowance %.0f, ratio %.3f %s\n",
+                point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, run.read_beats,
+                run.write_beats, allowance, ratio, ok ? "met" : "MISSED");
+    std::fflush(stdout);
+    if (!ok) bench.fail("selection cost missed at N %u k %u: ratio %.3f, %u passes", point.count, point.k, ratio, passes);
+  }
+  std::printf("LB SELECT_PACK cost: worst ratio %.3f (target: cycles <= 1.1 x memory beats of the passes used + 500; "
+              "passes <= 4)\n",
+              worst);
+  bench.finish();
+}
