@@ -249,7 +249,7 @@ size_t Model::compare(const SparseMem& design, std::vector<std::string>& errors,
 
 void Model::set_lb() {
   lb_ = true;
-  implemented_ops = {kOpGather, kOpFence};
+  implemented_ops = {kOpGather, kOpSelectPack, kOpFence};
 }
 
 // RING

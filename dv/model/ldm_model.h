@@ -181,7 +181,7 @@ class Model {
 
   // LB BUILD
   // The LB model sends pooled vectors to the stream list instead of memory
-  // and implements GATHER and FENCE only.
+  // and implements GATHER, SELECT_PACK and FENCE only.
   void set_lb();
   bool lb() const { return lb_; }
   std::vector<StreamPacket> stream;
