@@ -60,8 +60,6 @@ uint32_t snapshot_address(const SelectTable& table, const SelectJob& job, uint32
   return table.snap + (flat / table.dim) * table.stride + 2 * (flat % table.dim);
 }
 
-void model_selects(Bench& bench) { bench.model.implemented_ops.insert(ldm::kOpSelectPack); }
-
 Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job, const Generator& generate) {
   Inputs in;
   in.cur.resize(job.count);
@@ -168,7 +166,6 @@ void configure_upload(Bench& bench, const UploadRing& ring) {
 }
 
 void select_setup(Bench& bench, const UploadRing& ring) {
-  model_selects(bench);
   bench.poke32(ring.paddr, kProdSentinel);
   configure_upload(bench, ring);
   standard_setup(bench, 4);

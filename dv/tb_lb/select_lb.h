@@ -87,9 +87,6 @@ void write_select(Bench& bench, uint32_t index, const SelectJob& job);
 uint32_t current_address(const SelectTable& table, const SelectJob& job, uint32_t i);
 uint32_t snapshot_address(const SelectTable& table, const SelectJob& job, uint32_t i);
 
-// The model runs SELECT_PACK in LB from here on.
-void model_selects(Bench& bench);
-
 using Generator = std::function<void(uint32_t i, uint16_t& cur, uint16_t& snap, uint32_t& res)>;
 Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job, const Generator& generate);
 
@@ -106,7 +103,7 @@ Generator random_values(Bench& bench, Spread spread);
 
 // UPLOAD RING
 void configure_upload(Bench& bench, const UploadRing& ring);
-// Upload ring, command ring and the model's SELECT_PACK
+// Upload ring and command ring
 void select_setup(Bench& bench, const UploadRing& ring);
 uint32_t slot_of(const UploadRing& ring, uint32_t number);
 

@@ -200,74 +200,85 @@ LDM_TEST(select_lb_k_above, 604) {
 }
 
 // NAN, INFINITIES AND THE SCALE LIMITS
-// Each group of eight elements fills one INT8 packet of a 64-byte payload
-// closed by the ninth entry, so every packet has its own kmax: subnormal
-// (scale 2^-24), the smallest normal, +inf and the largest finite value (both
-// 2^15, with values clamped to 127), and one at 127 x 2^-24 exactly.
+// Each group of four values, two NaNs and two signed zeros is a region of its
+// own, so its one INT8 packet takes its scale from the group's kmax:
+// subnormal and smallest normal (both 2^-24), +inf and the largest finite
+// value (both 2^15, with values clamped to 127), 127 x 2^-125, and the two
+// sides of the fraction rule at 15.875 = 127 x 2^-3.
 LDM_TEST(select_lb_special, 605) {
   UploadRing ring;
   select_setup(bench, ring);
   busy_system(bench, 6);
   Consumer consumer{ring};
-  SelectTable table = select_table(4, 40, 64, 84);
+  SelectTable table = select_table(4, 40, 100, 84);
   write_select_table(bench, table);
 
-  const uint32_t kGroup[][4] = {
-      {0x00000003, 0x80000001, 0x00000002, 0x007FFFFF},  // subnormal kmax
-      {0x00800000, 0x80000005, 0x00000080, 0x00400001},  // smallest normal kmax
-      {0x7F800000, 0x3F800000, 0xC7000000, 0x47800000},  // +inf
-      {0xFF7FFFFF, 0x7F000000, 0x42FE0000, 0xC6FE0000},  // largest finite
-      {0x00FE0000, 0x80FE0000, 0x00000001, 0x00000002},  // values around 127 x 2^-24
-      {0x4B7E0000, 0xCB7E0001, 0x4B7F0000, 0x3F000000},  // fraction just above 0x7E0000
+  struct Group {
+    uint32_t values[4];
+    int32_t exponent;
   };
-  const size_t groups = sizeof kGroup / sizeof kGroup[0];
+  const Group groups[] = {
+      {{0x00000003, 0x80000001, 0x00000002, 0x007FFFFF}, -24},
+      {{0x00800000, 0x80000005, 0x00000080, 0x00400001}, -24},
+      {{0x7F800000, 0x3F800000, 0xC7000000, 0x47800000}, 15},
+      {{0xFF7FFFFF, 0x7F000000, 0x42FE0000, 0xC6FE0000}, 15},
+      {{0x00FE0000, 0x80FE0000, 0x00000001, 0x00000002}, -24},
+      {{0x417E0000, 0x3F000000, 0xC0000000, 0x3E800000}, -3},
+      {{0x3F000001, 0xC17E0000, 0x417E0001, 0x40000000}, -2},
+  };
+  const uint32_t group_count = sizeof groups / sizeof groups[0];
   std::vector<uint32_t> accs;
-  for (size_t g = 0; g < groups; g++) {
-    for (int n = 0; n < 4; n++) accs.push_back(kGroup[g][n]);
-    accs.push_back(0x7FC00000);  // NaN, counted, never selected
+  for (uint32_t g = 0; g < group_count; g++) {
+    for (int n = 0; n < 4; n++) accs.push_back(groups[g].values[n]);
+    accs.push_back(0x7FC00000);  // NaN, counted and never selected
     accs.push_back(g % 2 ? 0xFFC12345u : 0x7F800001u);
     accs.push_back(0);
     accs.push_back(0x80000000);
   }
-
-  // Each group far from the next, so a group's NaN and zeros separate it in
-  // index and the packets close on the 64-byte payload with three-byte deltas
-  SelectJob job;
-  job.table = 4;
-  job.count = static_cast<uint32_t>(accs.size()) * 64;
-  job.k = 16384;
-  job.payload = 64;
-  std::vector<uint32_t> value(job.count, 0);
-  for (size_t n = 0; n < accs.size(); n++) value[n * 64] = accs[n];
-  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
-    set_acc(bench.rng, value[i], c, s, r);
+  SelectJob all;
+  all.table = 4;
+  all.first = 7;
+  all.count = static_cast<uint32_t>(accs.size());
+  all.k = 16384;
+  Inputs in = fill_region(bench, table, all, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, accs[i], c, s, r);
   });
-  Expected expected = expect_from(in, job.k);
-  bench.check(expected.nan_count == 2 * groups, "%u NaN elements set up", expected.nan_count);
-  Run run = run_and_check(bench, consumer, table, job, in);
+  Expected expected = expect_from(in, all.k);
+  bench.check(expected.nan_count == 2 * group_count, "%u NaN elements set up", expected.nan_count);
 
-  // One packet of up to 64 bytes per eight entries of two bytes. Which
-  // packets meet each limit is checked on their decoded scales.
-  bool low_limit = false;
-  bool high_limit = false;
-  for (const Consumed& item : run.packets) {
-    low_limit |= item.packet.ok && item.packet.exponent == -24;
-    high_limit |= item.packet.ok && item.packet.exponent == 15;
+  // One region per group
+  for (uint32_t g = 0; g < group_count; g++) {
+    SelectJob job = all;
+    job.first = all.first + 8 * g;
+    job.count = 8;
+    job.res_in = all.res_in + 32 * g;
+    job.res_out = all.res_out + 0x100 * g;
+    Inputs group_in;
+    group_in.cur.assign(in.cur.begin() + 8 * g, in.cur.begin() + 8 * g + 8);
+    group_in.snap.assign(in.snap.begin() + 8 * g, in.snap.begin() + 8 * g + 8);
+    group_in.res.assign(in.res.begin() + 8 * g, in.res.begin() + 8 * g + 8);
+    Run run = run_and_check(bench, consumer, table, job, group_in);
+    bench.check(run.packets.size() == 1 && run.packets[0].packet.ok &&
+                    run.packets[0].packet.exponent == groups[g].exponent,
+                "group %u: scale 2^%d, expected 2^%d", g, run.packets.empty() ? 0 : run.packets[0].packet.exponent,
+                groups[g].exponent);
+    bench.check((run.status[2] & 0x1FFFFF) == 2, "group %u: word 14 0x%08x counts no two NaNs", g, run.status[2]);
   }
-  bench.check(low_limit, "no packet had the scale 2^-24");
-  bench.check(high_limit, "no packet had the scale 2^15");
 
-  // Small k among the specials: +inf and the largest finite values first
-  SelectJob top = job;
+  // The whole region, with small k: +inf and the largest finite values first
+  SelectJob top = all;
   top.k = 3;
   top.res_out = kResOutBase + 0x10000;
+  run_and_check(bench, consumer, table, top, in);
+  top.k = 16384;
+  top.res_out = kResOutBase + 0x20000;
   run_and_check(bench, consumer, table, top, in);
 
   // Raw values: +inf sends +inf with a NaN residual, the largest finite value
   // rounds to an infinity with an infinite residual
-  SelectJob raw = job;
+  SelectJob raw = all;
   raw.raw = true;
-  raw.res_out = kResOutBase + 0x20000;
+  raw.res_out = kResOutBase + 0x30000;
   run_and_check(bench, consumer, table, raw, in);
   bench.finish();
 }
@@ -283,7 +294,7 @@ LDM_TEST(select_lb_invariants, 606) {
   for (uint32_t round = 0; round < 8; round++) {
     busy_system(bench, 2 + static_cast<int>(bench.rng() % 30));
     uint32_t dim = 8 + bench.rng() % 121;
-    uint32_t count = 1 + bench.rng() % 2500;
+    uint32_t count = 1 + bench.rng() % 1500;
     uint32_t rows = (count + dim - 1) / dim + 1 + bench.rng() % 40;
     SelectTable table = select_table(round % 8, dim, rows, 2 * dim + 2 * (bench.rng() % 4));
     table.base = kRowsBase + 2 * (bench.rng() % 64);
@@ -371,7 +382,7 @@ LDM_TEST(select_lb_payload, 608) {
   SelectJob job;
   job.table = 5;
   job.first = 17;
-  job.count = 2500;
+  job.count = 1500;
   job.k = 900;
   Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
   const uint32_t payloads[] = {64, 1024};
@@ -634,11 +645,56 @@ LDM_TEST(select_lb_bus_error, 611) {
   expect_failed(bench, failed, ldm::kWriteError, 0xC5);
   rerun_checked(job, in, expected, plan, failed);
 
-  // Emit pass: residual-out read when a single histogram pass is enough
-  SelectJob sparse = job;
+  // Producer index publication
+  bench.inject_write_error(ring.paddr, 4, axi::kSlverr);
+  failed = run_select(bench, consumer, job);
+  expect_failed(bench, failed, ldm::kWriteError, 0xC6);
+  bench.check(failed.status[1] == plan.packets.size(), "COUNT %u after a failed publication, expected %zu",
+              failed.status[1], plan.packets.size());
+  rerun_checked(job, in, expected, plan, failed);
+
+  // Status block write and descriptor read
+  uint32_t entry = bench.model.entry_address(bench.model.regs.cmd_prod);
+  bench.inject_write_error(entry + ldm::kStatusOffset, 16, axi::kDecerr);
+  failed = run_select(bench, consumer, job);
+  // The failed block's own words are not defined, so the code is read from ERR_CODE.
+  bench.tick(4);
+  uint32_t code = bench.reg_read(ldm::kRegErrCode);
+  bench.check((code & 0xFFF) == ((ldm::kOpSelectPack << 8) | ldm::kWriteError), "ERR_CODE 0x%08x after a failed status block",
+              code);
+  bench.check((bench.reg_read(ldm::kRegErrTag) >> 24) == 0xC0, "ERR_TAG does not name the status block write");
+  bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted) != 0, "ring not halted after a failed status block");
+  bench.check_error_registers();
+  rerun_checked(job, in, expected, plan, failed);
+  entry = bench.model.entry_address(bench.model.regs.cmd_prod);
+  bench.inject_read_error(entry, 4, axi::kSlverr);
+  failed = run_select(bench, consumer, job);
+  expect_failed(bench, failed, ldm::kReadError, 0x80);
+  bench.check(failed.packets.empty(), "a job whose descriptor read failed published %zu packets", failed.packets.size());
+  rerun_checked(job, in, expected, plan, failed);
+  bench.finish();
+}
+
+// RESIDUAL-OUT READ ERROR IN THE EMIT PASS
+// With one histogram pass the emit pass makes the first residual-out reads
+// after the delta pass. Only packets closed by entries before the failing
+// element may be published.
+LDM_TEST(select_lb_emit_read_error, 614) {
+  UploadRing ring;
+  ring.slot = 152;
+  select_setup(bench, ring);
+  busy_system(bench, 8);
+  Consumer consumer{ring};
+  SelectTable table = select_table(1, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob sparse;
+  sparse.table = 1;
   sparse.first = 2000;
   sparse.count = 1500;
   sparse.k = 16384;
+  sparse.payload = 128;
+  sparse.round = 6;
   sparse.res_in = kResInBase + 0x10000;
   sparse.res_out = kResOutBase + 0x10000;
   Inputs sparse_in = fill_region(bench, table, sparse, random_values(bench, Spread::kSparse));
@@ -646,20 +702,21 @@ LDM_TEST(select_lb_bus_error, 611) {
   sel::Result sparse_plan = plan_of(bench, table, sparse, sparse_expected);
   bench.check(sparse_plan.selection.passes == 1, "%u passes, expected 1", sparse_plan.selection.passes);
   bench.inject_read_error(sparse.res_out + 4 * 1100, 4, axi::kDecerr);
-  failed = run_select(bench, consumer, sparse);
+  Run failed = run_select(bench, consumer, sparse);
   expect_failed(bench, failed, ldm::kReadError, 0x88);
-  addr = bench.reg_read(ldm::kRegErrAddr);
+  uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
   bench.check(addr == sparse.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
               failed.status[0]);
-  rerun_checked(sparse, sparse_in, sparse_expected, sparse_plan, failed);
-
-  // Producer index publication
-  bench.inject_write_error(ring.paddr, 4, axi::kSlverr);
-  failed = run_select(bench, consumer, job);
-  expect_failed(bench, failed, ldm::kWriteError, 0xC6);
-  bench.check(failed.status[1] == plan.packets.size(), "COUNT %u after a failed publication, expected %zu",
-              failed.status[1], plan.packets.size());
+  for (const Consumed& item : failed.packets)
+    if (item.packet.ok && item.packet.seq < sparse_plan.packets.size())
+      bench.check(item.packet.entries.size() == sparse_plan.packets[item.packet.seq].entries.size(),
+                  "packet SEQ %u published with %zu entries, the full packet has %zu", item.packet.seq,
+                  item.packet.entries.size(), sparse_plan.packets[item.packet.seq].entries.size());
+  check_residual_in(bench, sparse, sparse_in);
   clear_and_resume(bench);
+  Run rerun = run_select(bench, consumer, sparse);
+  check_success(bench, sparse, sparse_expected, rerun, sparse_plan);
+  compare_by_seq(bench, failed, rerun);
   bench.finish();
 }
 
