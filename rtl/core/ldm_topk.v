@@ -127,6 +127,8 @@ module ldm_topk #(
   reg              end_seen;
   reg              se_end_sent;
   reg              emit_tail;  // last beat of the emit pass taken
+  reg              stream_cut;  // the key stream ended inside the emit pass
+  reg              stop_seen;
 
   // SELECTED-ELEMENT QUEUE
   wire             se_in_ready;
@@ -364,7 +366,11 @@ module ldm_topk #(
   // FLUSH
   assign bank_clear = go || ((state == T_DECIDE) && !to_emit && !stop_now);
   wire flush_take = (state == T_FLUSH) && hd_valid && !end_seen;
-  wire end_push = (state == T_FLUSH) && !se_end_sent && (ser_sel == {KL{1'b0}}) && se_in_ready;
+  // A stream cut inside the emit pass means the delta unit failed. Its end
+  // entry is held until the stop arrives, so the packetizer drops the packet
+  // it is filling instead of closing it short.
+  wire end_push = (state == T_FLUSH) && !se_end_sent && (ser_sel == {KL{1'b0}}) && se_in_ready &&
+      (!stream_cut || stop_seen || stop_now);
 
   assign hd_pop = hist_take || emit_take || flush_take;
 
@@ -394,6 +400,8 @@ module ldm_topk #(
       end_seen       <= 1'b0;
       se_end_sent    <= 1'b0;
       emit_tail      <= 1'b0;
+      stream_cut     <= 1'b0;
+      stop_seen      <= 1'b0;
       tree_step      <= 2'd0;
       scan_group     <= 4'd0;
       scan_issue     <= 5'd0;
@@ -418,6 +426,7 @@ module ldm_topk #(
       scan_valid_s1 <= (state == T_BINS) && (scan_issue != 5'd0);
       scan_valid_s2 <= scan_valid_s1;
       if (ser_push) ser_sel <= ser_sel & ~({{(KL - 1) {1'b0}}, 1'b1} << ser_lane);
+      if ((state != T_IDLE) && stop_now) stop_seen <= 1'b1;
 
       if (go) begin
         state          <= T_HIST;
@@ -430,6 +439,8 @@ module ldm_topk #(
         end_seen       <= 1'b0;
         se_end_sent    <= 1'b0;
         emit_tail      <= 1'b0;
+        stream_cut     <= 1'b0;
+        stop_seen      <= 1'b0;
         ser_sel        <= {KL{1'b0}};
         tk_granted     <= 3'd0;
         // With k zero the delta pass is the last one, so no residual-out is read early.
@@ -513,8 +524,9 @@ module ldm_topk #(
 
           T_EMIT: begin
             if (emit_take && hd_end) begin
-              end_seen <= 1'b1;
-              state    <= T_FLUSH;
+              end_seen   <= 1'b1;
+              stream_cut <= 1'b1;
+              state      <= T_FLUSH;
             end else if (emit_beat) begin
               ties_taken <= ties_run;
               ser_sel    <= pick_lane;
