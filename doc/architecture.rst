@@ -334,7 +334,11 @@ boundary and are issued before the search ends, which matters on small
 regions behind 40 cycles of latency.
 
 The emit pass compares each key with the final prefix and counts ties against
-the number still needed, so the lowest indices win. Selected entries (20-bit
+the number still needed, so the lowest indices win. When the key stream ends
+inside the emit pass, the delta unit has failed, and the selector holds its
+end entry until the stop arrives. The packetizer then drops the packet it is
+filling instead of closing it short, because a short packet would take the
+sequence number of the full one that a rerun sends. Selected entries (20-bit
 region index and 32-bit acc) fill one of two packet buffers of 512 entries
 while the other is closed and written. The close computes the scale from the
 largest key of the packet, then a serializer reads the buffer once, emits the
