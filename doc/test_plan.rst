@@ -30,6 +30,11 @@ Bench          Make target          Scope
 ``tb_slot``    ``make test-slot``   deduplicator, accumulator and optimizer
 ============== ==================== ===============================================
 
+The selection and packetizer benches also build for LB (``make
+test-topk-lb``, ``make test-pkt-lb``), with binary32 lanes, a 64-bit bus and
+expected values from the model's LB arithmetic. They run the same tests, and
+``pkt:scale_clamp`` takes its scales to the LB limits of -24 and 15.
+
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``).
 
