@@ -133,7 +133,17 @@ module ldm_opt_sumsq_f32 #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_partial
-      wire [31:0] held = partial[lane+LANES*acc_phase];
+      reg [31:0] held;
+
+      // The phase counts 0 to 2, so phase 3 never occurs and reads phase 0.
+      always @(*) begin
+        case (acc_phase)
+          2'd1:    held = partial[lane+LANES];
+          2'd2:    held = partial[lane+2*LANES];
+          default: held = partial[lane];
+        endcase
+      end
+
       wire [31:0] running = acc_fresh ? 32'd0 : (bypass ? sum[lane*32+:32] : held);
 
       ldm_fp32_add u_partial (
@@ -152,7 +162,13 @@ module ldm_opt_sumsq_f32 #(
 
   always @(posedge clk) begin
     if (sum_out_valid) begin
-      for (n = 0; n < LANES; n = n + 1) partial[n+LANES*sum_phase] <= sum[n*32+:32];
+      for (n = 0; n < LANES; n = n + 1) begin
+        case (sum_phase)
+          2'd1:    partial[n+LANES] <= sum[n*32+:32];
+          2'd2:    partial[n+2*LANES] <= sum[n*32+:32];
+          default: partial[n] <= sum[n*32+:32];
+        endcase
+      end
     end
   end
 
