@@ -32,9 +32,23 @@ inline uint32_t add(uint32_t a, uint32_t b) {
   return bits(sum);
 }
 
+inline uint32_t sub(uint32_t a, uint32_t b) {
+  volatile float difference = value(a) - value(b);
+  return bits(difference);
+}
+
 inline uint32_t mul(uint32_t a, uint32_t b) {
   volatile float product = value(a) * value(b);
   return bits(product);
+}
+
+inline bool is_nan(uint32_t x) { return (x & 0x7F800000u) == 0x7F800000u && (x & 0x007FFFFFu) != 0; }
+
+// bfloat16 rounding on the bit pattern, ties to even
+inline uint16_t bf16(uint32_t x) {
+  if (is_nan(x)) return 0x7FC0;
+  uint64_t wide = static_cast<uint64_t>(x) + 0x7FFFu + ((x >> 16) & 1u);
+  return static_cast<uint16_t>(wide >> 16);
 }
 
 inline uint32_t widen(uint16_t h) { return static_cast<uint32_t>(h) << 16; }

@@ -96,6 +96,7 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint8_t strb, bool engine_bu
       if (strb & 1) {
         regs.enable = data & kCtrlEnable;
         if ((data & kCtrlResume) && regs.halted) regs.halted = false;
+        if ((data & kCtrlFlushEnd) && lb_) trainer.flush = false;
       }
       return false;
 
@@ -168,7 +169,8 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
 }
 
 uint32_t Model::status_idle(bool qstop) const {
-  return (regs.halted ? kStatusHalted : 0) | (qstop ? kStatusQstop : 0) | (slots_held() ? kStatusSlots : 0);
+  return (regs.halted ? kStatusHalted : 0) | (qstop ? kStatusQstop : 0) | (slots_held() ? kStatusSlots : 0) |
+         (lb_ && trainer.flush ? kStatusFlush : 0);
 }
 
 void Model::check_error_registers(uint32_t code, uint32_t tag, uint32_t addr, uint32_t count,
@@ -249,7 +251,8 @@ size_t Model::compare(const SparseMem& design, std::vector<std::string>& errors,
 
 void Model::set_lb() {
   lb_ = true;
-  implemented_ops = {kOpGather, kOpSelectPack, kOpFence};
+  implemented_ops = {kOpGather, kOpBackward, kOpUpdate, kOpFence};
+  trainer.lb = true;
 }
 
 // RING
@@ -296,7 +299,7 @@ void Model::reset(bool job_running) {
       uint32_t tdesc[16];
       uint32_t table = (desc[0] >> 4) & 7;
       for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(regs.tdesc_base + table * kDescBytes + 4 * i);
-      train::Table shape = train::table_from_descriptor(tdesc);
+      train::Table shape = train::table_from_descriptor(tdesc, lb_);
       std::set<uint32_t> rows;
       if (trainer.slots.owner == table)
         for (uint32_t slot : trainer.slots.occupied()) rows.insert(trainer.slots.tag[slot]);
@@ -453,6 +456,8 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     err_item_open_ = expect.item_open && seen.status_write_error;
     err_op_open_ = expect.op_open;
   }
+  // Every failed LB BACKWARD leaves the gradient stream flushing.
+  if (lb_ && result.code != kOk && !expect.op_open && result.op == kOpBackward) trainer.flush = true;
   regs.cmd_cons = (regs.cmd_cons + 1) & 0xFFFF;
   history_.push_back(result);
   return result;
@@ -814,7 +819,7 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
 
   // FIELD AND REGION CHECKS
   // INDEX_RANGE is taken as one of the checks, so it publishes nothing.
-  select::Result plan = select::plan(mem, desc, tdesc, regs.upq_slot, lb_);
+  select::Result plan = select::plan(mem, desc, tdesc, regs.upq_slot, false);
   if (plan.code != select::kOk) {
     result.code = plan.code;
     return;
@@ -856,10 +861,6 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       if (fault.write && !fault.emit_only && overlaps(addr, 4, fault.addr, fault.bytes)) return true;
     return false;
   };
-  // An AXI error fails its whole burst of up to 128 bytes, so in LB the
-  // failing request can start a burst's length further back.
-  const uint32_t halfwords = lb_ ? 192 : 128;
-  const uint32_t words = lb_ ? 96 : 64;
   if (!faults.empty()) {
     bool cur_done = false, snap_done = false, res_done = false, out_done = false, pass_done = false;
     for (uint32_t i = 0; i < job.count; i++) {
@@ -868,28 +869,28 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       uint32_t in = job.res_in + 4 * i;
       uint32_t out = job.res_out + 4 * i;
       if (!cur_done && read_fault(cur, 2)) {
-        uint32_t low = back(i, halfwords);
+        uint32_t low = back(i, 128);
         add(0, kReadError, 0x86, low, i, select::current_address(job, shape, low), cur);
         cur_done = true;
       }
       if (!snap_done && read_fault(snap, 2)) {
-        uint32_t low = back(i, halfwords);
+        uint32_t low = back(i, 128);
         add(0, kReadError, 0x87, low, i, select::snapshot_address(job, shape, low), snap);
         snap_done = true;
       }
       if (!res_done && read_fault(in, 4)) {
-        uint32_t low = back(i, words);
+        uint32_t low = back(i, 64);
         add(0, kReadError, 0x88, low, i, job.res_in + 4 * low, in);
         res_done = true;
       }
       if (!out_done && delta_write_fault(out)) {
-        uint32_t low = back(i, words);
+        uint32_t low = back(i, 64);
         add(0, kWriteError, 0xC4, low, i, job.res_out + 4 * low, out);
         out_done = true;
       }
       if (!pass_done && plan.selection.m > 0 && read_fault(out, 4)) {
         // A histogram pass reads residual-out first, else the emit pass does.
-        uint32_t low = back(i, words);
+        uint32_t low = back(i, 64);
         if (plan.selection.passes > 1) {
           add(1, kReadError, 0x88, low, i, job.res_out + 4 * low, out);
         } else {
@@ -914,7 +915,7 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       bool found = false;
       for (const select::Entry& entry : packet.entries) {
         if (!emit_fault(job.res_out + 4 * entry.index)) continue;
-        uint32_t low = back(entry.index, words);
+        uint32_t low = back(entry.index, 64);
         SelectFailure* failure =
             add(2, kWriteError, 0xC5, low, entry.index, job.res_out + 4 * low, job.res_out + 4 * entry.index);
         failure->count_high = packets;
@@ -1110,9 +1111,21 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
     uint32_t row_addr = table.row_address(row);
     for (uint32_t e = 0; e < table.dim; e++) values[e] = static_cast<int16_t>(mem.read16(row_addr + 2 * e));
     uint32_t state = table.adagrad() ? mem.read32(table.state_address(row)) : 0;
+    train::WriteBack record;
+    record.row = row;
+    record.slot = slot;
+    record.flush = flush;
+    record.gradient = slots.data[slot];
+    if (slots.keep_history) record.contributions = slots.history[slot];
+    record.before = values;
+    record.state_before = state;
     train::RowStep step = train::optimize_row(table, slots.data[slot].data(), values.data(), state, lfsr);
     bool failed = seen->second;
     written.erase(seen);
+    record.ok = !failed;
+    record.after = values;
+    record.state_after = table.adagrad() ? step.state : 0;
+    if (lb_) train_log.push_back({history_.size(), table, record});
     if (failed) {
       set_undefined(row_addr, 2 * table.dim);
       if (table.adagrad()) set_undefined(table.state_address(row), 4);
@@ -1144,8 +1157,13 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
   uint32_t tdesc[16];
   if (!train_tdesc(desc, expect, tdesc)) return;
   uint32_t table_number = (desc[0] >> 4) & 7;
-  train::Table table = train::table_from_descriptor(tdesc);
+  train::Table table = train::table_from_descriptor(tdesc, lb_);
   train_faults();
+  trainer.gradients.clear();
+  if (lb_) {
+    auto packets = gradients.find(result.ring_index);
+    if (packets != gradients.end()) trainer.gradients = packets->second;
+  }
 
   uint32_t code = trainer.check_backward(desc, tdesc, table_number);
   if (code != kOk) {
@@ -1174,7 +1192,8 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
                               abort_bag, start, high));
       abort_bag = start;
     }
-  } else if ((seen_code == kReadError || seen_code == kWriteError) && natural.code == seen_code) {
+  } else if ((seen_code == kReadError || seen_code == kWriteError || seen_code == kStreamError) &&
+             natural.code == seen_code) {
     uint32_t at = (seen.status[1] << 8) | (seen.status[2] & 0xFF);
     uint32_t natural_at = (natural.count << 8) | natural.lookup;
     if (at < natural_at && seen.status[1] >= start) cut = at;
@@ -1188,10 +1207,12 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     out.addr = natural.addr;
   }
   train_outcome(table, out, expect);
+  if (lb_)
+    for (const train::WriteBack& wb : out.writebacks) train_log.push_back({history_.size(), table, wb});
 
   // Victims of the lookups from the first one not applied on, in lookup
   // order. When that lookup's own victim failed, the list starts after it.
-  if (out.code == kReadError || out.code == kWriteError) {
+  if (out.code == kReadError || out.code == kWriteError || out.code == kStreamError) {
     std::vector<uint32_t> candidates;
     train::Slots shadow = trainer.slots;
     bool victim_failed = !out.writebacks.empty() && !out.writebacks.back().ok;
@@ -1227,7 +1248,7 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
   uint32_t tdesc[16];
   if (!train_tdesc(desc, expect, tdesc)) return;
   uint32_t table_number = (desc[0] >> 4) & 7;
-  train::Table table = train::table_from_descriptor(tdesc);
+  train::Table table = train::table_from_descriptor(tdesc, lb_);
   train_faults();
 
   uint32_t code = trainer.check_update(tdesc, table_number);
@@ -1249,6 +1270,8 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
 
   train::Outcome out = trainer.update(mem, desc, tdesc, table_number, abort_row);
   train_outcome(table, out, expect);
+  if (lb_)
+    for (const train::WriteBack& wb : out.writebacks) train_log.push_back({history_.size(), table, wb});
   // No row after a failed read is written back. After a failed write, rows
   // that were issued behind it may still be.
   if (out.code == kReadError || out.code == kWriteError) {

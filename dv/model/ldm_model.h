@@ -66,6 +66,7 @@ constexpr uint32_t kIdValue = 0x4C444D31;
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlAbort = 1u << 1;
 constexpr uint32_t kCtrlResume = 1u << 2;
+constexpr uint32_t kCtrlFlushEnd = 1u << 3;
 constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqError = 1u << 1;
 constexpr uint32_t kStatusBusy = 1u << 0;
@@ -73,6 +74,7 @@ constexpr uint32_t kStatusHalted = 1u << 1;
 constexpr uint32_t kStatusQstop = 1u << 2;
 constexpr uint32_t kStatusFence = 1u << 3;
 constexpr uint32_t kStatusSlots = 1u << 4;
+constexpr uint32_t kStatusFlush = 1u << 5;
 
 constexpr uint32_t kDescBytes = 64;
 constexpr uint32_t kStatusOffset = 48;
@@ -158,6 +160,14 @@ struct WriteSeen {
   bool error = false;
 };
 
+// One row write-back as the model computed it, for the independent check of
+// the LB training arithmetic.
+struct TrainRecord {
+  size_t job = 0;  // position of the job in the model's history
+  train::Table table;
+  train::WriteBack writeback;
+};
+
 // The expected end of one job.
 struct JobResult {
   uint32_t ring_index = 0;
@@ -180,11 +190,16 @@ class Model {
   train::Trainer trainer;  // tag store and slot buffer, carried from job to job
 
   // LB BUILD
-  // The LB model sends pooled vectors to the stream list instead of memory
-  // and implements GATHER, SELECT_PACK and FENCE only.
+  // The LB model sends pooled vectors to the stream list instead of memory,
+  // takes BACKWARD gradients from the packets that the testbench sends, and
+  // does not implement SELECT_PACK.
   void set_lb();
   bool lb() const { return lb_; }
   std::vector<StreamPacket> stream;
+  // Gradient packets of each LB BACKWARD, by ring index and then bag
+  std::map<uint32_t, std::map<uint32_t, train::GradientPacket>> gradients;
+  std::vector<TrainRecord> train_log;
+  bool flush() const { return trainer.flush; }
 
   // REGISTERS
   // Returns the PSLVERR the write must see. engine_busy is STATUS.BUSY at the

@@ -1,6 +1,9 @@
 #include "ldm_train.h"
 
+#include <cmath>
 #include <cstdio>
+
+#include "ldm_fp32.h"
 
 namespace ldm {
 namespace train {
@@ -105,8 +108,56 @@ int32_t accumulate(int32_t slot, int32_t contribution, bool first) {
   return sat32(static_cast<int64_t>(slot) + contribution);
 }
 
+// LB ARITHMETIC
+uint32_t contribution_lb(uint32_t pool, uint32_t gradient, uint32_t lookups, int16_t weight) {
+  if (pool == kPoolMean) return fp32::mul(gradient, fp32::reciprocal(lookups));
+  if (pool == kPoolWeighted) return fp32::mul(gradient, fp32::weight(weight));
+  return gradient;
+}
+
+uint32_t accumulate_lb(uint32_t slot, uint32_t contribution, bool first) {
+  if (first) return contribution;
+  return fp32::add(slot, contribution);
+}
+
+// Table seed and one Newton step on the significand, scaled by the halved
+// exponent. Zeros of either sign give +inf.
+uint32_t rsqrt_lb(uint32_t v) {
+  if (fp32::is_nan(v)) return fp32::kCanonicalNan;
+  if ((v & 0x7FFFFFFFu) == 0) return 0x7F800000u;
+  if (v >> 31) return fp32::kCanonicalNan;
+  if (v == 0x7F800000u) return 0;
+
+  // v = m * 2^E with m in [1, 2), subnormals normalized
+  int exponent = static_cast<int>((v >> 23) & 0xFF);
+  uint32_t significand = v & 0x7FFFFFu;
+  if (exponent == 0) {
+    exponent = 1;
+    while (!(significand & 0x800000u)) {
+      significand <<= 1;
+      exponent--;
+    }
+  } else {
+    significand |= 0x800000u;
+  }
+  int e = exponent - 127;
+  // m in [1, 4) with E even; mq = floor(m * 2^14)
+  uint32_t mq = significand >> 9;
+  if (e & 1) {
+    mq = significand >> 8;
+    e -= 1;
+  }
+  uint32_t y0 = rsqrt_seed(mq >> 10);
+  uint32_t a16 = (y0 * y0) >> 16;
+  uint32_t b = mq * a16;
+  uint32_t c = 3u * (1u << 30) - b;
+  uint32_t c16 = c >> 16;
+  uint32_t y1 = (y0 * c16) >> 15;
+  return fp32::bits(static_cast<float>(std::ldexp(static_cast<double>(y1), -16 - e / 2)));
+}
+
 // LQ OPTIMIZER
-Table table_from_descriptor(const uint32_t* tdesc) {
+Table table_from_descriptor(const uint32_t* tdesc, bool lb) {
   Table t;
   t.base = tdesc[0];
   t.rows = tdesc[1] & 0x1FFFF;
@@ -119,6 +170,7 @@ Table table_from_descriptor(const uint32_t* tdesc) {
   t.lr = tdesc[6];
   t.eps = tdesc[7];
   t.optcfg = tdesc[8];
+  t.lb = lb;
   return t;
 }
 
@@ -153,6 +205,8 @@ int16_t update_element(int32_t gradient, int16_t weight, uint32_t multiplier, ui
 }
 
 RowStep optimize_row(const Table& table, const int32_t* gradient, int16_t* row, uint32_t state, Lfsr& lfsr) {
+  if (table.lb)
+    return optimize_row_lb(table, reinterpret_cast<const uint32_t*>(gradient), reinterpret_cast<uint16_t*>(row), state);
   RowStep step;
   step.state = state;
   step.multiplier = table.rate();
@@ -177,6 +231,34 @@ RowStep optimize_row(const Table& table, const int32_t* gradient, int16_t* row, 
   return step;
 }
 
+// LB OPTIMIZER
+RowStep optimize_row_lb(const Table& table, const uint32_t* gradient, uint16_t* row, uint32_t state) {
+  RowStep step;
+  step.state = state;
+  step.rate = table.lr;
+  if (table.adagrad()) {
+    // Twelve partial sums of squares, then the fixed reduction tree
+    uint32_t partial[12] = {};
+    for (uint32_t e = 0; e < table.dim; e++) partial[e % 12] = fp32::add(partial[e % 12], fp32::mul(gradient[e], gradient[e]));
+    uint32_t group[3];
+    for (int g = 0; g < 3; g++)
+      group[g] = fp32::add(fp32::add(partial[4 * g], partial[4 * g + 1]), fp32::add(partial[4 * g + 2], partial[4 * g + 3]));
+    uint32_t sumsq = fp32::add(fp32::add(group[0], group[1]), group[2]);
+    step.sumsq = sumsq;
+    step.mean = fp32::mul(sumsq, fp32::reciprocal(table.dim));
+    step.state = fp32::add(state, step.mean);
+    step.v = fp32::add(step.state, table.eps);
+    step.inverse_root = rsqrt_lb(step.v);
+    step.rate = fp32::mul(table.lr, step.inverse_root);
+    for (uint32_t e = 0; e < table.dim; e++)
+      row[e] = fp32::bf16(fp32::sub(fp32::widen(row[e]), fp32::mul(gradient[e], step.rate)));
+    return step;
+  }
+  for (uint32_t e = 0; e < table.dim; e++)
+    row[e] = fp32::bf16(fp32::sub(fp32::widen(row[e]), fp32::mul(table.lr, gradient[e])));
+  return step;
+}
+
 // DEDUPLICATOR AND SLOT BUFFER
 void Slots::configure(uint32_t new_dim) {
   if (new_dim == dim && !valid.empty()) return;
@@ -187,6 +269,7 @@ void Slots::configure(uint32_t new_dim) {
   tag.assign(capacity, 0);
   pointer.assign(capacity / kWays, 0);
   data.assign(capacity, std::vector<int32_t>(dim, 0));
+  history.assign(capacity, {});
   owner = kNoTable;
 }
 
@@ -237,8 +320,21 @@ void Slots::release(uint32_t slot) { valid[slot] = false; }
 void Slots::clear_pointers() { pointer.assign(pointer.size(), 0); }
 
 void Slots::add(uint32_t slot, const int32_t* c, bool first) {
-  for (uint32_t e = 0; e < dim; e++) data[slot][e] = accumulate(data[slot][e], c[e], first);
+  for (uint32_t e = 0; e < dim; e++) {
+    if (lb)
+      data[slot][e] = static_cast<int32_t>(
+          accumulate_lb(static_cast<uint32_t>(data[slot][e]), static_cast<uint32_t>(c[e]), first));
+    else
+      data[slot][e] = accumulate(data[slot][e], c[e], first);
+  }
   contributions++;
+}
+
+void Slots::note(uint32_t slot, const Contribution& contribution, bool first) {
+  if (!keep_history) return;
+  if (history.size() != capacity) history.assign(capacity, {});
+  if (first) history[slot].clear();
+  history[slot].push_back(contribution);
 }
 
 std::vector<uint32_t> Slots::occupied() const {
@@ -281,6 +377,7 @@ uint32_t Trainer::check_backward(const uint32_t* desc, const uint32_t* tdesc, ui
   if (!lb && (desc[7] & 3)) return kBadField;
   if (uint32_t code = table_check(tdesc, lb)) return code;
   if (!slots.empty() && slots.owner != table_number) return kTableMismatch;
+  if (lb && flush) return kStreamError;
   return kOk;
 }
 
@@ -303,6 +400,7 @@ bool Trainer::write_back(SparseMem& mem, const Table& table, uint32_t slot, bool
   wb.slot = slot;
   wb.flush = flush;
   wb.gradient = slots.data[slot];
+  if (slots.keep_history) wb.contributions = slots.history[slot];
   uint32_t row_addr = table.row_address(wb.row);
   uint32_t state_addr = table.state_address(wb.row);
   uint32_t row_bytes = table.dim * 2;
@@ -344,7 +442,7 @@ Outcome Trainer::backward(SparseMem& mem, const uint32_t* desc, const uint32_t* 
   out.code = check_backward(desc, tdesc, table_number);
   if (out.code != kOk) return out;
 
-  Table table = table_from_descriptor(tdesc);
+  Table table = table_from_descriptor(tdesc, lb);
   uint32_t pool = (desc[0] >> 8) & 3;
   uint32_t bags = desc[2] & 0xFFFF;
   uint32_t start = desc[3] & 0xFFFF;
@@ -355,6 +453,8 @@ Outcome Trainer::backward(SparseMem& mem, const uint32_t* desc, const uint32_t* 
   uint32_t pooled = desc[7];
   Lfsr lfsr(desc[8]);
   if (slots.empty()) slots.configure(table.dim);
+  slots.lb = lb;
+  slots.keep_history = lb;
 
   auto stop = [&](uint32_t code, uint32_t item, uint32_t bag, uint32_t lookup, uint32_t tag, uint32_t addr) {
     out.code = code;
@@ -391,11 +491,18 @@ Outcome Trainer::backward(SparseMem& mem, const uint32_t* desc, const uint32_t* 
     }
     for (uint32_t i = 0; i < n; i++)
       if (bag.rows[i] >= table.rows) return stop(kIndexRange, lo + i, b, first, 0, 0);
+    // LB: every bag has a packet on the stream, also one with nothing to apply
+    std::vector<int32_t> gradient(table.dim);
+    if (lb) {
+      auto packet = gradients.find(b);
+      if (packet == gradients.end()) return stop(kStalled, 0, b, first, 0, 0);
+      if (packet->second.malformed) return stop(kStreamError, b, b, first, 0, 0);
+      for (uint32_t e = 0; e < table.dim; e++) gradient[e] = static_cast<int32_t>(packet->second.data[e]);
+    }
     if (first >= n) continue;
 
     // GRADIENT
     uint32_t grad_addr = pooled + b * table.dim * 4;
-    std::vector<int32_t> gradient(table.dim);
     if (!lb) {
       if (fault(grad_addr, table.dim * 4, false)) return stop(kReadError, b, b, first, kTagReadGradient, grad_addr);
       for (uint32_t e = 0; e < table.dim; e++) gradient[e] = static_cast<int32_t>(mem.read32(grad_addr + 4 * e));
@@ -406,7 +513,9 @@ Outcome Trainer::backward(SparseMem& mem, const uint32_t* desc, const uint32_t* 
     for (uint32_t pos = first; pos < n; pos++) {
       if (((b << 8) | pos) >= cut) return stop(kCut, 0, b, pos, 0, 0);
       uint32_t row = bag.rows[pos];
-      for (uint32_t e = 0; e < table.dim; e++) c[e] = contribution(pool, gradient[e], n, bag.weights[pos]);
+      for (uint32_t e = 0; e < table.dim; e++)
+        c[e] = lb ? static_cast<int32_t>(contribution_lb(pool, static_cast<uint32_t>(gradient[e]), n, bag.weights[pos]))
+                  : contribution(pool, gradient[e], n, bag.weights[pos]);
       Find f = slots.find(row);
       if (f.kind == Find::kEvict) {
         if (!write_back(mem, table, f.slot, false, lfsr, out)) {
@@ -420,6 +529,16 @@ Outcome Trainer::backward(SparseMem& mem, const uint32_t* desc, const uint32_t* 
       if (first_touch) slots.allocate(f.slot, row);
       slots.owner = table_number;
       slots.add(f.slot, c.data(), first_touch);
+      if (slots.keep_history) {
+        Contribution share;
+        share.bag = b;
+        share.position = pos;
+        share.pool = pool;
+        share.lookups = n;
+        share.weight = bag.weights[pos];
+        share.gradient.assign(gradient.begin(), gradient.end());
+        slots.note(f.slot, share, first_touch);
+      }
       Applied applied;
       applied.bag = b;
       applied.position = pos;
@@ -440,7 +559,7 @@ Outcome Trainer::update(SparseMem& mem, const uint32_t* desc, const uint32_t* td
   out.code = check_update(tdesc, table_number);
   if (out.code != kOk) return out;
 
-  Table table = table_from_descriptor(tdesc);
+  Table table = table_from_descriptor(tdesc, lb);
   Lfsr lfsr(desc[8]);
   slots.clear_pointers();
   for (uint32_t slot : slots.occupied()) {

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -26,6 +27,8 @@ constexpr uint32_t kTableMismatch = 0x06;
 constexpr uint32_t kReadError = 0x07;
 constexpr uint32_t kWriteError = 0x08;
 constexpr uint32_t kAborted = 0x09;
+constexpr uint32_t kStreamError = 0x0B;
+constexpr uint32_t kStalled = 0xFE;  // LB: the test sent no packet for a bag the job needs
 constexpr uint32_t kCut = 0xFF;  // stopped at a given lookup, see Trainer::backward
 
 // ERR_TAG[31:24] OF EACH FAILURE
@@ -69,6 +72,11 @@ int16_t sat16(int64_t value);
 int32_t contribution(uint32_t pool, int32_t gradient, uint32_t lookups, int16_t weight);
 int32_t accumulate(int32_t slot, int32_t contribution, bool first);
 
+// LB ARITHMETIC (binary32 bit patterns)
+uint32_t contribution_lb(uint32_t pool, uint32_t gradient, uint32_t lookups, int16_t weight);
+uint32_t accumulate_lb(uint32_t slot, uint32_t contribution, bool first);
+uint32_t rsqrt_lb(uint32_t v);
+
 // LQ OPTIMIZER
 struct Table {
   uint32_t base = 0;
@@ -82,6 +90,7 @@ struct Table {
   uint32_t lr = 0;
   uint32_t eps = 0;
   uint32_t optcfg = 0;
+  bool lb = false;  // bfloat16 rows, binary32 slots, LR, EPS and state
 
   bool adagrad() const { return optimizer == 1; }
   uint32_t rate() const { return lr & 0xFFFF; }
@@ -91,7 +100,7 @@ struct Table {
   uint32_t state_address(uint32_t row) const { return state + row * 4; }
 };
 
-Table table_from_descriptor(const uint32_t* tdesc);
+Table table_from_descriptor(const uint32_t* tdesc, bool lb = false);
 
 struct Rsqrt {
   uint32_t y1 = 0;
@@ -109,12 +118,33 @@ struct RowStep {
   Rsqrt rsqrt;
   uint32_t multiplier = 0;  // M
   uint32_t total_shift = 0; // T
+  uint32_t inverse_root = 0;  // LB rsqrt(v)
+  uint32_t rate = 0;          // LB a, or LR for SGD
 };
 
 int16_t update_element(int32_t gradient, int16_t weight, uint32_t multiplier, uint32_t total_shift, uint16_t random);
 
-// Updates one row in place (dim elements) and returns the new state word.
+// Updates one row in place (dim elements) and returns the new state word. An
+// LB table holds binary32 gradients and bfloat16 elements in the same words
+// and takes no LFSR step.
 RowStep optimize_row(const Table& table, const int32_t* gradient, int16_t* row, uint32_t state, Lfsr& lfsr);
+RowStep optimize_row_lb(const Table& table, const uint32_t* gradient, uint16_t* row, uint32_t state);
+
+// One lookup's share of a slot, kept for the independent arithmetic check.
+struct Contribution {
+  uint32_t bag = 0;
+  uint32_t position = 0;
+  uint32_t pool = 0;
+  uint32_t lookups = 0;
+  int16_t weight = 0;
+  std::vector<uint32_t> gradient;  // the bag's pooled gradient
+};
+
+// LB GRADIENT STREAM
+struct GradientPacket {
+  std::vector<uint32_t> data;  // dim binary32 elements
+  bool malformed = false;      // TLAST early or missing
+};
 
 // DEDUPLICATOR AND SLOT BUFFER
 struct Find {
@@ -137,6 +167,7 @@ class Slots {
   void release(uint32_t slot);
   void clear_pointers();
   void add(uint32_t slot, const int32_t* contribution, bool first);
+  void note(uint32_t slot, const Contribution& contribution, bool first);
 
   std::vector<uint32_t> occupied() const;  // ascending slot order
   bool empty() const;
@@ -150,6 +181,9 @@ class Slots {
   std::vector<uint32_t> pointer;
   std::vector<std::vector<int32_t>> data;  // dim words per slot
   uint64_t contributions = 0;
+  bool lb = false;
+  bool keep_history = false;
+  std::vector<std::vector<Contribution>> history;  // per slot, since its allocation
 };
 
 // JOBS
@@ -166,6 +200,7 @@ struct WriteBack {
   bool flush = false;
   bool ok = true;
   std::vector<int32_t> gradient;
+  std::vector<Contribution> contributions;
   std::vector<int16_t> before;
   std::vector<int16_t> after;
   uint32_t state_before = 0;
@@ -200,8 +235,15 @@ class Trainer {
   Slots slots;
   std::vector<Fault> faults;
   bool lb = false;
+  // LB: STATUS.FLUSH, and the packets the accelerator sends for the running
+  // BACKWARD, by bag
+  bool flush = false;
+  std::map<uint32_t, GradientPacket> gradients;
 
-  void reset() { slots.reset(); }
+  void reset() {
+    slots.reset();
+    flush = false;
+  }
 
   // abort_bag: the first bag that must not start (B or above for none).
   // cut: a bus error seen by the hardware before the model meets it stops the
