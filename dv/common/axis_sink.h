@@ -135,26 +135,4 @@ class Sink {
   std::vector<std::string> violations_;
 };
 
-// Gradient stream source. No job of this landing takes gradients, so it
-// checks that TREADY stays low.
-class Source {
- public:
-  // Offers one beat and holds it, as the protocol requires, for the rest of
-  // the test. Nothing of this landing may take it.
-  void offer() { valid_ = true; }
-  bool tvalid() const { return valid_; }
-  void reset() { valid_ = false; }
-
-  void clock(bool tready, uint64_t cycle) {
-    if (tready && violations_.size() < 20)
-      violations_.push_back("cycle " + std::to_string(cycle) + ": S_AXIS_TREADY high");
-  }
-
-  const std::vector<std::string>& violations() const { return violations_; }
-
- private:
-  bool valid_ = false;
-  std::vector<std::string> violations_;
-};
-
 }  // namespace axis

@@ -50,6 +50,7 @@ Bench::Bench(const std::string& name, uint32_t seed, int argc, char** argv) : rn
   axil.seed(seed * 104729u + 3);
   axil_read.seed(seed * 1299709u + 7);
   sink.seed(seed * 15485863u + 5);
+  source.seed(seed * 32452843u + 9);
   verbose_ = std::getenv("LDM_VERBOSE") != nullptr;
   axi.on_read_beat = [this](const axi::ReadBeat& beat) {
     reads.push_back({beat.cycle, beat.addr, beat.resp != axi::kOkay});
@@ -98,6 +99,7 @@ Bench::Bench(const std::string& name, uint32_t seed, int argc, char** argv) : rn
 Bench::~Bench() {
   dut_->final();
   if (dump_) std::fclose(dump_);
+  if (train_dump_) std::fclose(train_dump_);
 #if VM_TRACE
   if (trace_) {
     trace_->close();
@@ -143,9 +145,11 @@ void Bench::sample_and_clock() {
   d.S_AXIL_ARPROT = host.arprot;
   d.S_AXIL_RREADY = host.rready;
   d.M_AXIS_TREADY = sink.tready();
+  update_source();
+  axis::SourceBeat gradient_beat = source.beat();
   d.S_AXIS_TVALID = source.tvalid();
-  for (int i = 0; i < 4; i++) d.S_AXIS_TDATA[i] = source.tvalid() ? 0x3F800000u : 0;
-  d.S_AXIS_TLAST = source.tvalid();
+  for (int i = 0; i < 4; i++) d.S_AXIS_TDATA[i] = gradient_beat.data[i];
+  d.S_AXIS_TLAST = gradient_beat.last;
   d.QREQn = rst_n_ ? q.qreqn() : 1;
   d.rst_n = rst_n_;
   d.clk = 0;
@@ -224,7 +228,7 @@ void Bench::sample_and_clock() {
   axil.clock(rst_n_, regs);
   if (axil_read.reads_only) axil_read.clock(rst_n_, regs);
   sink.clock(rst_n_, tvalid, beat, cycle_);
-  source.clock(tready_out, cycle_);
+  source.clock(rst_n_, tready_out, cycle_);
   irq.clock(rst_n_, done, error, cycle_);
   q.clock(rst_n_, qacceptn, qdeny, qactive, cycle_);
   cycle_++;
@@ -268,6 +272,10 @@ void Bench::assert_reset() {
   axil.reset();
   axil_read.reset();
   source.reset();
+  flush_seen_ = false;
+  halted_seen_ = false;
+  ready_grace_ = 0;
+  written_.clear();
   q.release();
   dut_->rst_n = 0;
   dut_->eval();
@@ -301,6 +309,14 @@ bool Bench::reg_write(uint32_t addr, uint32_t data, uint8_t strb, bool engine_bu
   wait_until([this] { return axil.done(); }, 2000, "AXI4-Lite write completion");
   bool slverr = axil.result().slverr;
   check(slverr == expected, "write 0x%08x to offset 0x%03x: SLVERR %d, expected %d", data, addr, slverr, expected);
+  if ((addr & 0xFFC) == ldm::kRegCtrl && (strb & 1)) {
+    if (data & ldm::kCtrlResume) halted_seen_ = false;
+    if (data & ldm::kCtrlFlushEnd) {
+      // TREADY may take a few cycles to fall after the write
+      flush_seen_ = false;
+      ready_grace_ = cycle_ + 4;
+    }
+  }
   return slverr;
 }
 
@@ -344,6 +360,8 @@ bool Bench::in_ring(uint32_t addr) const {
 }
 
 void Bench::on_write_beat(const axi::WriteBeat& beat) {
+  for (uint32_t i = 0; i < 8; i++)
+    if ((beat.strb >> i) & 1) written_[beat.addr + i] = static_cast<uint8_t>(beat.data >> (8 * i));
   if (!beat.strb || !in_ring(beat.addr)) return;
   uint32_t first_byte = 0;
   while (!((beat.strb >> first_byte) & 1)) first_byte++;
@@ -373,7 +391,12 @@ void Bench::on_write_beat(const axi::WriteBeat& beat) {
   // A failed block is still written as one burst, so it closes once every byte has been seen.
   if (pending_status_.bytes_seen == 0xFFFFu) {
     status_writes_.push_back(pending_status_);
+    job_written_.push_back(written_);
+    written_.clear();
     pending_open_ = false;
+    uint32_t word = pending_status_.words[3];
+    if ((word & 0xFF) != ldm::kOk) halted_seen_ = true;
+    if ((word & 0xFF) != ldm::kOk && ((word >> 8) & 0xF) == ldm::kOpBackward) flush_seen_ = true;
   }
 }
 
@@ -405,6 +428,98 @@ void Bench::wait_jobs(size_t total, uint64_t max_cycles) {
 void Bench::abort_job() {
   reg_write(ldm::kRegCtrl, ldm::kCtrlEnable | ldm::kCtrlAbort, 0xF, true);
   abort_cycles_.push_back(cycle_);
+}
+
+void Bench::flush_end() {
+  sync_model();
+  reg_write(ldm::kRegCtrl, (model.regs.enable ? ldm::kCtrlEnable : 0) | ldm::kCtrlFlushEnd);
+}
+
+uint32_t Bench::head_job() const {
+  return static_cast<uint32_t>(model.regs.cmd_cons + (status_writes_.size() - synced_)) & 0xFFFF;
+}
+
+// The engine may hold TREADY high only while the job that runs is a BACKWARD
+// or while STATUS.FLUSH is set, and may take a beat only of the running job.
+void Bench::update_source() {
+  uint32_t head = head_job();
+  bool running = rst_n_ && model.regs.enable && !halted_seen_ && head != model.regs.cmd_prod &&
+                 (model.mem.read32(model.entry_address(head)) & 0xF) == ldm::kOpBackward;
+  if (running || flush_seen_) ready_grace_ = std::max<uint64_t>(ready_grace_, cycle_ + 2);
+  source.running_valid = running;
+  source.running_job = head;
+  source.flushing = flush_seen_ || (!running && cycle_ < ready_grace_);
+  source.ready_allowed = running || flush_seen_ || cycle_ < ready_grace_;
+}
+
+void print_train_record(FILE* file, size_t job, const ldm::TrainRecord& record, bool known,
+                        const std::vector<uint32_t>& row, uint32_t state) {
+  const ldm::train::Table& table = record.table;
+  const ldm::train::WriteBack& wb = record.writeback;
+  if (wb.before.empty()) return;
+  std::fprintf(file, "writeback %zu %u %d %d %u %u %08x %08x\n", job, wb.row, wb.flush ? 1 : 0, wb.ok ? 1 : 0,
+               table.optimizer, table.dim, table.lr, table.eps);
+  std::fprintf(file, "before");
+  for (int16_t h : wb.before) std::fprintf(file, " %04x", static_cast<uint16_t>(h));
+  std::fprintf(file, "\nstate %08x\n", wb.state_before);
+  for (const ldm::train::Contribution& share : wb.contributions) {
+    std::fprintf(file, "c %u %u %04x", share.pool, share.lookups, static_cast<uint16_t>(share.weight));
+    for (uint32_t e = 0; e < table.dim; e++) std::fprintf(file, " %08x", share.gradient[e]);
+    std::fprintf(file, "\n");
+  }
+  if (!known) {
+    std::fprintf(file, "got -\n");
+    return;
+  }
+  std::fprintf(file, "got");
+  for (uint32_t value : row) std::fprintf(file, " %04x", value);
+  std::fprintf(file, " %08x\n", state);
+}
+
+// One record per row write-back of an LB BACKWARD or UPDATE, with the
+// contributions of its slot and what the design wrote for the row during the
+// job, for the independent check of the arithmetic.
+void Bench::dump_training(size_t job) {
+  const char* dir = std::getenv("LDM_TRAIN_DIR");
+  const std::vector<ldm::TrainRecord>& log = model.train_log;
+  if (!dir || train_logged_ >= log.size()) {
+    train_logged_ = log.size();
+    return;
+  }
+  if (!train_dump_) {
+    std::string path = std::string(dir) + "/" + name_ + ".txt";
+    train_dump_ = std::fopen(path.c_str(), "w");
+    if (!train_dump_) {
+      fail("cannot write the training dump %s", path.c_str());
+      train_logged_ = log.size();
+      return;
+    }
+  }
+  const std::map<uint32_t, uint8_t>& bytes = job_written_[synced_];
+  auto design16 = [&](uint32_t addr, bool* known) -> uint32_t {
+    auto low = bytes.find(addr);
+    auto high = bytes.find(addr + 1);
+    if (low == bytes.end() || high == bytes.end()) {
+      *known = false;
+      return 0;
+    }
+    return low->second | (high->second << 8);
+  };
+  for (; train_logged_ < log.size(); train_logged_++) {
+    const ldm::TrainRecord& record = log[train_logged_];
+    const ldm::train::Table& table = record.table;
+    const ldm::train::WriteBack& wb = record.writeback;
+    bool known = wb.ok;
+    std::vector<uint32_t> row(table.dim);
+    for (uint32_t e = 0; e < table.dim && known; e++) row[e] = design16(table.row_address(wb.row) + 2 * e, &known);
+    uint32_t state = 0;
+    if (known && table.adagrad()) {
+      uint32_t high = design16(table.state_address(wb.row) + 2, &known);
+      state = design16(table.state_address(wb.row), &known) | (high << 16);
+    }
+    print_train_record(train_dump_, job, record, known, row, state);
+  }
+  std::fflush(train_dump_);
 }
 
 void Bench::resume() {
@@ -487,6 +602,8 @@ void Bench::sync_model() {
 
     std::vector<std::string> messages;
     ldm::JobResult result = model.run_next(seen, messages);
+    dump_training(job);
+    job_written_[synced_].clear();
     if (result.op == ldm::kOpFence) fence_changed_ = false;
     for (const std::string& message : messages) fail("%s", message.c_str());
     note("job %u op %u: status 0x%08x item %u count %u (model code 0x%02x count %u)", result.ring_index, result.op,

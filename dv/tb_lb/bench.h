@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <functional>
 #include <map>
 #include <memory>
@@ -12,6 +13,7 @@
 #include "axi_slave.h"
 #include "axil_driver.h"
 #include "axis_sink.h"
+#include "axis_source.h"
 #include "irq_monitor.h"
 #include "ldm_model.h"
 #include "qchannel.h"
@@ -25,6 +27,11 @@ class VerilatedVcdC;
 struct TestAbort : std::runtime_error {
   explicit TestAbort(const std::string& text) : std::runtime_error(text) {}
 };
+
+// Writes one row write-back for the independent check of the training
+// arithmetic, with what was written for the row (known false when nothing was).
+void print_train_record(FILE* file, size_t job, const ldm::TrainRecord& record, bool known,
+                        const std::vector<uint32_t>& row, uint32_t state);
 
 class Bench {
  public:
@@ -105,6 +112,14 @@ class Bench {
   // Lets the receiver take every beat for the given cycles.
   void drain_stream(int cycles);
 
+  // GRADIENT STREAM
+  // STATUS.FLUSH as the bench expects it from the status blocks seen so far
+  bool flush_expected() const { return flush_seen_; }
+  // Writes CTRL.FLUSH_END (with ENABLE kept) once the source has been stopped.
+  void flush_end();
+  // Ring index of the job that runs next or now
+  uint32_t head_job() const;
+
   // OBSERVATION
   bool power_idle() const;
   bool qactive() const;
@@ -138,6 +153,8 @@ class Bench {
  private:
   void sample_and_clock();
   void on_write_beat(const axi::WriteBeat& beat);
+  void update_source();
+  void dump_training(size_t job);
   bool in_ring(uint32_t addr) const;
   bool owed_possible(size_t job, size_t* previous) const;
   void check_owed();
@@ -180,5 +197,16 @@ class Bench {
   size_t stream_matched_ = 0;  // model packets already compared
   size_t sink_matched_ = 0;    // received packets already compared
   FILE* dump_ = nullptr;
+  FILE* train_dump_ = nullptr;
+  size_t train_logged_ = 0;
+
+  // Gradient stream rules
+  bool flush_seen_ = false;
+  bool halted_seen_ = false;
+  uint64_t ready_grace_ = 0;  // TREADY may lag the end of its permission until this cycle
+
+  // Bytes the design wrote during each job, by status block
+  std::map<uint32_t, uint8_t> written_;
+  std::vector<std::map<uint32_t, uint8_t>> job_written_;
   std::vector<std::string> errors_;
 };

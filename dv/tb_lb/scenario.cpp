@@ -1,5 +1,6 @@
 #include "scenario.h"
 
+#include <algorithm>
 #include <set>
 
 std::map<std::string, TestInfo>& test_registry() {
@@ -31,8 +32,11 @@ void write_table(Bench& bench, const Table& table) {
   for (uint32_t i = 0; i < 16; i++) bench.poke32(at + 4 * i, 0);
   bench.poke32(at + 0, table.base);
   bench.poke32(at + 4, table.rows);
-  bench.poke32(at + 8, table.dim);
+  bench.poke32(at + 8, table.dim | (table.optimizer << 12));
   bench.poke32(at + 12, table.stride);
+  bench.poke32(at + 20, table.state);
+  bench.poke32(at + 24, table.lr);
+  bench.poke32(at + 28, table.eps);
 }
 
 uint16_t random_bf16(Bench& bench) {
@@ -165,4 +169,195 @@ void run_jobs(Bench& bench, uint32_t count) {
   size_t before = bench.status_count();
   bench.doorbell(count);
   bench.wait_jobs(before + count);
+}
+
+// TRAINING JOBS
+namespace {
+
+uint32_t f32_in(Bench& bench, uint32_t low_exponent, uint32_t span) {
+  uint32_t exponent = low_exponent + bench.rng() % span;
+  return (exponent << 23) | (bench.rng() & 0x7FFFFF);
+}
+
+}  // namespace
+
+Table train_table(Bench& bench, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
+                  uint32_t base_offset, uint32_t stride) {
+  Table table = make_table(number, dim, rows, base_offset, stride);
+  table.optimizer = optimizer;
+  table.state = kStateBase + number * kStateSpan;
+  table.lr = f32_in(bench, 119, 6);   // 2^-8 to 2^-3
+  table.eps = f32_in(bench, 107, 16);  // 2^-20 to 2^-5
+  return table;
+}
+
+uint32_t random_f32(Bench& bench) { return ((bench.rng() & 1) << 31) | f32_in(bench, 118, 18); }
+
+uint32_t special_f32(Bench& bench) {
+  switch (bench.rng() % 14) {
+    case 0: return 0x00000000;
+    case 1: return 0x80000000;
+    case 2: return (bench.rng() & 0x807FFFFF) | 1;  // subnormal
+    case 3: return 0x7F800000;
+    case 4: return 0xFF800000;
+    case 5: return 0x7F800001 | (bench.rng() & 0x803FFFFF);  // NaN with payload
+    case 6: return ((bench.rng() & 1) << 31) | f32_in(bench, 240, 14);  // squares overflow
+    case 7: return ((bench.rng() & 1) << 31) | f32_in(bench, 1, 20);    // squares underflow
+    default: return random_f32(bench);
+  }
+}
+
+uint16_t small_bf16(Bench& bench) {
+  uint32_t sign = bench.rng() & 1;
+  uint32_t exponent = 112 + bench.rng() % 16;
+  return static_cast<uint16_t>((sign << 15) | (exponent << 7) | (bench.rng() & 0x7F));
+}
+
+void restore_row(Bench& bench, const Table& table, uint32_t row) {
+  for (uint32_t e = 0; e < table.dim; e++) bench.poke16(table.row_address(row) + 2 * e, small_bf16(bench));
+  bench.model.define(table.row_address(row), 2 * table.dim);
+  if (table.optimizer == 1) {
+    bench.poke32(table.state_address(row), f32_in(bench, 121, 10));
+    bench.model.define(table.state_address(row), 4);
+  }
+}
+
+void fill_train(Bench& bench, const Table& table) {
+  write_table(bench, table);
+  for (uint32_t row = 0; row < table.rows; row++) restore_row(bench, table, row);
+}
+
+void write_backward(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t seed) {
+  uint32_t words[16] = {};
+  words[0] = ldm::control_word(ldm::kOpBackward, lists.table, lists.irq, lists.pool);
+  words[2] = lists.bags();
+  words[3] = lists.start;
+  words[4] = lists.offsets;
+  words[5] = lists.indices;
+  words[6] = lists.weights;
+  words[8] = seed;
+  write_descriptor(bench, ring_index, words);
+}
+
+void write_update(Bench& bench, uint32_t ring_index, uint32_t table, uint32_t seed, bool irq) {
+  uint32_t words[16] = {};
+  words[0] = ldm::control_word(ldm::kOpUpdate, table, irq);
+  words[8] = seed;
+  write_descriptor(bench, ring_index, words);
+}
+
+void bags_of_rows(Bench& bench, Gather& lists, const std::vector<std::vector<uint32_t>>& bags) {
+  lists.offs.assign(1, 0);
+  lists.idx.clear();
+  lists.w.clear();
+  for (const std::vector<uint32_t>& bag : bags) {
+    for (uint32_t row : bag) {
+      lists.idx.push_back(row);
+      lists.w.push_back(static_cast<int16_t>(bench.rng()));
+    }
+    lists.offs.push_back(static_cast<uint32_t>(lists.idx.size()));
+  }
+  write_lists(bench, lists);
+}
+
+std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t count) {
+  std::vector<uint32_t> rows;
+  for (uint32_t row = 0; row < table.rows && rows.size() < count; row++)
+    if (ldm::train::set_of(row, table.dim) == set) rows.push_back(row);
+  return rows;
+}
+
+uint64_t send_gradients(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t dim,
+                        const GradientPlan& plan) {
+  uint32_t index = ring_index & 0xFFFF;
+  std::map<uint32_t, ldm::train::GradientPacket>& model_packets = bench.model.gradients[index];
+  model_packets.clear();
+  uint32_t beats = (dim + 3) / 4;
+  size_t queued_before = bench.source.queued();
+  uint64_t sent = 0;
+  bool silent = false;
+  for (uint32_t b = lists.start & 0xFFFF; b < lists.bags(); b++) {
+    axis::GradientPacket packet;
+    packet.job = index;
+    packet.bag = b;
+    packet.dim = dim;
+    packet.words.resize(4 * beats);
+    for (uint32_t i = 0; i < 4 * beats; i++) {
+      bool special = plan.special_percent > 0 && static_cast<int>(bench.rng() % 100) < plan.special_percent;
+      packet.words[i] = special ? special_f32(bench) : random_f32(bench);
+    }
+    if (plan.values) {
+      auto known = plan.values->find(b);
+      if (known != plan.values->end())
+        std::copy(known->second.begin(), known->second.end(), packet.words.begin());
+      else
+        (*plan.values)[b].assign(packet.words.begin(), packet.words.begin() + dim);
+    }
+    ldm::train::GradientPacket expected;
+    expected.data.assign(packet.words.begin(), packet.words.begin() + dim);
+    if (b == plan.malformed_bag) {
+      expected.malformed = true;
+      if (plan.last_missing || beats == 1) {
+        packet.shape = axis::GradientPacket::Shape::kLastMissing;
+      } else {
+        packet.shape = axis::GradientPacket::Shape::kLastEarly;
+        packet.last_beat = bench.rng() % (beats - 1);
+      }
+    }
+    bench.source.push(packet);
+    if (b == plan.silent_bag) silent = true;
+    if (silent) {
+      if (b == plan.silent_bag) sent += plan.silent_beats;
+      continue;
+    }
+    model_packets[b] = expected;
+    uint32_t length = packet.shape == axis::GradientPacket::Shape::kLastEarly ? packet.last_beat + 1 : beats;
+    sent += length;
+  }
+  // The count of a silent source starts from its own idle queue.
+  if (silent) {
+    bench.check(queued_before == 0, "a silent gradient source needs an empty queue (%zu packets left)", queued_before);
+    bench.source.stop_after(sent);
+  }
+  return sent;
+}
+
+void observe_writes(Bench& bench) {
+  bench.write_hook = [&bench](const axi::WriteBeat& beat) {
+    for (uint32_t i = 0; i < 8; i++)
+      if ((beat.strb >> i) & 1) bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
+  };
+}
+
+void compare_images(Bench& bench, const char* when) {
+  std::vector<std::string> messages;
+  size_t mismatches = bench.model.compare(bench.memory, messages, 8);
+  for (const std::string& message : messages) bench.fail("%s: %s", when, message.c_str());
+  if (mismatches > messages.size()) bench.fail("%s: %zu memory bytes differ in all", when, mismatches);
+}
+
+uint32_t last_code(Bench& bench) { return bench.status_writes().back().words[3] & 0xFF; }
+uint32_t last_word(Bench& bench, int word) { return bench.status_writes().back().words[word]; }
+
+void clear_and_resume(Bench& bench) {
+  bench.sync_model();
+  bench.clear_errors();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.resume();
+}
+
+void expect_failure(Bench& bench, uint32_t code, const char* what) {
+  bench.check(last_code(bench) == code, "%s: status 0x%08x, expected code 0x%02x", what, last_word(bench, 3), code);
+  bench.tick(4);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusHalted) != 0, "%s: STATUS 0x%08x without HALTED", what, status);
+  bench.check(bench.irq_error(), "%s: irq_error low", what);
+  bench.check_error_registers();
+}
+
+void end_flush(Bench& bench) {
+  bench.source.resume();
+  bench.wait_until([&] { return bench.source.idle(); }, 20000, "the engine to drop the rest of the gradient stream");
+  bench.tick(4);
+  bench.flush_end();
 }

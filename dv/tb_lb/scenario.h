@@ -17,6 +17,8 @@ constexpr uint32_t kIndicesBase = 0x00100000;
 constexpr uint32_t kWeightsBase = 0x00140000;
 constexpr uint32_t kTableBase = 0x01000000;
 constexpr uint32_t kTableSpan = 0x00100000;
+constexpr uint32_t kStateBase = 0x03000000;
+constexpr uint32_t kStateSpan = 0x00040000;
 
 struct Table {
   uint32_t number = 0;
@@ -24,6 +26,13 @@ struct Table {
   uint32_t rows = 0;
   uint32_t dim = 0;
   uint32_t stride = 0;
+  uint32_t optimizer = 0;  // 0 SGD, 1 row-wise Adagrad
+  uint32_t state = 0;
+  uint32_t lr = 0;   // binary32
+  uint32_t eps = 0;  // binary32
+
+  uint32_t row_address(uint32_t row) const { return base + row * stride; }
+  uint32_t state_address(uint32_t row) const { return state + 4 * row; }
 };
 
 struct Gather {
@@ -86,6 +95,56 @@ void standard_setup(Bench& bench, uint32_t size = 4);
 void busy_system(Bench& bench, int latency = 12);
 // Runs the given jobs already written at the producer index and waits for them.
 void run_jobs(Bench& bench, uint32_t count);
+
+// TRAINING JOBS
+constexpr uint32_t kAllBags = 0xFFFFFFFF;
+
+// A table with a learning rate, epsilon and state array of ordinary size
+Table train_table(Bench& bench, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
+                  uint32_t base_offset = 0, uint32_t stride = 0);
+// Binary32 gradients of ordinary magnitude, and with specials mixed in
+uint32_t random_f32(Bench& bench);
+// bfloat16 row elements small enough that an update shows in most of them
+uint16_t small_bf16(Bench& bench);
+uint32_t special_f32(Bench& bench);
+// Rewrites one row and its state word in both images and marks them known
+// again, as software does after a failed write-back.
+void restore_row(Bench& bench, const Table& table, uint32_t row);
+void fill_train(Bench& bench, const Table& table);
+void write_backward(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t seed = 0);
+void write_update(Bench& bench, uint32_t ring_index, uint32_t table, uint32_t seed = 0, bool irq = true);
+// Bag lists from explicit rows, with random weights
+void bags_of_rows(Bench& bench, Gather& lists, const std::vector<std::vector<uint32_t>>& bags);
+// Rows of the table that fall into the given set of the slot buffer
+std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t count);
+
+struct GradientPlan {
+  int special_percent = 0;
+  uint32_t malformed_bag = kAllBags;  // this bag's packet is malformed
+  bool last_missing = false;          // its TLAST is missing, else early
+  uint32_t silent_bag = kAllBags;     // the accelerator stops inside this bag's packet
+  uint32_t silent_beats = 0;          // beats of that packet that it sends
+  // Gradients by bag, reused when a bag is sent again for a continued job
+  std::map<uint32_t, std::vector<uint32_t>>* values = nullptr;
+};
+
+// Queues one gradient packet per bag from START to B - 1 for the BACKWARD at
+// the ring index, in the source and in the model. Returns the beats that the
+// source will send before it falls silent (all of them without a silent bag).
+uint64_t send_gradients(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t dim,
+                        const GradientPlan& plan = GradientPlan());
+// Feeds every write beat to the model, which needs them to account for
+// write-backs that complete after a failure.
+void observe_writes(Bench& bench);
+void compare_images(Bench& bench, const char* when);
+uint32_t last_code(Bench& bench);
+uint32_t last_word(Bench& bench, int word);
+// Drops the injected errors, clears the error interrupt and leaves the halt.
+void clear_and_resume(Bench& bench);
+// The state left by a failed job: its code, HALTED, irq_error and the ERR registers.
+void expect_failure(Bench& bench, uint32_t code, const char* what);
+// Lets the engine drop what the source still sends, then ends the flush.
+void end_flush(Bench& bench);
 
 // REGISTRY
 using TestFunction = std::function<void(Bench&)>;

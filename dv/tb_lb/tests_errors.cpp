@@ -269,7 +269,8 @@ LDM_TEST(unsupported_jobs, 308) {
   standard_setup(bench, 4);
   busy_system(bench);
   write_table(bench, make_table(4, 32, 100));
-  for (uint32_t op : {ldm::kOpBackward, ldm::kOpUpdate}) {
+  for (uint32_t op : {ldm::kOpBackward, ldm::kOpUpdate, ldm::kOpSelectPack}) {
+    if (bench.model.implemented_ops.count(op)) continue;
     fail_then_recover(bench, [&](uint32_t index) {
       write_raw(bench, index, ldm::control_word(op, 4, true), {3, 0, kOffsetsBase, kIndicesBase});
     });
