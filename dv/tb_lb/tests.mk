@@ -15,6 +15,9 @@ LB_DUMP     := $(LB_DIR)/pool
 LB_SELECT_DUMP := $(LB_DIR)/select
 
 .PHONY: test-lb bw-lb cost-lb rounds-lb lb-build lb-trace
+LB_TRAIN    := $(LB_DIR)/train
+
+.PHONY: test-lb bw-lb opt-rate-lb lb-build lb-trace
 
 lb-build: $(LB_BIN)
 
@@ -32,6 +35,14 @@ test-lb: $(LB_BIN) pydeps
 	@mkdir -p $(LB_DUMP) $(LB_SELECT_DUMP)
 	@status=0; \
 	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) \
+# Every test, or the ones named in LB_TESTS, then the NumPy check of every
+# pooled vector that the tests compared and the SoftFloat check of every row
+# write-back of BACKWARD and UPDATE
+test-lb: $(LB_BIN) pydeps
+	@rm -rf $(LB_DUMP) $(LB_TRAIN)
+	@mkdir -p $(LB_DUMP) $(LB_TRAIN)
+	@status=0; \
+	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_TRAIN_DIR=$(abspath $(LB_TRAIN)) \
 	    dv/tb_top/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
 	    $(LB_PARALLEL) $(LB_TESTS) > $(LB_DIR)/results.txt 2>&1 || status=1; \
 	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $(LB_DIR)/results.txt; \
@@ -39,12 +50,15 @@ test-lb: $(LB_BIN) pydeps
 	  cat $(LB_DIR)/pool_check.txt; \
 	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/select_check.py $(LB_SELECT_DUMP) > $(LB_DIR)/select_check.txt 2>&1; \
 	  sstatus=$$?; cat $(LB_DIR)/select_check.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/train_check.py $(LB_TRAIN) > $(LB_DIR)/train_check.txt 2>&1; tstatus=$$?; \
+	  cat $(LB_DIR)/train_check.txt; \
 	  passed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\1/p' $(LB_DIR)/results.txt); \
 	  failed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\2/p' $(LB_DIR)/results.txt); \
 	  [ -n "$$passed" ] || { passed=0; failed=1; status=1; }; \
 	  if [ $$pstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  if [ $$sstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
 	    if grep -q '^numpy_select ' $(LB_KNOWN); then echo "NumPy selection check failed (known issue)"; else status=1; fi; fi; \
+	  if [ $$tstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  echo "$$passed passed, $$failed failed"; \
 	  exit $$status
 
@@ -85,6 +99,13 @@ rounds-lb: $(LB_BIN) pydeps
 	  tail -1 $(LB_DIR)/logs/rounds_lb.log; \
 	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/select_check.py $(LB_DIR)/rounds_select || status=1; \
 	  exit $$status
+# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 40 cycles of read latency
+opt-rate-lb: $(LB_BIN)
+	@mkdir -p $(LB_DIR)/logs
+	@$(LB_BIN) +test=update_rate_lb > $(LB_DIR)/logs/update_rate_lb.log 2>&1; status=$$?; \
+	  grep -h '^LB UPDATE cycles per row' $(LB_DIR)/logs/update_rate_lb.log || \
+	    { echo "update_rate_lb: not measured (see $(LB_DIR)/logs/update_rate_lb.log)"; status=1; }; \
+	  tail -1 $(LB_DIR)/logs/update_rate_lb.log; exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)
 lb-trace:

@@ -1,0 +1,889 @@
+#include <algorithm>
+#include <cstdlib>
+#include <functional>
+#include <set>
+
+#include "scenario.h"
+
+namespace {
+
+Gather lists_in(uint32_t slot, const Table& table, uint32_t pool) {
+  Gather lists = gather_slot(slot);
+  lists.table = table.number;
+  lists.pool = pool;
+  return lists;
+}
+
+uint32_t code_of(Bench& bench, size_t from_end) {
+  return bench.status_writes()[bench.status_count() - 1 - from_end].words[3] & 0xFF;
+}
+
+// Runs BACKWARD with its gradient packets and then UPDATE, and compares both
+// images.
+void backward_update(Bench& bench, const Table& table, Gather& lists, const char* what,
+                     const GradientPlan& plan = GradientPlan()) {
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, lists, bench.rng());
+  send_gradients(bench, index, lists, table.dim, plan);
+  write_update(bench, index + 1, table.number, bench.rng());
+  run_jobs(bench, 2);
+  bench.check(code_of(bench, 1) == ldm::kOk, "%s: BACKWARD status 0x%08x", what,
+              bench.status_writes()[bench.status_count() - 2].words[3]);
+  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
+  bench.check(!bench.model.slots_held(), "%s: the model kept slots after UPDATE", what);
+  bench.check(bench.source.idle(), "%s: %zu gradient packets were not taken", what, bench.source.queued());
+  compare_images(bench, what);
+}
+
+// Reads STATUS and checks FLUSH against the expectation.
+void expect_flush(Bench& bench, bool set, const char* what) {
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check(((status & ldm::kStatusFlush) != 0) == set, "%s: STATUS 0x%08x, FLUSH expected %d", what, status, set);
+}
+
+// Drops the rest of a failed job's gradient stream, checking that the port
+// takes beats while STATUS.FLUSH is set, and ends the flush.
+void flush_failed(Bench& bench, const char* what) {
+  expect_flush(bench, true, what);
+  uint64_t before = bench.source.beats_taken();
+  size_t queued = bench.source.queued();
+  end_flush(bench);
+  if (queued) bench.check(bench.source.beats_taken() > before, "%s: no beat dropped while flushing", what);
+  expect_flush(bench, false, what);
+}
+
+// Every lookup of the lists reached its row exactly once over the records
+// written back since the given position of the model's log.
+void expect_once(Bench& bench, const Gather& lists, size_t from, const char* what) {
+  std::map<std::pair<uint32_t, uint32_t>, int> seen;
+  const std::vector<ldm::TrainRecord>& log = bench.model.train_log;
+  for (size_t i = from; i < log.size(); i++) {
+    if (!log[i].writeback.ok) continue;
+    for (const ldm::train::Contribution& share : log[i].writeback.contributions) seen[{share.bag, share.position}]++;
+  }
+  int reported = 0;
+  for (uint32_t b = 0; b < lists.bags(); b++)
+    for (uint32_t position = 0; position < lists.offs[b + 1] - lists.offs[b]; position++) {
+      int count = seen[{b, position}];
+      if (count != 1 && reported++ < 4) bench.fail("%s: bag %u lookup %u reached its row %d times", what, b, position, count);
+    }
+}
+
+}  // namespace
+
+// POOLING MODES, DIMENSIONS, OPTIMIZERS AND ALIGNMENT
+LDM_TEST(train_modes_lb, 801) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 12);
+  bench.source.gap_percent = 20;
+  const uint32_t dims[] = {8, 12, 40, 64, 128};
+  uint32_t number = 0;
+  for (uint32_t dim : dims)
+    for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        // Every other table starts at an odd halfword and has a stride that
+        // is no multiple of the bus width
+        uint32_t offset = 2 * (number % 2) + 4 * (number % 3);
+        uint32_t stride = 2 * dim + 2 * (number % 4);
+        Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
+        fill_train(bench, table);
+        Gather lists = lists_in(number % 4, table, pool);
+        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
+        write_lists(bench, lists);
+        char what[64];
+        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
+        backward_update(bench, table, lists, what);
+        number++;
+      }
+  bench.finish();
+}
+
+// REPEATED ROWS AND EVICTION
+// One row 32 times in a bag, the set filled so that it is evicted, the row 32
+// times again, the whole window swept, and one set thrashed, with slow memory
+// so that victims are written back while the job runs.
+LDM_TEST(train_repeat_evict_lb, 802) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 25);
+  bench.source.gap_percent = 10;
+  const uint32_t dims[] = {8, 40, 128};
+  for (uint32_t n = 0; n < 3; n++) {
+    uint32_t dim = dims[n];
+    Table table = train_table(bench, n, dim, 2048, n % 2, 2 * n);
+    fill_train(bench, table);
+    std::vector<uint32_t> set = rows_in_set(table, 3, 9);
+    uint32_t a = set[0];
+
+    std::vector<std::vector<uint32_t>> bags;
+    bags.push_back(std::vector<uint32_t>(32, a));
+    bags.push_back({set[1], set[2], set[3]});
+    bags.push_back({set[4]});
+    bags.push_back(std::vector<uint32_t>(32, a));
+    bags.push_back({a, set[5], set[6], set[7], set[8], a});
+    std::vector<uint32_t> mixed;
+    for (uint32_t i = 0; i < 32; i++) mixed.push_back(i % 2 ? a : set[1 + bench.rng() % 8]);
+    bags.push_back(mixed);
+
+    // The whole window, so that A leaves it whatever its set
+    std::vector<uint32_t> sweep;
+    uint32_t window = ldm::train::window(dim);
+    for (uint32_t row = 0; row < table.rows && bags.size() < 30; row++) {
+      sweep.push_back(row);
+      if (sweep.size() == 32) {
+        bags.push_back(sweep);
+        sweep.clear();
+      }
+      if (row > 2 * window) break;
+    }
+    bags.push_back(std::vector<uint32_t>(32, a));
+
+    uint32_t pool = n % 3;
+    Gather lists = lists_in(pool, table, pool);
+    bags_of_rows(bench, lists, bags);
+    char what[64];
+    std::snprintf(what, sizeof what, "dim %u pool %u", dim, pool);
+    backward_update(bench, table, lists, what);
+  }
+
+  // One set thrashed by twelve rows at dim 8 with Adagrad
+  Table table = train_table(bench, 5, 8, 4096, 1);
+  fill_train(bench, table);
+  std::vector<uint32_t> set = rows_in_set(table, 17, 12);
+  std::vector<std::vector<uint32_t>> bags;
+  for (uint32_t b = 0; b < 12; b++) {
+    std::vector<uint32_t> bag;
+    uint32_t lookups = 1 + bench.rng() % 32;
+    for (uint32_t i = 0; i < lookups; i++) bag.push_back(set[bench.rng() % set.size()]);
+    bags.push_back(bag);
+  }
+  Gather lists = lists_in(3, table, ldm::kPoolWeighted);
+  bags_of_rows(bench, lists, bags);
+  backward_update(bench, table, lists, "thrashed set");
+  bench.finish();
+}
+
+// SPECIAL VALUES
+// NaNs with payloads, infinities, subnormals and squares that overflow or
+// underflow in the gradients, special row elements, and state words and
+// epsilons that take the inverse square root to its special cases.
+LDM_TEST(train_special_lb, 803) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 8);
+  const uint32_t dims[] = {8, 12, 40};
+  const uint32_t states[] = {0x00000000, 0x80000000, 0xBF800000, 0x7F800000, 0x7FC00001, 0x00000001, 0x7F7FFFFF};
+  uint32_t number = 0;
+  for (uint32_t dim : dims)
+    for (uint32_t optimizer = 0; optimizer < 2; optimizer++) {
+      Table table = train_table(bench, number, dim, 64, optimizer, 2 * (number % 2));
+      if (number % 3 == 0) table.eps = 0;
+      fill_train(bench, table);
+      std::vector<uint32_t> all;
+      for (uint32_t row = 0; row < table.rows; row++) all.push_back(row);
+      fill_rows(bench, table, all, [&](uint32_t, uint32_t) { return special_bf16(bench); });
+      if (optimizer == 1)
+        for (uint32_t row = 0; row < table.rows; row += 2)
+          bench.poke32(table.state_address(row), states[(row / 2) % 7]);
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        Gather lists = lists_in(pool, table, pool);
+        random_bags(bench, lists, 4, 1, 10, table.rows, 10);
+        write_lists(bench, lists);
+        GradientPlan plan;
+        plan.special_percent = 30;
+        char what[64];
+        std::snprintf(what, sizeof what, "specials dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
+        backward_update(bench, table, lists, what, plan);
+      }
+      number++;
+    }
+
+  // Gradients of zero everywhere: v is EPS or the state alone
+  Table zero = train_table(bench, 7, 16, 32, 1);
+  zero.eps = 0;
+  fill_train(bench, zero);
+  for (uint32_t row = 0; row < zero.rows; row++) bench.poke32(zero.state_address(row), 0);
+  Gather lists = lists_in(3, zero, ldm::kPoolSum);
+  random_bags(bench, lists, 3, 1, 6, zero.rows, 0);
+  write_lists(bench, lists);
+  std::map<uint32_t, std::vector<uint32_t>> zeros;
+  for (uint32_t b = 0; b < lists.bags(); b++) zeros[b].assign(zero.dim, b % 2 ? 0x80000000u : 0);
+  GradientPlan plan;
+  plan.values = &zeros;
+  backward_update(bench, zero, lists, "zero gradients", plan);
+  bench.finish();
+}
+
+// BUS ERRORS
+// SLVERR and DECERR in the middle of a row write-back and on a state word of
+// UPDATE, on an eviction write-back in mid-BACKWARD, which is then continued
+// from COUNT and LOOKUP, and on the optimizer's reads.
+LDM_TEST(train_bus_errors_lb, 804) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 15);
+
+  // Row write error in mid-row during UPDATE. Rows below 64 take way 0 of
+  // their own set at dim 8, so UPDATE visits them in row order.
+  for (uint8_t resp : {axi::kSlverr, axi::kDecerr}) {
+    Table sgd = train_table(bench, 0, 8, 256, 0, 2);
+    fill_train(bench, sgd);
+    std::vector<uint32_t> rows;
+    for (uint32_t row = 0; row < 40; row++) rows.push_back(row);
+    std::shuffle(rows.begin(), rows.end(), bench.rng);
+    Gather lists = lists_in(0, sgd, ldm::kPoolSum);
+    bags_of_rows(bench, lists, {std::vector<uint32_t>(rows.begin(), rows.begin() + 20),
+                                std::vector<uint32_t>(rows.begin() + 20, rows.end())});
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, sgd.dim);
+    run_jobs(bench, 1);
+    uint32_t victim = 15 + resp;
+    bench.inject_write_error(sgd.row_address(victim) + 6, 4, resp);
+    write_update(bench, bench.model.regs.cmd_prod, sgd.number);
+    run_jobs(bench, 1);
+    expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
+    bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0), victim);
+    expect_flush(bench, false, "after a failed UPDATE");
+    compare_images(bench, "after the row write error");
+    restore_row(bench, sgd, victim);
+    clear_and_resume(bench);
+    write_update(bench, bench.model.regs.cmd_prod, sgd.number);
+    run_jobs(bench, 1);
+    bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write error: status 0x%08x", last_word(bench, 3));
+    compare_images(bench, "after the second UPDATE");
+  }
+
+  // Adagrad state word write error, then read errors on a row and a state word
+  Table ada = train_table(bench, 1, 12, 128, 1, 6, 30);
+  fill_train(bench, ada);
+  for (int round = 0; round < 3; round++) {
+    Gather lists = lists_in(1, ada, ldm::kPoolMean);
+    bags_of_rows(bench, lists, {{3, 9, 27, 40}, {41, 3, 100, 101, 102}, {7}});
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, ada.dim);
+    run_jobs(bench, 1);
+    uint32_t row = round == 0 ? 40 : 101;
+    if (round == 0) bench.inject_write_error(ada.state_address(row), 4, axi::kDecerr);
+    if (round == 1) bench.inject_read_error(ada.row_address(row) + 8, 2, axi::kSlverr);
+    if (round == 2) bench.inject_read_error(ada.state_address(row), 4, axi::kDecerr);
+    write_update(bench, bench.model.regs.cmd_prod, ada.number);
+    run_jobs(bench, 1);
+    expect_failure(bench, round == 0 ? ldm::kWriteError : ldm::kReadError, "optimizer bus error");
+    bench.check(last_word(bench, 0) == row, "optimizer bus error: ITEM %u, expected row %u", last_word(bench, 0), row);
+    if (round == 0) restore_row(bench, ada, row);
+    clear_and_resume(bench);
+    write_update(bench, bench.model.regs.cmd_prod, ada.number);
+    run_jobs(bench, 1);
+    bench.check(last_code(bench) == ldm::kOk, "UPDATE after the optimizer bus error: status 0x%08x", last_word(bench, 3));
+    compare_images(bench, "after the optimizer bus error");
+  }
+
+  // Write error on an eviction in mid-BACKWARD, then the job continued from
+  // the reported bag and lookup with the same gradients
+  Table evict = train_table(bench, 2, 8, 4096, 0);
+  fill_train(bench, evict);
+  std::vector<uint32_t> set = rows_in_set(evict, 21, 8);
+  Gather first = lists_in(2, evict, ldm::kPoolWeighted);
+  bags_of_rows(bench, first, {{set[0], set[1], set[2], set[3]}, {7, set[4], set[5], 8, set[6]}, {set[1], 9}});
+  std::map<uint32_t, std::vector<uint32_t>> gradients;
+  GradientPlan plan;
+  plan.values = &gradients;
+  bench.inject_write_error(evict.row_address(set[1]) + 8, 2, axi::kSlverr);
+  size_t from = bench.model.train_log.size();
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, first);
+  send_gradients(bench, index, first, evict.dim, plan);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kWriteError, "eviction write error");
+  bench.check(last_word(bench, 0) == set[1], "eviction write error: ITEM %u, expected row %u", last_word(bench, 0),
+              set[1]);
+  uint32_t count = last_word(bench, 1);
+  uint32_t lookup = last_word(bench, 2);
+  bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,
+              lookup);
+  flush_failed(bench, "eviction write error");
+  restore_row(bench, evict, set[1]);
+  clear_and_resume(bench);
+  first.start = count | (lookup << 16);
+  index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, first);
+  send_gradients(bench, index, first, evict.dim, plan);
+  write_update(bench, index + 1, evict.number);
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the continued BACKWARD: status 0x%08x", last_word(bench, 3));
+  compare_images(bench, "after the continued BACKWARD");
+  first.start = 0;
+  expect_once(bench, first, from, "continued BACKWARD");
+  bench.finish();
+}
+
+// MALFORMED GRADIENT PACKETS AND THE FLUSH
+// TLAST early and TLAST missing each fail the job with STREAM_ERROR and the
+// bag, STATUS.FLUSH is set, the port takes and drops the rest of the stream,
+// a BACKWARD started during the flush fails with STREAM_ERROR and ITEM zero
+// and reads nothing, CTRL.FLUSH_END clears the flush, and the job continued
+// from COUNT and LOOKUP passes.
+LDM_TEST(train_stream_error_lb, 805) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 10);
+  bench.source.gap_percent = 25;
+  for (int round = 0; round < 4; round++) {
+    uint32_t dim = round % 2 ? 40 : 13;
+    Table table = train_table(bench, round, dim, 300, round / 2, 2);
+    fill_train(bench, table);
+    Gather lists = lists_in(round, table, round % 3);
+    random_bags(bench, lists, 10, 1, 12, table.rows, 10);
+    write_lists(bench, lists);
+    std::map<uint32_t, std::vector<uint32_t>> gradients;
+    GradientPlan plan;
+    plan.values = &gradients;
+    plan.malformed_bag = 3 + round;
+    plan.last_missing = round % 2 == 1;
+    size_t from = bench.model.train_log.size();
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, dim, plan);
+    run_jobs(bench, 1);
+    char what[64];
+    std::snprintf(what, sizeof what, "TLAST %s in bag %u", plan.last_missing ? "missing" : "early", plan.malformed_bag);
+    expect_failure(bench, ldm::kStreamError, what);
+    bench.check(last_word(bench, 0) == plan.malformed_bag, "%s: ITEM %u", what, last_word(bench, 0));
+    uint32_t count = last_word(bench, 1);
+    uint32_t lookup = last_word(bench, 2);
+    expect_flush(bench, true, what);
+    compare_images(bench, what);
+
+    // A BACKWARD during the flush fails its last check and reads nothing
+    bench.clear_errors();
+    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+    bench.resume();
+    Gather refused = lists_in(8 + round, table, ldm::kPoolSum);
+    random_bags(bench, refused, 2, 1, 4, table.rows, 0);
+    write_lists(bench, refused);
+    uint64_t since = bench.cycle();
+    write_backward(bench, bench.model.regs.cmd_prod, refused);
+    run_jobs(bench, 1);
+    expect_failure(bench, ldm::kStreamError, "BACKWARD during the flush");
+    bench.check(last_word(bench, 0) == 0, "BACKWARD during the flush: ITEM %u", last_word(bench, 0));
+    size_t reads = bench.reads_in(kOffsetsBase, kOffsetsBase + 0x10000, since) +
+                   bench.reads_in(kIndicesBase, kWeightsBase + 0x100000, since) +
+                   bench.reads_in(kTableBase, kTableBase + 8 * kTableSpan, since);
+    bench.check(reads == 0, "BACKWARD during the flush read %zu beats of bag lists or rows", reads);
+
+    // The rest of the failed job's stream is dropped
+    flush_failed(bench, what);
+    clear_and_resume(bench);
+    lists.start = count | (lookup << 16);
+    index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, dim, GradientPlan{0, kAllBags, false, kAllBags, 0, &gradients});
+    write_update(bench, index + 1, table.number);
+    run_jobs(bench, 2);
+    bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE after the continued job: status 0x%08x", what,
+                last_word(bench, 3));
+    compare_images(bench, what);
+    lists.start = 0;
+    expect_once(bench, lists, from, what);
+  }
+  bench.finish();
+}
+
+// ABORT WITH A SILENT ACCELERATOR
+// The accelerator stops inside a packet. The abort ends the job without the
+// rest of the stream, STATUS.FLUSH is set, the port takes and drops what the
+// accelerator sends after it is restarted, and the job continued from COUNT
+// and LOOKUP passes. An abort with the accelerator sending follows.
+LDM_TEST(train_abort_silent_lb, 806) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 10);
+  for (int round = 0; round < 3; round++) {
+    uint32_t dim = round == 1 ? 64 : 24;
+    Table table = train_table(bench, round, dim, 500, round % 2, 2 * round);
+    fill_train(bench, table);
+    Gather lists = lists_in(round, table, round % 3);
+    random_bags(bench, lists, 16, 1, 20, table.rows, 5);
+    write_lists(bench, lists);
+    std::map<uint32_t, std::vector<uint32_t>> gradients;
+    GradientPlan plan;
+    plan.values = &gradients;
+    if (round < 2) {
+      plan.silent_bag = 5 + 3 * round;
+      plan.silent_beats = round == 0 ? 0 : 1;
+    }
+    size_t from = bench.model.train_log.size();
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, dim, plan);
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    if (round < 2)
+      bench.wait_until([&] { return bench.source.stopped(); }, 50000, "the accelerator to fall silent");
+    bench.tick(round < 2 ? 400 : 300 + bench.rng() % 600);
+    bench.abort_job();
+    bench.wait_jobs(before + 1, 20000);
+    char what[64];
+    std::snprintf(what, sizeof what, "abort round %d", round);
+    uint32_t code = last_code(bench);
+    bench.check(code == ldm::kAborted || (round == 2 && code == ldm::kOk), "%s: status 0x%08x", what,
+                last_word(bench, 3));
+    if (code == ldm::kOk) {
+      bench.check(!bench.flush_expected(), "%s: FLUSH after a job that passed", what);
+      compare_images(bench, what);
+      continue;
+    }
+    expect_failure(bench, ldm::kAborted, what);
+    uint32_t count = last_word(bench, 1);
+    uint32_t lookup = last_word(bench, 2);
+    if (round < 2)
+      bench.check(count <= plan.silent_bag, "%s: COUNT %u past the silent bag %u", what, count, plan.silent_bag);
+    bench.check(lookup == 0, "%s: LOOKUP %u after an abort", what, lookup);
+    compare_images(bench, what);
+
+    // The accelerator is restarted and sends the rest of the old job, which is dropped
+    flush_failed(bench, what);
+    clear_and_resume(bench);
+    lists.start = count | (lookup << 16);
+    index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, dim, GradientPlan{0, kAllBags, false, kAllBags, 0, &gradients});
+    write_update(bench, index + 1, table.number);
+    run_jobs(bench, 2);
+    bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE after the continued job: status 0x%08x", what,
+                last_word(bench, 3));
+    compare_images(bench, what);
+    lists.start = 0;
+    expect_once(bench, lists, from, what);
+  }
+  bench.finish();
+}
+
+// DESIGN REVIEW R9 IN THE MIDDLE OF A BACKWARD
+// A BACKWARD fails on an index in bag 4 while the accelerator has already
+// sent every packet of the job. The next BACKWARD, run after the flush, must
+// take its own gradients and none of the old job's.
+LDM_TEST(r9_backward_flush, 807) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 10);
+  Table table = train_table(bench, 0, 16, 200, 0);
+  fill_train(bench, table);
+  Gather bad = lists_in(0, table, ldm::kPoolSum);
+  random_bags(bench, bad, 12, 1, 8, table.rows, 0);
+  bad.idx[bad.offs[4]] = table.rows + 3;
+  write_lists(bench, bad);
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, bad);
+  send_gradients(bench, index, bad, table.dim);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kIndexRange, "index error in bag 4");
+  bench.check(last_word(bench, 1) == 4, "index error: COUNT %u, expected 4", last_word(bench, 1));
+  flush_failed(bench, "index error in bag 4");
+  clear_and_resume(bench);
+
+  Gather good = lists_in(1, table, ldm::kPoolMean);
+  random_bags(bench, good, 6, 1, 8, table.rows, 0);
+  write_lists(bench, good);
+  backward_update(bench, table, good, "the BACKWARD after the flush");
+
+  // Two BACKWARDs back to back: the second one's packets wait behind the
+  // first one's last bag
+  Gather one = lists_in(2, table, ldm::kPoolWeighted);
+  Gather two = lists_in(3, table, ldm::kPoolSum);
+  random_bags(bench, one, 5, 1, 8, table.rows, 20);
+  random_bags(bench, two, 5, 1, 8, table.rows, 20);
+  write_lists(bench, one);
+  write_lists(bench, two);
+  index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, one);
+  write_backward(bench, index + 1, two);
+  send_gradients(bench, index, one, table.dim);
+  send_gradients(bench, index + 1, two, table.dim);
+  write_update(bench, index + 2, table.number);
+  run_jobs(bench, 3);
+  bench.check(last_code(bench) == ldm::kOk, "back-to-back BACKWARDs: UPDATE status 0x%08x", last_word(bench, 3));
+  compare_images(bench, "back-to-back BACKWARDs");
+  bench.finish();
+}
+
+// EVERY CONTRIBUTION EXACTLY ONCE
+// A long BACKWARD meets a failure of a random kind again and again and is
+// continued from COUNT and LOOKUP each time, with the rows of failed
+// write-backs restored, until it completes.
+LDM_TEST(train_exactly_once_lb, 808) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 20);
+  bench.source.gap_percent = 15;
+  Table table = train_table(bench, 3, 8, 1024, 1, 2);
+  fill_train(bench, table);
+  Gather lists = lists_in(3, table, ldm::kPoolWeighted);
+  std::vector<std::vector<uint32_t>> bags;
+  std::vector<uint32_t> hot = rows_in_set(table, 5, 10);
+  for (uint32_t b = 0; b < 24; b++) {
+    std::vector<uint32_t> bag;
+    uint32_t lookups = 1 + bench.rng() % 24;
+    for (uint32_t i = 0; i < lookups; i++) bag.push_back(bench.rng() % 3 ? hot[bench.rng() % hot.size()] : bench.rng() % table.rows);
+    bags.push_back(bag);
+  }
+  bags_of_rows(bench, lists, bags);
+  std::map<uint32_t, std::vector<uint32_t>> gradients;
+  size_t from = bench.model.train_log.size();
+
+  for (int attempt = 0; attempt < 12; attempt++) {
+    uint32_t start = lists.start & 0xFFFF;
+    GradientPlan plan;
+    plan.values = &gradients;
+    int kind = attempt < 8 ? attempt % 4 : 4;
+    std::vector<uint32_t> restore;
+    if (kind == 0 && start + 2 < lists.bags()) {
+      plan.malformed_bag = start + 1 + bench.rng() % (lists.bags() - start - 1);
+      plan.last_missing = bench.rng() % 2;
+    } else if (kind == 1) {
+      uint32_t row = hot[bench.rng() % hot.size()];
+      bench.inject_write_error(table.row_address(row) + 2 * (bench.rng() % 8), 2,
+                               bench.rng() % 2 ? axi::kSlverr : axi::kDecerr);
+      restore.push_back(row);
+    } else if (kind == 2) {
+      uint32_t row = hot[bench.rng() % hot.size()];
+      bench.inject_write_error(table.state_address(row), 4, axi::kSlverr);
+      restore.push_back(row);
+    } else if (kind == 3) {
+      bench.inject_read_error(table.row_address(hot[bench.rng() % hot.size()]), 16, axi::kDecerr);
+    }
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, table.dim, plan);
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    if (kind == 3 && attempt % 2) {
+      bench.tick(200 + bench.rng() % 800);
+      bench.abort_job();
+    }
+    bench.wait_jobs(before + 1, 200000);
+    uint32_t code = last_code(bench);
+    if (code == ldm::kOk) break;
+    char what[64];
+    std::snprintf(what, sizeof what, "attempt %d", attempt);
+    compare_images(bench, what);
+    flush_failed(bench, what);
+    for (uint32_t row : restore)
+      if (bench.model.undefined(table.row_address(row)) || bench.model.undefined(table.state_address(row)))
+        restore_row(bench, table, row);
+    clear_and_resume(bench);
+    lists.start = last_word(bench, 1) | (last_word(bench, 2) << 16);
+    bench.check(last_word(bench, 1) >= start, "%s: COUNT %u below START %u", what, last_word(bench, 1), start);
+  }
+  bench.check(last_code(bench) == ldm::kOk, "the BACKWARD never completed: status 0x%08x", last_word(bench, 3));
+  write_update(bench, bench.model.regs.cmd_prod, table.number);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE: status 0x%08x", last_word(bench, 3));
+  compare_images(bench, "end");
+  lists.start = 0;
+  expect_once(bench, lists, from, "resumed BACKWARD");
+  bench.finish();
+}
+
+// UPDATE RATE AND DESIGN REVIEW R13
+// UPDATE of 256 rows at dim 8 and, in four jobs of the 64-row window, at dim
+// 128, with SGD and Adagrad behind 40 cycles of read latency. Cycles run from
+// the doorbell write to the status block.
+LDM_TEST(update_rate_lb, 809) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  bench.axi.timing.read_latency = 40;
+  bench.axi.timing.write_latency = 3;
+  std::string figures;
+  for (uint32_t dim : {8u, 128u})
+    for (uint32_t optimizer = 0; optimizer < 2; optimizer++) {
+      Table table = train_table(bench, optimizer, dim, 256, optimizer);
+      fill_train(bench, table);
+      uint32_t window = ldm::train::window(dim);
+      uint64_t cycles = 0;
+      uint64_t rbeats = 0;
+      uint32_t rows = 0;
+      for (uint32_t first = 0; first < 256; first += window) {
+        // Consecutive rows land in distinct sets, so the window fills without an eviction
+        std::vector<std::vector<uint32_t>> bags;
+        for (uint32_t row = first; row < first + window; row += 32) {
+          std::vector<uint32_t> bag;
+          for (uint32_t i = row; i < row + 32 && i < first + window; i++) bag.push_back(i);
+          bags.push_back(bag);
+        }
+        Gather lists = lists_in(first / window % 4, table, ldm::kPoolSum);
+        bags_of_rows(bench, lists, bags);
+        uint32_t index = bench.model.regs.cmd_prod;
+        write_backward(bench, index, lists);
+        send_gradients(bench, index, lists, dim);
+        run_jobs(bench, 1);
+        bench.check(last_code(bench) == ldm::kOk, "BACKWARD before the UPDATE: status 0x%08x", last_word(bench, 3));
+
+        write_update(bench, bench.model.regs.cmd_prod, table.number);
+        size_t before = bench.status_count();
+        uint64_t start = bench.cycle();
+        uint64_t beats = 0;
+        bench.cycle_hook = [&] { beats += bench.rbeat() ? 1 : 0; };
+        bench.doorbell(1);
+        bench.wait_until([&] { return bench.status_count() > before; }, 400000, "UPDATE status block");
+        bench.cycle_hook = nullptr;
+        cycles += bench.status_writes().back().cycle - start;
+        rbeats += beats;
+        bench.wait_jobs(before + 1);
+        bench.check(last_code(bench) == ldm::kOk, "UPDATE: status 0x%08x", last_word(bench, 3));
+        rows += last_word(bench, 1);
+      }
+      bench.check(rows == 256, "dim %u: %u rows written back, expected 256", dim, rows);
+      char line[160];
+      std::snprintf(line, sizeof line, "%sdim %u %s %.1f (R channel %.0f%% busy)", figures.empty() ? "" : ", ", dim,
+                    optimizer ? "Adagrad" : "SGD", rows ? static_cast<double>(cycles) / rows : 0.0,
+                    cycles ? 100.0 * static_cast<double>(rbeats) / static_cast<double>(cycles) : 0.0);
+      figures += line;
+      compare_images(bench, "UPDATE rate");
+    }
+  std::printf("LB UPDATE cycles per row: %s\n", figures.c_str());
+  bench.finish();
+}
+
+namespace {
+
+uint32_t f32_state(Bench& bench) { return (121 + bench.rng() % 10) << 23 | (bench.rng() & 0x7FFFFF); }
+
+}  // namespace
+
+// MODEL AGAINST SOFTFLOAT
+// The model alone runs LB BACKWARD and UPDATE jobs with evictions, special
+// values, every pool and optimizer and the five dimensions, and dumps each
+// write-back with its own result. The SoftFloat check of make test-lb then
+// covers the model's arithmetic whatever the design does.
+LDM_TEST(model_train_arith, 810) {
+  const char* dir = std::getenv("LDM_TRAIN_DIR");
+  FILE* dump = nullptr;
+  if (dir) {
+    std::string path = std::string(dir) + "/" + "model_train_arith.txt";
+    dump = std::fopen(path.c_str(), "w");
+    bench.check(dump != nullptr, "cannot write %s", path.c_str());
+  }
+  constexpr uint32_t kTdesc = 0x100;
+  constexpr uint32_t kOffsets = 0x1000;
+  constexpr uint32_t kIndices = 0x2000;
+  constexpr uint32_t kWeights = 0x3000;
+  constexpr uint32_t kRows = 0x100000;
+  constexpr uint32_t kState = 0x800000;
+  SparseMem mem;
+  ldm::train::Trainer trainer;
+  trainer.lb = true;
+  size_t job = 0;
+  size_t records = 0;
+  uint32_t number = 0;
+  for (uint32_t dim : {8u, 12u, 40u, 64u, 128u})
+    for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        bool special = number % 4 == 3;
+        uint32_t rows = 4096;
+        uint32_t tdesc[16] = {};
+        tdesc[0] = kRows;
+        tdesc[1] = rows;
+        tdesc[2] = dim | (optimizer << 12);
+        tdesc[3] = 2 * dim + 2;
+        tdesc[5] = kState;
+        tdesc[6] = (119 + bench.rng() % 6) << 23 | (bench.rng() & 0x7FFFFF);
+        tdesc[7] = special ? 0 : (107 + bench.rng() % 16) << 23 | (bench.rng() & 0x7FFFFF);
+        // Bags that repeat six rows of one set, so that victims are written back
+        std::vector<uint32_t> hot;
+        for (uint32_t row = 0; row < rows && hot.size() < 6; row++)
+          if (ldm::train::set_of(row, dim) == 5) hot.push_back(row);
+        std::set<uint32_t> used;
+        uint32_t bags = 6;
+        uint32_t position = 0;
+        mem.write32(kOffsets, 0);
+        trainer.gradients.clear();
+        for (uint32_t b = 0; b < bags; b++) {
+          uint32_t lookups = bench.rng() % 14;
+          for (uint32_t i = 0; i < lookups; i++, position++) {
+            uint32_t row = bench.rng() % 2 ? bench.rng() % rows : hot[bench.rng() % hot.size()];
+            used.insert(row);
+            mem.write32(kIndices + 4 * position, row);
+            mem.write16(kWeights + 2 * position, static_cast<uint16_t>(bench.rng()));
+          }
+          mem.write32(kOffsets + 4 * (b + 1), position);
+          ldm::train::GradientPacket packet;
+          for (uint32_t e = 0; e < dim; e++)
+            packet.data.push_back(special && bench.rng() % 3 == 0 ? special_f32(bench) : random_f32(bench));
+          // A bag of zero gradients takes a zero v to the infinite inverse root
+          if (special && b == 0)
+            for (uint32_t& value : packet.data) value = bench.rng() % 2 ? 0x80000000u : 0;
+          trainer.gradients[b] = packet;
+        }
+        for (uint32_t row : used) {
+          for (uint32_t e = 0; e < dim; e++)
+            mem.write16(kRows + row * tdesc[3] + 2 * e, special ? special_bf16(bench) : small_bf16(bench));
+          uint32_t state = special && row % 3 == 0 ? special_f32(bench) : f32_state(bench);
+          if (special && row % 3 == 1) state = 0;
+          mem.write32(kState + 4 * row, state);
+        }
+        uint32_t desc[16] = {};
+        desc[0] = ldm::control_word(ldm::kOpBackward, 0, false, pool);
+        desc[2] = bags;
+        desc[4] = kOffsets;
+        desc[5] = kIndices;
+        desc[6] = kWeights;
+        ldm::train::Outcome out = trainer.backward(mem, desc, tdesc, 0);
+        bench.check(out.code == ldm::kOk, "model BACKWARD dim %u: code 0x%02x", dim, out.code);
+        uint32_t flush[16] = {};
+        flush[0] = ldm::control_word(ldm::kOpUpdate, 0, false);
+        ldm::train::Outcome update = trainer.update(mem, flush, tdesc, 0);
+        bench.check(update.code == ldm::kOk, "model UPDATE dim %u: code 0x%02x", dim, update.code);
+        ldm::train::Table table = ldm::train::table_from_descriptor(tdesc, true);
+        for (const ldm::train::Outcome* outcome : {&out, &update}) {
+          for (const ldm::train::WriteBack& wb : outcome->writebacks) {
+            std::vector<uint32_t> after(wb.after.begin(), wb.after.end());
+            for (uint32_t& value : after) value &= 0xFFFF;
+            if (dump) print_train_record(dump, job, ldm::TrainRecord{job, table, wb}, true, after, wb.state_after);
+            records++;
+          }
+          job++;
+        }
+        number++;
+      }
+  if (dump) std::fclose(dump);
+  bench.check(records > 0, "the model wrote no row back");
+  bench.note("%zu model write-backs dumped", records);
+}
+
+// JOB CHECKS
+// Each failed check of an LB BACKWARD sets STATUS.FLUSH and reads nothing but
+// the descriptors. UPDATE checks leave the flush alone. POOLED and the high
+// half of LR are not checked in LB.
+LDM_TEST(train_checks_lb, 811) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 8);
+  Table table = train_table(bench, 0, 16, 100, 1);
+  fill_train(bench, table);
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
+  random_bags(bench, lists, 3, 1, 5, table.rows, 0);
+  write_lists(bench, lists);
+
+  auto refused = [&](const char* what, uint32_t code, const std::function<void(uint32_t*)>& edit) {
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    uint32_t entry = bench.model.entry_address(index);
+    uint32_t words[16];
+    for (int i = 0; i < 16; i++) words[i] = bench.peek32(entry + 4 * i);
+    edit(words);
+    write_descriptor(bench, index, words);
+    uint64_t since = bench.cycle();
+    run_jobs(bench, 1);
+    expect_failure(bench, code, what);
+    size_t reads = bench.reads_in(kOffsetsBase, kOffsetsBase + 0x10000, since) +
+                   bench.reads_in(kIndicesBase, kWeightsBase + 0x100000, since) +
+                   bench.reads_in(kTableBase, kTableBase + 8 * kTableSpan, since) +
+                   bench.reads_in(kStateBase, kStateBase + 8 * kStateSpan, since);
+    bench.check(reads == 0, "%s: %zu beats of bag lists, rows or state words read", what, reads);
+    flush_failed(bench, what);
+    clear_and_resume(bench);
+  };
+  refused("POOL 3", ldm::kBadField, [](uint32_t* w) { w[0] |= 3u << 8; });
+  refused("reserved control bit", ldm::kBadField, [](uint32_t* w) { w[0] |= 1u << 20; });
+  refused("BAGS[31:16]", ldm::kBadField, [](uint32_t* w) { w[2] |= 1u << 16; });
+  refused("START above B", ldm::kBadField, [](uint32_t* w) { w[3] = w[2] + 1; });
+  refused("START at B with a lookup", ldm::kBadField, [](uint32_t* w) { w[3] = w[2] | (1u << 16); });
+  refused("OFFSETS misaligned", ldm::kBadField, [](uint32_t* w) { w[4] += 2; });
+  refused("WEIGHTS odd", ldm::kBadField, [](uint32_t* w) {
+    w[0] |= 2u << 8;
+    w[6] += 1;
+  });
+  for (int edit = 0; edit < 3; edit++) {
+    Table bad = table;
+    if (edit == 0) bad.optimizer = 2;
+    if (edit == 1) bad.state += 2;
+    if (edit == 2) bad.stride = 2 * bad.dim - 2;
+    write_table(bench, bad);
+    refused("bad table", ldm::kBadTable, [](uint32_t*) {});
+    write_table(bench, table);
+  }
+
+  // A misaligned POOLED and LR with any high half run normally
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, lists);
+  bench.poke32(bench.model.entry_address(index) + 28, 0x00400003);
+  send_gradients(bench, index, lists, table.dim);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "BACKWARD with POOLED misaligned: status 0x%08x", last_word(bench, 3));
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusSlots) != 0, "STATUS 0x%08x: SLOTS low after BACKWARD", status);
+
+  // Another table's BACKWARD and UPDATE
+  Table other = train_table(bench, 1, 16, 100, 0);
+  fill_train(bench, other);
+  Gather wrong = lists_in(1, other, ldm::kPoolSum);
+  random_bags(bench, wrong, 2, 1, 4, other.rows, 0);
+  write_lists(bench, wrong);
+  refused("BACKWARD of another table", ldm::kTableMismatch, [](uint32_t* w) { w[0] = (w[0] & ~0x70u) | (1u << 4); });
+  write_update(bench, bench.model.regs.cmd_prod, other.number);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kTableMismatch, "UPDATE of another table");
+  expect_flush(bench, false, "UPDATE of another table");
+  clear_and_resume(bench);
+  write_update(bench, bench.model.regs.cmd_prod, table.number);
+  write_update(bench, bench.model.regs.cmd_prod + 1, table.number);
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 0,
+              "UPDATE of an empty slot buffer: status 0x%08x COUNT %u", last_word(bench, 3), last_word(bench, 1));
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusSlots) == 0, "STATUS 0x%08x: SLOTS high after UPDATE", status);
+  compare_images(bench, "after the checks");
+  bench.finish();
+}
+
+// RESET IN MID-BACKWARD
+// A reset with bursts, victims and gradient beats in flight clears
+// STATUS.FLUSH and the slot buffer. The next job's packets are queued before
+// its doorbell and must wait for it.
+LDM_TEST(train_reset_lb, 812) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 30);
+  Table table = train_table(bench, 0, 8, 2048, 1);
+  fill_train(bench, table);
+  std::vector<uint32_t> set = rows_in_set(table, 9, 10);
+  std::vector<std::vector<uint32_t>> bags;
+  for (uint32_t b = 0; b < 30; b++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t i = 0; i < 16; i++) bag.push_back(set[bench.rng() % set.size()]);
+    bags.push_back(bag);
+  }
+  Gather busy = lists_in(0, table, ldm::kPoolSum);
+  bags_of_rows(bench, busy, bags);
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, busy);
+  send_gradients(bench, index, busy, table.dim);
+  bench.doorbell(1);
+  bench.wait_until([&] { return bench.source.packets_taken() >= 6 && bench.axi.reads_in_flight() > 0; }, 50000,
+                   "gradients and bursts in flight");
+  bench.assert_reset();
+  bench.tick(3);
+  bench.release_reset();
+  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
+
+  // Software restores the table and starts again
+  fill_train(bench, table);
+  bench.reg_write(ldm::kRegCtrl, 0);
+  standard_setup(bench, 4);
+  Gather again = lists_in(1, table, ldm::kPoolWeighted);
+  random_bags(bench, again, 6, 1, 32, table.rows, 0);
+  write_lists(bench, again);
+  index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, again);
+  send_gradients(bench, index, again, table.dim);
+  bench.tick(200);
+  write_update(bench, index + 1, table.number);
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the reset: status 0x%08x", last_word(bench, 3));
+  compare_images(bench, "after the reset");
+  bench.finish();
+}
