@@ -1,7 +1,9 @@
 // Bound checker for the accumulator: slot interlock, channel handshakes and work conservation.
 module ldm_gacc_chk #(
     parameter integer LANES = 2,
-    parameter integer ADD_STAGES = 1
+    parameter integer ADD_STAGES = 1,
+    parameter integer READ_STAGE = 4,  // issue to slot read
+    parameter integer LAT = 8  // issue to write and read-out word
 ) (
     input wire clk,
     input wire rst_n,
@@ -66,10 +68,8 @@ module ldm_gacc_chk #(
     end
   end
 
-  // Stage of the slot read, and the stages up to the adder's last one
-  localparam integer READ_STAGE = 4;
+  // Stages up to the adder's last one
   localparam integer LAST_ADD = READ_STAGE + 1 + ADD_STAGES;
-  localparam integer LAT = 6 + ADD_STAGES;
 
   wire job_start = job_go && ((job_op == 4'd2) || (job_op == 4'd3));
   wire so_take = so_valid && so_ready;
@@ -245,5 +245,7 @@ endmodule
 
 bind ldm_gacc ldm_gacc_chk #(
     .LANES     (LANES),
-    .ADD_STAGES(ADD_STAGES)
+    .ADD_STAGES(ADD_STAGES),
+    .READ_STAGE(READ_STAGE),
+    .LAT       (LAT)
 ) u_ldm_gacc_chk (.*);

@@ -29,6 +29,22 @@ module ldm_gacc #(
     input  wire             grad_rsp_last,
     input  wire             grad_rsp_err,
 
+    // GRADIENT STREAM PORT (LB)
+    output wire                gs_go,
+    output wire                gs_stop,
+    output wire [         7:0] gs_dim,
+    output wire [        15:0] gs_start,
+    output wire [        15:0] gs_bags,
+    input  wire                gs_valid,
+    output wire                gs_ready,
+    input  wire [LANES*32-1:0] gs_data,
+    input  wire                gs_last,
+    input  wire [        15:0] gs_bag,
+    input  wire                gs_err,
+    input  wire [        15:0] gs_err_bag,
+    input  wire                gs_busy,
+    input  wire                gs_done,
+
     // GRADIENT REQUESTS
     input  wire        gq_valid,
     output wire        gq_ready,
@@ -79,6 +95,7 @@ module ldm_gacc #(
 
   `include "ldm_defs.vh"
   `include "ldm_desc.vh"
+  `include "ldm_fp32.vh"
 
   localparam integer LANEW = $clog2(LANES);
   localparam integer NBANK = 8 / LANES;  // slot buffer banks per lane
@@ -91,10 +108,15 @@ module ldm_gacc #(
   localparam integer GPOSW = 13 - LANEW;  // lane group address in the slot buffer
 
   // The adder takes two stages in LQ (sum, saturation) and three in LB. A new
-  // operation on a slot waits until the previous one has left the adder.
-  localparam integer ADD_STAGES = (ELEM_FMT == LDM_FMT_INT16) ? 2 : 3;
+  // operation on a slot waits until the previous one has left the adder. The
+  // LB lane reads its slot word one cycle later than LQ, so that the word
+  // meets the product of the five-stage multiplier.
+  localparam INT_LANE = (ELEM_FMT == LDM_FMT_INT16);
+  localparam integer ADD_STAGES = INT_LANE ? 2 : LDM_FP32_ADD_LAT;
   localparam integer LOCK = 1 + ADD_STAGES;  // slot read to last adder stage
-  localparam integer LAT = 6 + ADD_STAGES;  // issue to write and read-out word
+  localparam integer READ_STAGE = INT_LANE ? 4 : 5;  // issue to slot read
+  localparam integer LAT = READ_STAGE + 2 + ADD_STAGES;  // issue to write and read-out word
+  localparam integer OPW = INT_LANE ? 16 : 32;  // weight or reciprocal
 
   localparam integer SO_DEPTH = 4;
   localparam integer RO_DEPTH = 16;  // covers the credit loop from issue to pop
@@ -176,6 +198,26 @@ module ldm_gacc #(
     end
   endfunction
 
+  // BINARY32 WEIGHT
+  // wf = w x 2^-14, exact, from a leading-zero count and a shift.
+  function [31:0] weight_f32;
+    input [15:0] w;
+    reg     [15:0] magnitude;
+    reg     [14:0] normal;
+    reg     [ 4:0] zeros;
+    integer        bit_index;
+    begin
+      magnitude = w[15] ? (~w + 16'd1) : w;
+      zeros = 5'd16;
+      for (bit_index = 0; bit_index < 16; bit_index = bit_index + 1) begin
+        if (magnitude[bit_index]) zeros = 5'd15 - bit_index[4:0];
+      end
+      normal = magnitude[14:0] << zeros[3:0];
+      if (w == 16'd0) weight_f32 = 32'd0;
+      else weight_f32 = {w[15], 8'd128 - {3'd0, zeros}, normal, 8'd0};
+    end
+  endfunction
+
   // JOB CONFIGURATION
   wire                bwd_go = job_go && (job_op == LDM_OP_BACKWARD);
   wire                upd_go = job_go && (job_op == LDM_OP_UPDATE);
@@ -242,7 +284,7 @@ module ldm_gacc #(
   wire [   SLOTW-1:0] op_slot = op[OP_SLOT+:SLOTW];
   wire [         5:0] op_count = op[OP_COUNT+:6];
 
-  // GRADIENT FETCH
+  // GRADIENT SOURCE
   wire [LANES*32-1:0] grad_data;
   wire [    GBUF-1:0] buf_filled;
   wire                buf_rd_en;
@@ -262,46 +304,119 @@ module ldm_gacc #(
   wire                fetch_halt = job_abort || job_stop || fetch_fail;
   wire                fetch_drain = end_issued || fetch_halt;
 
-  ldm_gacc_fetch #(
-      .LANES(LANES),
-      .BUS_W(BUS_W),
-      .GBUF (GBUF),
-      .GSW  (GSW),
-      .GGW  (GGW)
-  ) u_fetch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .go            (go),
-      .active        (bwd_active),
-      .cfg_pooled    (cfg_pooled),
-      .cfg_dim       (cfg_dim),
-      .halt          (fetch_halt),
-      .drain         (fetch_drain),
-      .gq_valid      (gq_valid),
-      .gq_ready      (gq_ready),
-      .gq_bag        (gq_bag),
-      .grad_req_valid(grad_req_valid),
-      .grad_req_ready(grad_req_ready),
-      .grad_req_addr (grad_req_addr),
-      .grad_req_bytes(grad_req_bytes),
-      .grad_rsp_valid(grad_rsp_valid),
-      .grad_rsp_ready(grad_rsp_ready),
-      .grad_rsp_data (grad_rsp_data),
-      .grad_rsp_last (grad_rsp_last),
-      .grad_rsp_err  (grad_rsp_err),
-      .gr_valid      (gr_valid),
-      .gr_err        (gr_err),
-      .buf_rd_en     (buf_rd_en),
-      .buf_rd_addr   ({use_ptr, grp}),
-      .buf_rd_data   (grad_data),
-      .buf_filled    (buf_filled),
-      .buf_release   (release_q),
-      .fail          (fetch_fail),
-      .fail_item     (fetch_item),
-      .fail_addr     (fetch_addr),
-      .idle          (fetch_idle),
-      .ram_sel       (fetch_sel)
-  );
+  generate
+    if (ELEM_FMT == LDM_FMT_INT16) begin : g_fetch
+      ldm_gacc_fetch #(
+          .LANES(LANES),
+          .BUS_W(BUS_W),
+          .GBUF (GBUF),
+          .GSW  (GSW),
+          .GGW  (GGW)
+      ) u_fetch (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .go            (go),
+          .active        (bwd_active),
+          .cfg_pooled    (cfg_pooled),
+          .cfg_dim       (cfg_dim),
+          .halt          (fetch_halt),
+          .drain         (fetch_drain),
+          .gq_valid      (gq_valid),
+          .gq_ready      (gq_ready),
+          .gq_bag        (gq_bag),
+          .grad_req_valid(grad_req_valid),
+          .grad_req_ready(grad_req_ready),
+          .grad_req_addr (grad_req_addr),
+          .grad_req_bytes(grad_req_bytes),
+          .grad_rsp_valid(grad_rsp_valid),
+          .grad_rsp_ready(grad_rsp_ready),
+          .grad_rsp_data (grad_rsp_data),
+          .grad_rsp_last (grad_rsp_last),
+          .grad_rsp_err  (grad_rsp_err),
+          .gr_valid      (gr_valid),
+          .gr_err        (gr_err),
+          .buf_rd_en     (buf_rd_en),
+          .buf_rd_addr   ({use_ptr, grp}),
+          .buf_rd_data   (grad_data),
+          .buf_filled    (buf_filled),
+          .buf_release   (release_q),
+          .fail          (fetch_fail),
+          .fail_item     (fetch_item),
+          .fail_addr     (fetch_addr),
+          .idle          (fetch_idle),
+          .ram_sel       (fetch_sel)
+      );
+
+      assign gs_go    = 1'b0;
+      assign gs_stop  = 1'b0;
+      assign gs_dim   = 8'd0;
+      assign gs_start = 16'd0;
+      assign gs_bags  = 16'd0;
+      assign gs_ready = 1'b0;
+
+      // LQ has no gradient stream
+      wire unused_stream = &{
+        1'b0, gs_valid, gs_data, gs_last, gs_bag, gs_err, gs_err_bag, gs_busy, gs_done
+      };
+    end else begin : g_stream
+      // The port takes the job's packets from START on and stops taking beats
+      // once the job has failed or is aborted, so it never waits for them.
+      assign gs_go    = bwd_go;
+      assign gs_stop  = fetch_halt;
+      assign gs_dim   = desc_dim;
+      assign gs_start = job_desc[LDM_JD_START*32+:16];
+      assign gs_bags  = job_desc[LDM_JD_BAGS*32+:16];
+
+      ldm_gacc_stream #(
+          .LANES(LANES),
+          .GBUF (GBUF),
+          .GSW  (GSW),
+          .GGW  (GGW)
+      ) u_stream (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .go         (bwd_go),
+          .active     (bwd_active),
+          .halt       (fetch_halt),
+          .drain      (fetch_drain),
+          .gq_valid   (gq_valid),
+          .gq_ready   (gq_ready),
+          .gq_bag     (gq_bag),
+          .gs_valid   (gs_valid),
+          .gs_ready   (gs_ready),
+          .gs_data    (gs_data),
+          .gs_last    (gs_last),
+          .gs_bag     (gs_bag),
+          .gs_err     (gs_err),
+          .gs_err_bag (gs_err_bag),
+          .gs_busy    (gs_busy),
+          .gr_valid   (gr_valid),
+          .buf_rd_en  (buf_rd_en),
+          .buf_rd_addr({use_ptr, grp}),
+          .buf_rd_data(grad_data),
+          .buf_filled (buf_filled),
+          .buf_release(release_q),
+          .fail       (fetch_fail),
+          .fail_item  (fetch_item),
+          .idle       (fetch_idle),
+          .ram_sel    (fetch_sel)
+      );
+
+      // A malformed packet fails the job without a bus request.
+      assign gr_err         = 1'b0;
+      assign fetch_addr     = 32'd0;
+      assign grad_req_valid = 1'b0;
+      assign grad_req_addr  = 32'd0;
+      assign grad_req_bytes = 9'd0;
+      assign grad_rsp_ready = 1'b0;
+
+      // LB takes no gradient from memory
+      wire unused_read = &{
+        1'b0, grad_req_ready, grad_rsp_valid, grad_rsp_data, grad_rsp_last, grad_rsp_err,
+        cfg_pooled, cfg_dim
+      };
+    end
+  endgenerate
 
   // ISSUE
   // One lane group per cycle. A contribution waits for its bag's gradient,
@@ -363,13 +478,33 @@ module ldm_gacc #(
   end
 
   // GROUP SET-UP
+  // LQ passes one lookup and halves two without a multiply. LB multiplies
+  // every mean by RB[n], because the product canonicalizes a NaN.
   wire [      1:0] op_mode = (cfg_pool == LDM_POOL_WEIGHTED) ? MODE_WSUM :
-      (cfg_pool != LDM_POOL_MEAN) ? MODE_PASS : (op_count == 6'd1) ? MODE_PASS :
-      (op_count == 6'd2) ? MODE_HALF : MODE_MEAN;
-  wire [     15:0] op_operand = (op_mode == MODE_WSUM) ? op[OP_WEIGHT+:16] :
-      (op_mode == MODE_MEAN) ? reciprocal(
-      op_count
-  ) : 16'd0;
+      (cfg_pool != LDM_POOL_MEAN) ? MODE_PASS : !INT_LANE ? MODE_MEAN :
+      (op_count == 6'd1) ? MODE_PASS : (op_count == 6'd2) ? MODE_HALF : MODE_MEAN;
+  wire [OPW-1:0] op_operand;
+
+  generate
+    if (INT_LANE) begin : g_int_operand
+      assign op_operand = (op_mode == MODE_WSUM) ? op[OP_WEIGHT+:16] :
+          (op_mode == MODE_MEAN) ? reciprocal(
+          op_count
+      ) : 16'd0;
+    end else begin : g_f32_operand
+      wire [31:0] op_rb;
+
+      ldm_rb_table u_rb_table (
+          .count({2'b00, op_count}),
+          .rb   (op_rb)
+      );
+
+      assign op_operand = (op_mode == MODE_WSUM) ? weight_f32(
+          op[OP_WEIGHT+:16]
+      ) : (op_mode == MODE_MEAN) ? op_rb : 32'd0;
+    end
+  endgenerate
+
   // Lane group n of the buffer covers words n x LANES and up, so its bank is
   // n mod (8 / LANES) within each lane.
   wire [GPOSW-1:0] slot_base = {{(GPOSW - SLOTW) {1'b0}}, op_slot} << cfg_shift;
@@ -392,12 +527,12 @@ module ldm_gacc #(
   reg [C_W-1:0] x_ctl[1:LAT];
   reg x1_first;
   reg [1:0] x1_mode;
-  reg [15:0] x1_operand;
+  reg [OPW-1:0] x1_operand;
   reg [BANKW-1:0] x1_bank;
   reg [9:0] x1_addr;
   reg x2_first;
   reg [1:0] x2_mode;
-  reg [15:0] x2_operand;
+  reg [OPW-1:0] x2_operand;
   reg [BANKW-1:0] x2_bank;
   reg [9:0] x2_addr;
   integer stage;
@@ -443,6 +578,27 @@ module ldm_gacc #(
     if (ELEM_FMT == LDM_FMT_INT16) begin : g_int16
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         ldm_gacc_lane_i16 #(
+            .NBANK(NBANK),
+            .BANKW(BANKW),
+            .ADDRW(10)
+        ) u_lane (
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .in_valid  (x_valid[2] && (x2_kind != K_END) && x2_mask[lane]),
+            .in_readout(x2_kind == K_READOUT),
+            .in_first  (x2_first),
+            .in_mode   (x2_mode),
+            .in_g      (grad_data[lane*32+:32]),
+            .in_operand(x2_operand),
+            .in_bank   (x2_bank),
+            .in_addr   (x2_addr),
+            .out_data  (lane_data[lane*32+:32]),
+            .ram_sel   (lane_sel[lane])
+        );
+      end
+    end else begin : g_f32
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        ldm_gacc_lane_f32 #(
             .NBANK(NBANK),
             .BANKW(BANKW),
             .ADDRW(10)
@@ -526,8 +682,13 @@ module ldm_gacc #(
   end
 
   // JOB STATE
-  reg  end_out;  // ro_end has been taken
-  wire finish = active && end_out && fetch_idle && !gq_valid;
+  // An abort can stop the gradient stream after the last bag was applied but
+  // before the packets of trailing bags without lookups arrived. The job then
+  // reports the abort, so that the rest of its packets are flushed.
+  reg        end_out;  // ro_end has been taken
+  wire       finish = active && end_out && fetch_idle && !gq_valid;
+  wire       stream_cut = !INT_LANE && bwd_active && !gs_done;
+  wire [7:0] fail_code = INT_LANE ? LDM_ST_READ_ERROR : LDM_ST_STREAM_ERROR;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -554,8 +715,8 @@ module ldm_gacc #(
         if (finish) begin
           active     <= 1'b0;
           bwd_active <= 1'b0;
-          gacc_fail  <= fetch_fail;
-          gacc_code  <= fetch_fail ? LDM_ST_READ_ERROR : LDM_ST_OK;
+          gacc_fail  <= fetch_fail || stream_cut;
+          gacc_code  <= fetch_fail ? fail_code : stream_cut ? LDM_ST_ABORTED : LDM_ST_OK;
           gacc_item  <= fetch_item;
           gacc_addr  <= fetch_addr;
         end
