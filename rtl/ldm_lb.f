@@ -28,6 +28,9 @@ rtl/core/ldm_dfb_lane_f32.v
 rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_fp32_add.v
 rtl/core/ldm_fp32_mul.v
+rtl/core/ldm_gacc.v
+rtl/core/ldm_gacc_lane_f32.v
+rtl/core/ldm_gacc_stream.v
 rtl/core/ldm_gather.v
 rtl/core/ldm_gather_align.v
 rtl/core/ldm_gather_req.v
@@ -63,6 +66,7 @@ rtl/core/ldm_wr.v
 // LB TOP LEVEL
 rtl/lb/ldm_axi_mst.v
 rtl/lb/ldm_axil_slv.v
+rtl/lb/ldm_axis_in.v
 rtl/lb/ldm_axis_out.v
 rtl/lb/ldm_lb_top.v
 rtl/lb/ldm_skid_buffer.v

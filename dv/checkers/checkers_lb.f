@@ -1,12 +1,15 @@
 // Bound assertion checkers for the LB build
 dv/checkers/ldm_axi_mst_chk.sv
 dv/checkers/ldm_axil_slv_chk.sv
+dv/checkers/ldm_axis_in_chk.sv
 dv/checkers/ldm_axis_out_chk.sv
 dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_dfb_chk.sv
 dv/checkers/ldm_dfb_lane_f32_chk.sv
 dv/checkers/ldm_fp32_add_chk.sv
 dv/checkers/ldm_fp32_mul_chk.sv
+dv/checkers/ldm_gacc_chk.sv
+dv/checkers/ldm_gacc_lane_f32_chk.sv
 dv/checkers/ldm_gather_chk.sv
 dv/checkers/ldm_idx_chk.sv
 dv/checkers/ldm_idx_dedup_chk.sv

@@ -16,6 +16,7 @@ module ldm_cmd #(
     input wire [12:0] cfg_upq_slot,
     input wire        cfg_abort,
     input wire        cfg_resume,
+    input wire        cfg_flush_end,
     input wire        q_stopped,
 
     // STATUS
@@ -23,6 +24,7 @@ module ldm_cmd #(
     output wire        st_live,
     output reg         st_halted,
     output wire        st_fence,
+    output reg         st_flush,
     output wire [ 3:0] st_op,
     output reg  [15:0] st_cmd_cons,
     output wire        st_pending,
@@ -83,7 +85,8 @@ module ldm_cmd #(
     input wire        gacc_fail,
     input wire [23:0] gacc_item,
     input wire [31:0] gacc_addr,
-    input wire        gr_fail,      // a gradient arrived with a bus error
+    input wire        gr_fail,      // a gradient arrived with a bus error or a malformed packet
+    input wire        gr_stream,    // the gradient failure is a malformed packet
     input wire        opt_done,
     input wire        opt_fail,
     input wire [ 7:0] opt_code,
@@ -152,6 +155,7 @@ module ldm_cmd #(
   localparam integer STATUS_OFFSET = LDM_JD_ST_FIRST * 4;
   localparam integer POOLED_OUT = (BUS_W == 32) ? 1 : 0;  // LQ writes pooled vectors
   localparam integer INT_OPTIMIZER = (BUS_W == 32) ? 1 : 0;  // LQ fixed-point optimizer fields
+  localparam GRAD_STREAM = (BUS_W != 32) && JOBS[LDM_OP_BACKWARD];  // LB gradient stream
   localparam [NRC-1:0] ONE_CLIENT = {{(NRC - 1) {1'b0}}, 1'b1};
 
   // JOB STATES
@@ -272,8 +276,11 @@ module ldm_cmd #(
 
   // A GATHER cannot start its packets behind a cut one that the port still owes.
   wire fe_owed = (fe_code == LDM_ST_OK) && (fe_op == LDM_OP_GATHER) && vec_owed;
+
+  // A BACKWARD cannot take gradients while a failed one's packets are dropped.
+  wire fe_flushing = (fe_code == LDM_ST_OK) && (fe_op == LDM_OP_BACKWARD) && st_flush;
   wire [7:0] fe_verdict = fe_mismatch ? LDM_ST_TABLE_MISMATCH :
-      fe_owed ? LDM_ST_STREAM_ERROR : fe_code;
+      (fe_owed || fe_flushing) ? LDM_ST_STREAM_ERROR : fe_code;
   wire fe_ok = (fe_verdict == LDM_ST_OK);
   wire abort_now = (state == J_FETCH) && (abort_pending || cfg_abort);
 
@@ -307,6 +314,7 @@ module ldm_cmd #(
       .dd_code     (dd_code),
       .dd_item     (dd_item),
       .gr_fail     (gr_fail),
+      .gr_stream   (gr_stream),
       .opt_fail    (opt_fail),
       .opt_code    (opt_code),
       .opt_item    (opt_item),
@@ -366,7 +374,9 @@ module ldm_cmd #(
   // An abort that stopped the bag list before its end fails the job. The
   // deduplicator reports its own abort, which covers UPDATE.
   wire [15:0] bags_done = cur_backward ? dd_count : pool_count;
-  wire aborted_early = job_abort && !cur_update && (cur_select || (bags_done < job_bags));
+  // An LB BACKWARD whose gradient stream the abort cut short counts as well.
+  wire aborted_early = job_abort && !cur_update &&
+      (cur_select || (bags_done < job_bags) || (cur_backward && gacc_fail));
   wire [31:0] work_count = cur_select ? {16'd0, upq_count} :
       cur_training ? {16'd0, dd_count} : {16'd0, pool_count};
   wire status_err_now = wc_ack_valid && wc_ack_err;
@@ -680,6 +690,19 @@ module ldm_cmd #(
     if (go_now) begin
       job_desc  <= fe_desc;
       job_tdesc <= fe_tdesc;
+    end
+  end
+
+  // GRADIENT STREAM FLUSH
+  // Every failed LB BACKWARD sets the flush as the job ends, together with
+  // the halt, and only software clears it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_flush <= 1'b0;
+    end else if (GRAD_STREAM && (state == J_DONE) && res_fail && (cur_op == LDM_OP_BACKWARD)) begin
+      st_flush <= 1'b1;
+    end else if (cfg_flush_end) begin
+      st_flush <= 1'b0;
     end
   end
 

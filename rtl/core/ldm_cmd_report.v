@@ -21,6 +21,7 @@ module ldm_cmd_report (
     input wire [ 7:0] dd_code,
     input wire [23:0] dd_item,
     input wire        gr_fail,
+    input wire        gr_stream,
     input wire        opt_fail,
     input wire [ 7:0] opt_code,
     input wire [23:0] opt_item,
@@ -140,9 +141,9 @@ module ldm_cmd_report (
       end
     end else if (gr_failed) begin
       cap_valid    = 1'b1;
-      cap_code     = LDM_ST_READ_ERROR;
-      cap_bus      = 1'b1;
-      cap_client   = LDM_RC_GRAD[3:0];
+      cap_code     = gr_stream ? LDM_ST_STREAM_ERROR : LDM_ST_READ_ERROR;
+      cap_bus      = !gr_stream;
+      cap_client   = gr_stream ? 4'd0 : LDM_RC_GRAD[3:0];
       cap_gradient = 1'b1;
     end else if (opt_failed) begin
       cap_valid = 1'b1;

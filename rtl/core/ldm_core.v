@@ -66,6 +66,25 @@ module ldm_core #(
     input  wire                vec_owed,
     output wire                clk_vec,
 
+    // GRADIENT STREAM PORT
+    output wire                gs_go,
+    output wire                gs_stop,
+    output wire [         7:0] gs_dim,
+    output wire [        15:0] gs_start,
+    output wire [        15:0] gs_bags,
+    output wire                gs_flush,
+    input  wire                gs_valid,
+    output wire                gs_ready,
+    input  wire [LANES*32-1:0] gs_data,
+    input  wire                gs_last,
+    input  wire [        15:0] gs_bag,
+    input  wire                gs_err,
+    input  wire [        15:0] gs_err_bag,
+    input  wire                gs_busy,
+    input  wire                gs_done,
+    input  wire                gs_ram_sel,
+    output wire                clk_gs,
+
     // INTERRUPTS
     output wire irq_done,
     output wire irq_error,
@@ -118,6 +137,7 @@ module ldm_core #(
   wire [            31:0] cfg_tdesc_base;
   wire                    cfg_abort;
   wire                    cfg_resume;
+  wire                    cfg_flush_end;
   wire                    cfg_doorbell;
   wire [            31:0] cfg_upq_base;
   wire [            12:0] cfg_upq_slot;
@@ -130,6 +150,7 @@ module ldm_core #(
   wire                    st_live;
   wire                    st_halted;
   wire                    st_fence;
+  wire                    st_flush;
   wire [             3:0] st_op;
   wire [            15:0] st_cmd_cons;
   wire [            15:0] st_upq_prod;
@@ -338,6 +359,7 @@ module ldm_core #(
   wire                    pkt_busy;
   wire                    upq_busy;
   wire                    gacc_busy;
+  wire                    gacc_unit_busy;
   wire                    opt_busy;
   wire                    regs_busy;
   wire                    idx_ram_sel;
@@ -355,7 +377,7 @@ module ldm_core #(
   wire                    core_sram_sel_any;
 
   assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel | dfb_ram_sel |
-      topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel;
+      topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel | gs_ram_sel;
 
   // UNUSED REPORT FIELDS
   // The accumulator fails only with READ_ERROR, and the slot status gives
@@ -441,6 +463,7 @@ module ldm_core #(
       .cfg_tdesc_base(cfg_tdesc_base),
       .cfg_abort     (cfg_abort),
       .cfg_resume    (cfg_resume),
+      .cfg_flush_end (cfg_flush_end),
       .cfg_doorbell  (cfg_doorbell),
       .cfg_upq_base  (cfg_upq_base),
       .cfg_upq_slot  (cfg_upq_slot),
@@ -452,6 +475,7 @@ module ldm_core #(
       .st_qstop      (q_stopped),
       .st_fence      (st_fence),
       .st_slots      (dd_slots_busy),
+      .st_flush      (st_flush),
       .st_op         (st_op),
       .st_cmd_cons   (st_cmd_cons),
       .st_upq_prod   (st_upq_prod),
@@ -483,11 +507,13 @@ module ldm_core #(
       .cfg_upq_slot  (cfg_upq_slot),
       .cfg_abort     (cfg_abort),
       .cfg_resume    (cfg_resume),
+      .cfg_flush_end (cfg_flush_end),
       .q_stopped     (q_stopped),
       .st_busy       (st_busy),
       .st_live       (st_live),
       .st_halted     (st_halted),
       .st_fence      (st_fence),
+      .st_flush      (st_flush),
       .st_op         (st_op),
       .st_cmd_cons   (st_cmd_cons),
       .st_pending    (st_pending),
@@ -540,7 +566,8 @@ module ldm_core #(
       .gacc_fail     (gacc_fail),
       .gacc_item     (gacc_item),
       .gacc_addr     (gacc_addr),
-      .gr_fail       (gr_valid && gr_err),
+      .gr_fail       ((gr_valid && gr_err) || gs_err),
+      .gr_stream     (gs_err),
       .opt_done      (opt_done),
       .opt_fail      (opt_fail),
       .opt_code      (opt_code),
@@ -693,6 +720,20 @@ module ldm_core #(
           .grad_rsp_data (rd_rsp_data[LDM_RC_GRAD*BUS_W+:BUS_W]),
           .grad_rsp_last (rd_rsp_last[LDM_RC_GRAD]),
           .grad_rsp_err  (rd_rsp_err[LDM_RC_GRAD]),
+          .gs_go         (gs_go),
+          .gs_stop       (gs_stop),
+          .gs_dim        (gs_dim),
+          .gs_start      (gs_start),
+          .gs_bags       (gs_bags),
+          .gs_valid      (gs_valid),
+          .gs_ready      (gs_ready),
+          .gs_data       (gs_data),
+          .gs_last       (gs_last),
+          .gs_bag        (gs_bag),
+          .gs_err        (gs_err),
+          .gs_err_bag    (gs_err_bag),
+          .gs_busy       (gs_busy),
+          .gs_done       (gs_done),
           .gq_valid      (gq_valid),
           .gq_ready      (gq_ready),
           .gq_bag        (gq_bag),
@@ -725,7 +766,7 @@ module ldm_core #(
           .gacc_code     (gacc_code),
           .gacc_item     (gacc_item),
           .gacc_addr     (gacc_addr),
-          .gacc_busy     (gacc_busy),
+          .gacc_busy     (gacc_unit_busy),
           .gacc_ram_sel  (gacc_ram_sel)
       );
 
@@ -861,7 +902,13 @@ module ldm_core #(
       assign gacc_code                               = LDM_ST_OK;
       assign gacc_item                               = 24'd0;
       assign gacc_addr                               = 32'd0;
-      assign gacc_busy                               = 1'b0;
+      assign gacc_unit_busy                          = 1'b0;
+      assign gs_go                                   = 1'b0;
+      assign gs_stop                                 = 1'b0;
+      assign gs_dim                                  = 8'd0;
+      assign gs_start                                = 16'd0;
+      assign gs_bags                                 = 16'd0;
+      assign gs_ready                                = 1'b0;
       assign gacc_ram_sel                            = 1'b0;
       assign opt_done                                = 1'b0;
       assign opt_fail                                = 1'b0;
@@ -899,6 +946,12 @@ module ldm_core #(
         ro_last,
         ro_flush,
         ro_end,
+        gs_valid,
+        gs_data,
+        gs_last,
+        gs_bag,
+        gs_err_bag,
+        gs_done,
         clk_gacc,
         clk_opt
       };
@@ -971,6 +1024,13 @@ module ldm_core #(
   // port holds beats.
   assign pool_busy = pool_unit_busy | vec_busy;
   assign clk_vec   = clk_pool;
+
+  // The gradient port runs on the accumulator's clock in the same way. The
+  // flush drops beats without a clock, and the command processor keeps it
+  // low in LQ.
+  assign gacc_busy = gacc_unit_busy | gs_busy;
+  assign clk_gs    = clk_gacc;
+  assign gs_flush  = st_flush;
 
   // SELECTION UNITS
   generate

@@ -27,6 +27,7 @@ module ldm_regs #(
     output wire [31:0] cfg_tdesc_base,
     output reg         cfg_abort,
     output reg         cfg_resume,
+    output reg         cfg_flush_end,
     output reg         cfg_doorbell,
 
     // UPLOAD RING
@@ -42,6 +43,7 @@ module ldm_regs #(
     input wire        st_qstop,
     input wire        st_fence,
     input wire        st_slots,
+    input wire        st_flush,
     input wire [ 3:0] st_op,
     input wire [15:0] st_cmd_cons,
     input wire [15:0] st_upq_prod,
@@ -133,10 +135,12 @@ module ldm_regs #(
   wire wr = rg_valid && rg_write && !refused;
 
   // READ DATA
-  // STATUS.FLUSH and CTRL.FLUSH_END serve the LB gradient stream. This build
-  // has none, so both read zero and a write of FLUSH_END does nothing.
+  // STATUS.FLUSH serves the LB gradient stream, and the command processor
+  // keeps it low in LQ.
   wire [31:0] build_word = {8'd0, LDM_VERSION, BUS_BYTES[7:0], LANES[3:0], 3'd0, ELEM_FMT[0]};
-  wire [31:0] status_word = {20'd0, st_op, 3'd0, st_slots, st_fence, st_qstop, st_halted, st_busy};
+  wire [31:0] status_word = {
+    20'd0, st_op, 2'd0, st_flush, st_slots, st_fence, st_qstop, st_halted, st_busy
+  };
 
   reg [31:0] read_word;
   always @(*) begin
@@ -205,13 +209,15 @@ module ldm_regs #(
   // COMMAND PULSES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_abort    <= 1'b0;
-      cfg_resume   <= 1'b0;
-      cfg_doorbell <= 1'b0;
+      cfg_abort     <= 1'b0;
+      cfg_resume    <= 1'b0;
+      cfg_flush_end <= 1'b0;
+      cfg_doorbell  <= 1'b0;
     end else begin
-      cfg_abort    <= wr && sel_ctrl && rg_wstrb[0] && rg_wdata[LDM_CTRL_ABORT];
-      cfg_resume   <= wr && sel_ctrl && rg_wstrb[0] && rg_wdata[LDM_CTRL_RESUME];
-      cfg_doorbell <= wr && sel_cmd_prod;
+      cfg_abort     <= wr && sel_ctrl && rg_wstrb[0] && rg_wdata[LDM_CTRL_ABORT];
+      cfg_resume    <= wr && sel_ctrl && rg_wstrb[0] && rg_wdata[LDM_CTRL_RESUME];
+      cfg_flush_end <= wr && sel_ctrl && rg_wstrb[0] && rg_wdata[LDM_CTRL_FLUSH_END];
+      cfg_doorbell  <= wr && sel_cmd_prod;
     end
   end
 
@@ -267,6 +273,7 @@ module ldm_regs #(
 
   // The block needs its clock for one cycle after each access and whenever
   // the engine sets an interrupt bit.
-  assign regs_busy = rg_done | cfg_abort | cfg_resume | cfg_doorbell | irq_set_done | irq_set_error;
+  assign regs_busy = rg_done | cfg_abort | cfg_resume | cfg_flush_end | cfg_doorbell | irq_set_done |
+      irq_set_error;
 
 endmodule

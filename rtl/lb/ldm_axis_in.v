@@ -27,7 +27,8 @@ module ldm_axis_in (
     // REPORT
     output reg         stream_err,      // a malformed packet, pulse
     output reg  [15:0] stream_err_bag,
-    output wire        in_busy,
+    output wire        in_busy,         // holds or still owes beats of the job
+    output wire        in_done,         // every packet of the job has been taken
     output wire        ram_sel
 );
 
@@ -38,7 +39,11 @@ module ldm_axis_in (
   localparam integer READ_LAT = 2;
 
   // JOB STATE
+  // Dim and B are kept for the whole job, because the descriptor words change
+  // with the next job while the buffers may still drain.
   reg active;
+  reg [7:0] dim;
+  reg [15:0] bags;
   reg [15:0] in_bag;  // bag of the packet being received
   reg [BEAT_W-1:0] in_beat;
   reg in_buf;
@@ -46,12 +51,13 @@ module ldm_axis_in (
   reg [15:0] full_bag[0:1];
   reg failed;
 
-  wire [BEAT_W-1:0] beats = cfg_dim[BEAT_W+1:2] + {{(BEAT_W - 1) {1'b0}}, |cfg_dim[1:0]};
+  wire [BEAT_W-1:0] beats = dim[BEAT_W+1:2] + {{(BEAT_W - 1) {1'b0}}, |dim[1:0]};
   wire in_last_beat = (in_beat == beats - 1'b1);
 
   // INTAKE
   // Gradients are taken only for bags still owed and only into a free buffer.
-  wire want = active && !failed && !job_stop && (in_bag != cfg_bags) && !full[in_buf];
+  wire owed = active && !failed && !job_stop && (in_bag != bags);
+  wire want = owed && !full[in_buf];
 
   assign s_axis_tready = flush || want;
 
@@ -65,6 +71,8 @@ module ldm_axis_in (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active         <= 1'b0;
+      dim            <= 8'd0;
+      bags           <= 16'd0;
       in_bag         <= 16'd0;
       in_beat        <= {BEAT_W{1'b0}};
       in_buf         <= 1'b0;
@@ -74,6 +82,8 @@ module ldm_axis_in (
       stream_err_bag <= 16'd0;
     end else if (job_go) begin
       active     <= 1'b1;
+      dim        <= cfg_dim;
+      bags       <= cfg_bags;
       in_bag     <= cfg_start;
       in_beat    <= {BEAT_W{1'b0}};
       in_buf     <= 1'b0;
@@ -182,6 +192,8 @@ module ldm_axis_in (
   assign grad_bag = out_head[143:128];
   assign grad_last = out_head[OUT_W-1];
 
-  assign in_busy = want || flush || (full != 2'b00) || (rd_valid != {READ_LAT{1'b0}}) || !out_empty;
+  // Dropping beats under the flush needs no clock, so it does not count as busy.
+  assign in_busy = owed || (full != 2'b00) || (rd_valid != {READ_LAT{1'b0}}) || !out_empty;
+  assign in_done = (in_bag == bags);
 
 endmodule

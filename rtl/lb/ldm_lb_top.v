@@ -141,9 +141,28 @@ module ldm_lb_top (
   wire                 vec_busy;
   wire                 vec_owed;
 
+  // GRADIENT PORT
+  wire                 gs_go;
+  wire                 gs_stop;
+  wire [          7:0] gs_dim;
+  wire [         15:0] gs_start;
+  wire [         15:0] gs_bags;
+  wire                 gs_flush;
+  wire                 gs_valid;
+  wire                 gs_ready;
+  wire [ LANES*32-1:0] gs_data;
+  wire                 gs_last;
+  wire [         15:0] gs_bag;
+  wire                 gs_err;
+  wire [         15:0] gs_err_bag;
+  wire                 gs_busy;
+  wire                 gs_done;
+  wire                 gs_ram_sel;
+
   wire                 axi_busy;
   wire                 clk_bus;
   wire                 clk_vec;
+  wire                 clk_gs;
 
   // RESET SYNCHRONIZER
   ldm_reset_sync u_reset_sync (
@@ -188,7 +207,8 @@ module ldm_lb_top (
 
   // ENGINE CORE
   // A pooled vector on the stream port counts as bus traffic, so the
-  // Q-channel denies while the port holds one.
+  // Q-channel denies while the port holds one. Gradient beats are held only
+  // while a BACKWARD runs, which the Q-channel denies anyway.
   ldm_core #(
       .ELEM_FMT   (1),
       .LANES      (LANES),
@@ -243,6 +263,23 @@ module ldm_lb_top (
       .vec_busy    (vec_busy),
       .vec_owed    (vec_owed),
       .clk_vec     (clk_vec),
+      .gs_go       (gs_go),
+      .gs_stop     (gs_stop),
+      .gs_dim      (gs_dim),
+      .gs_start    (gs_start),
+      .gs_bags     (gs_bags),
+      .gs_flush    (gs_flush),
+      .gs_valid    (gs_valid),
+      .gs_ready    (gs_ready),
+      .gs_data     (gs_data),
+      .gs_last     (gs_last),
+      .gs_bag      (gs_bag),
+      .gs_err      (gs_err),
+      .gs_err_bag  (gs_err_bag),
+      .gs_busy     (gs_busy),
+      .gs_done     (gs_done),
+      .gs_ram_sel  (gs_ram_sel),
+      .clk_gs      (clk_gs),
       .irq_done    (irq_done),
       .irq_error   (irq_error),
       .qreq_n      (QREQn),
@@ -340,10 +377,29 @@ module ldm_lb_top (
   );
 
   // GRADIENT STREAM
-  // No job of this build takes gradients yet, and STATUS.FLUSH stays low,
-  // so the port never accepts a beat.
-  assign S_AXIS_TREADY = 1'b0;
-
-  wire unused_gradient = &{1'b0, S_AXIS_TVALID, S_AXIS_TDATA, S_AXIS_TLAST};
+  ldm_axis_in u_axis_in (
+      .clk           (clk_gs),
+      .rst_n         (core_rst_n),
+      .job_go        (gs_go),
+      .job_stop      (gs_stop),
+      .cfg_dim       (gs_dim),
+      .cfg_start     (gs_start),
+      .cfg_bags      (gs_bags),
+      .flush         (gs_flush),
+      .s_axis_tvalid (S_AXIS_TVALID),
+      .s_axis_tready (S_AXIS_TREADY),
+      .s_axis_tdata  (S_AXIS_TDATA),
+      .s_axis_tlast  (S_AXIS_TLAST),
+      .grad_valid    (gs_valid),
+      .grad_ready    (gs_ready),
+      .grad_data     (gs_data),
+      .grad_last     (gs_last),
+      .grad_bag      (gs_bag),
+      .stream_err    (gs_err),
+      .stream_err_bag(gs_err_bag),
+      .in_busy       (gs_busy),
+      .in_done       (gs_done),
+      .ram_sel       (gs_ram_sel)
+  );
 
 endmodule

@@ -37,3 +37,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_opt_*_f32.v" -match "*'rst_n'*"
 // The LQ build writes pooled vectors to memory and leaves the core's stream port open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'vec_*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'clk_vec'*"
+
+// The LQ build reads pooled gradients from memory and leaves the core's gradient stream port open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'gs_*'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'clk_gs'*"
