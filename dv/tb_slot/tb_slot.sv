@@ -37,6 +37,13 @@ module tb_slot #(
     input              gr_rsp_last,
     input              gr_rsp_err,
 
+    input          s_axis_tvalid,
+    output         s_axis_tready,
+    input  [127:0] s_axis_tdata,
+    input          s_axis_tlast,
+    input          flush,
+    output         stream_err,
+
     output        so_valid,
     output        so_ready,
     output        so_kind,
@@ -86,6 +93,23 @@ module tb_slot #(
   wire [15:0] so_weight;
   wire [ 5:0] so_count;
   wire        so_last;
+
+  // GRADIENT STREAM PORT
+  wire                gs_go;
+  wire                gs_stop;
+  wire [         7:0] gs_dim;
+  wire [        15:0] gs_start;
+  wire [        15:0] gs_bags;
+  wire                gs_valid;
+  wire                gs_ready;
+  wire [LANES*32-1:0] gs_data;
+  wire                gs_last;
+  wire [        15:0] gs_bag;
+  wire                gs_err;
+  wire [        15:0] gs_err_bag;
+  wire                gs_busy;
+  wire                gs_done;
+  wire                gs_ram_sel;
 
   // UNUSED STATUS
   wire [ 2:0] dd_table;
@@ -173,6 +197,20 @@ module tb_slot #(
       .grad_rsp_data (gr_rsp_data),
       .grad_rsp_last (gr_rsp_last),
       .grad_rsp_err  (gr_rsp_err),
+      .gs_go         (gs_go),
+      .gs_stop       (gs_stop),
+      .gs_dim        (gs_dim),
+      .gs_start      (gs_start),
+      .gs_bags       (gs_bags),
+      .gs_valid      (gs_valid),
+      .gs_ready      (gs_ready),
+      .gs_data       (gs_data),
+      .gs_last       (gs_last),
+      .gs_bag        (gs_bag),
+      .gs_err        (gs_err),
+      .gs_err_bag    (gs_err_bag),
+      .gs_busy       (gs_busy),
+      .gs_done       (gs_done),
       .gq_valid      (gq_valid),
       .gq_ready      (gq_ready),
       .gq_bag        (gq_bag),
@@ -208,6 +246,52 @@ module tb_slot #(
       .gacc_busy     (gacc_busy),
       .gacc_ram_sel  (gacc_ram_sel)
   );
+
+  // GRADIENT SOURCE OF THE BUILD
+  // LB takes the gradients from the stream port, which runs here with the
+  // accumulator's clock. LQ reads them on the client above.
+  generate
+    if (ELEM_FMT != 0) begin : g_stream
+      ldm_axis_in u_axis_in (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .job_go        (gs_go),
+          .job_stop      (gs_stop),
+          .cfg_dim       (gs_dim),
+          .cfg_start     (gs_start),
+          .cfg_bags      (gs_bags),
+          .flush         (flush),
+          .s_axis_tvalid (s_axis_tvalid),
+          .s_axis_tready (s_axis_tready),
+          .s_axis_tdata  (s_axis_tdata),
+          .s_axis_tlast  (s_axis_tlast),
+          .grad_valid    (gs_valid),
+          .grad_ready    (gs_ready),
+          .grad_data     (gs_data),
+          .grad_last     (gs_last),
+          .grad_bag      (gs_bag),
+          .stream_err    (gs_err),
+          .stream_err_bag(gs_err_bag),
+          .in_busy       (gs_busy),
+          .in_done       (gs_done),
+          .ram_sel       (gs_ram_sel)
+      );
+    end else begin : g_memory
+      assign s_axis_tready = 1'b0;
+      assign gs_valid      = 1'b0;
+      assign gs_data       = {(LANES * 32) {1'b0}};
+      assign gs_last       = 1'b0;
+      assign gs_bag        = 16'd0;
+      assign gs_err        = 1'b0;
+      assign gs_err_bag    = 16'd0;
+      assign gs_busy       = 1'b0;
+      assign gs_done       = 1'b0;
+      assign gs_ram_sel    = 1'b0;
+    end
+  endgenerate
+
+  // The command processor stops the job on this pulse.
+  assign stream_err = gs_err;
 
   // BENCH-SIDE PROTOCOL CHECKS
   // The optimizer stand-in is C++, so its side of the channels is checked here.

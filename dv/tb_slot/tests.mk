@@ -16,6 +16,15 @@ SLOT_OPT_TXT  := $(SLOT_TB_DIR)/opt_cases.txt
 
 .PHONY: test-slot slot-tb slot-trace
 
+# LB build of the same top: four binary32 lanes and the gradient stream port
+SLOT_LB_DIR   := $(BUILD)/slot_lb_tb
+SLOT_LB_BIN   := $(SLOT_LB_DIR)/obj/Vtb_slot
+SLOT_LB_KNOWN := dv/tb_slot/known_issues_lb.txt
+SLOT_LB_CPP   := dv/tb_slot/tb_slot_lb.cpp
+SLOT_LB_HDR   := dv/model/ldm_fp32.h dv/common/unit_bench.h
+SLOT_LB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
+SLOT_LB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model
+
 $(SLOT_TB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_TB_CPP) $(SLOT_TB_HDR) $(SLOT_TB_DEPS) $(SLOT_TB_RTL) $(SLOT_TB_CHK) $(LQ_RTL_F) $(CHECKERS_F)
 	@mkdir -p $(@D)
 	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot \
@@ -29,13 +38,24 @@ $(SLOT_OPT_TXT): dv/tb_slot/opt_cases.cpp $(SLOT_TB_MODEL) dv/model/ldm_train.h
 	$(CXX) -O2 -std=c++17 -Idv/common -Idv/model -o $(SLOT_OPT_BIN) dv/tb_slot/opt_cases.cpp $(SLOT_TB_MODEL)
 	$(SLOT_OPT_BIN) $@
 
-slot-tb: $(SLOT_TB_BIN) $(SLOT_OPT_TXT)
+$(SLOT_LB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_LB_CPP) $(SLOT_LB_HDR) $(SLOT_LB_DEPS) $(LB_RTL_F) $(LB_CHECKERS_F)
+	@mkdir -p $(@D)
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot \
+	  -GELEM_FMT=1 -GLANES=4 -GBUS_W=64 \
+	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_slot/tb_slot.sv $(abspath $(SLOT_LB_CPP)) \
+	  -CFLAGS "$(SLOT_LB_FLAGS)" \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+slot-tb: $(SLOT_TB_BIN) $(SLOT_OPT_TXT) $(SLOT_LB_BIN)
 
 test-slot: slot-tb
 	$(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_TB_KNOWN) --logs $(SLOT_TB_DIR)/logs \
 	  --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_TB_TESTS),--tests $(SLOT_TB_TESTS)) \
 	  --check "$(PYTHON) dv/tb_slot/opt_check.py $(SLOT_OPT_TXT)" \
 	  $(SLOT_TB_BIN)
+	$(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_LB_KNOWN) --logs $(SLOT_LB_DIR)/logs \
+	  --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_LB_TESTS),--tests $(SLOT_LB_TESTS)) \
+	  $(SLOT_LB_BIN)
 
 # Waveform build for debugging one test (TB_VCD=file.vcd)
 slot-trace:
