@@ -41,8 +41,14 @@ rtl/core/ldm_idx_fetch.v
 rtl/core/ldm_idx_fifo.v
 rtl/core/ldm_idx_rows.v
 rtl/core/ldm_mul16.v
+rtl/core/ldm_opt.v
+rtl/core/ldm_opt_entries.v
+rtl/core/ldm_opt_fetch.v
 rtl/core/ldm_opt_lane_bf16.v
+rtl/core/ldm_opt_lfsr.v
 rtl/core/ldm_opt_param_f32.v
+rtl/core/ldm_opt_rd_table.v
+rtl/core/ldm_opt_report.v
 rtl/core/ldm_opt_rsqrt.v
 rtl/core/ldm_opt_rsqrt_f32.v
 rtl/core/ldm_opt_seed_table.v
@@ -52,6 +58,7 @@ rtl/core/ldm_pkt_frame.v
 rtl/core/ldm_pkt_out.v
 rtl/core/ldm_pkt_quant_bf16.v
 rtl/core/ldm_pkt_ser.v
+rtl/core/ldm_opt_wb.v
 rtl/core/ldm_pool.v
 rtl/core/ldm_pool_lane_bf16.v
 rtl/core/ldm_pool_vec.v
