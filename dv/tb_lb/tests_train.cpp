@@ -49,7 +49,10 @@ void flush_failed(Bench& bench, const char* what) {
   size_t queued = bench.source.queued();
   end_flush(bench);
   if (queued) bench.check(bench.source.beats_taken() > before, "%s: no beat dropped while flushing", what);
-  expect_flush(bench, false, what);
+  // Every later BACKWARD would fail while the flush lasts
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  if (status & ldm::kStatusFlush)
+    throw TestAbort(std::string(what) + ": STATUS.FLUSH still set after CTRL.FLUSH_END");
 }
 
 // Every lookup of the lists reached its row exactly once over the records
@@ -72,7 +75,9 @@ void expect_once(Bench& bench, const Gather& lists, size_t from, const char* wha
 }  // namespace
 
 // POOLING MODES, DIMENSIONS, OPTIMIZERS AND ALIGNMENT
-LDM_TEST(train_modes_lb, 801) {
+namespace {
+
+void train_modes(Bench& bench, uint32_t optimizer) {
   standard_setup(bench, 4);
   observe_writes(bench);
   busy_system(bench, 12);
@@ -80,24 +85,29 @@ LDM_TEST(train_modes_lb, 801) {
   const uint32_t dims[] = {8, 12, 40, 64, 128};
   uint32_t number = 0;
   for (uint32_t dim : dims)
-    for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
-      for (uint32_t pool = 0; pool < 3; pool++) {
-        // Every other table starts at an odd halfword and has a stride that
-        // is no multiple of the bus width
-        uint32_t offset = 2 * (number % 2) + 4 * (number % 3);
-        uint32_t stride = 2 * dim + 2 * (number % 4);
-        Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
-        fill_train(bench, table);
-        Gather lists = lists_in(number % 4, table, pool);
-        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
-        write_lists(bench, lists);
-        char what[64];
-        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
-        backward_update(bench, table, lists, what);
-        number++;
-      }
+    for (uint32_t pool = 0; pool < 3; pool++) {
+      // Every other table starts at an odd halfword and has a stride that
+      // is no multiple of the bus width
+      uint32_t offset = 2 * (number % 2) + 4 * (number % 3);
+      uint32_t stride = 2 * dim + 2 * (number % 4);
+      Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
+      fill_train(bench, table);
+      Gather lists = lists_in(number % 4, table, pool);
+      random_bags(bench, lists, 5, 1, 12, table.rows, 10);
+      write_lists(bench, lists);
+      char what[64];
+      std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
+      backward_update(bench, table, lists, what);
+      number++;
+    }
   bench.finish();
 }
+
+}  // namespace
+
+LDM_TEST(train_modes_sgd_lb, 801) { train_modes(bench, 0); }
+
+LDM_TEST(train_modes_adagrad_lb, 813) { train_modes(bench, 1); }
 
 // REPEATED ROWS AND EVICTION
 // One row 32 times in a bag, the set filled so that it is evicted, the row 32
@@ -108,10 +118,11 @@ LDM_TEST(train_repeat_evict_lb, 802) {
   observe_writes(bench);
   busy_system(bench, 25);
   bench.source.gap_percent = 10;
-  const uint32_t dims[] = {8, 40, 128};
+  // SGD first, then Adagrad
+  const uint32_t dims[] = {8, 128, 40};
   for (uint32_t n = 0; n < 3; n++) {
     uint32_t dim = dims[n];
-    Table table = train_table(bench, n, dim, 2048, n % 2, 2 * n);
+    Table table = train_table(bench, n, dim, 2048, n == 2 ? 1 : 0, 2 * n);
     fill_train(bench, table);
     std::vector<uint32_t> set = rows_in_set(table, 3, 9);
     uint32_t a = set[0];
@@ -175,8 +186,8 @@ LDM_TEST(train_special_lb, 803) {
   const uint32_t dims[] = {8, 12, 40};
   const uint32_t states[] = {0x00000000, 0x80000000, 0xBF800000, 0x7F800000, 0x7FC00001, 0x00000001, 0x7F7FFFFF};
   uint32_t number = 0;
-  for (uint32_t dim : dims)
-    for (uint32_t optimizer = 0; optimizer < 2; optimizer++) {
+  for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
+    for (uint32_t dim : dims) {
       Table table = train_table(bench, number, dim, 64, optimizer, 2 * (number % 2));
       if (number % 3 == 0) table.eps = 0;
       fill_train(bench, table);
@@ -216,10 +227,8 @@ LDM_TEST(train_special_lb, 803) {
 }
 
 // BUS ERRORS
-// SLVERR and DECERR in the middle of a row write-back and on a state word of
-// UPDATE, on an eviction write-back in mid-BACKWARD, which is then continued
-// from COUNT and LOOKUP, and on the optimizer's reads.
-LDM_TEST(train_bus_errors_lb, 804) {
+// SLVERR and DECERR in the middle of a row write-back of UPDATE
+LDM_TEST(train_row_write_error_lb, 804) {
   standard_setup(bench, 4);
   observe_writes(bench);
   busy_system(bench, 15);
@@ -254,8 +263,15 @@ LDM_TEST(train_bus_errors_lb, 804) {
     bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write error: status 0x%08x", last_word(bench, 3));
     compare_images(bench, "after the second UPDATE");
   }
+  bench.finish();
+}
 
-  // Adagrad state word write error, then read errors on a row and a state word
+// Adagrad state word write error in UPDATE, then read errors on a row and a
+// state word
+LDM_TEST(train_state_errors_lb, 814) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 15);
   Table ada = train_table(bench, 1, 12, 128, 1, 6, 30);
   fill_train(bench, ada);
   for (int round = 0; round < 3; round++) {
@@ -280,9 +296,15 @@ LDM_TEST(train_bus_errors_lb, 804) {
     bench.check(last_code(bench) == ldm::kOk, "UPDATE after the optimizer bus error: status 0x%08x", last_word(bench, 3));
     compare_images(bench, "after the optimizer bus error");
   }
+  bench.finish();
+}
 
-  // Write error on an eviction in mid-BACKWARD, then the job continued from
-  // the reported bag and lookup with the same gradients
+// Write error on an eviction in mid-BACKWARD, then the job continued from the
+// reported bag and lookup with the same gradients
+LDM_TEST(train_eviction_error_lb, 815) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 15);
   Table evict = train_table(bench, 2, 8, 4096, 0);
   fill_train(bench, evict);
   std::vector<uint32_t> set = rows_in_set(evict, 21, 8);
