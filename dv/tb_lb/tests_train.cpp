@@ -909,3 +909,43 @@ LDM_TEST(train_reset_lb, 812) {
   compare_images(bench, "after the reset");
   bench.finish();
 }
+
+// START, EMPTY BAGS AND BACK-TO-BACK JOBS
+// A BACKWARD continued from a lookup inside bag START, one whose
+// START[20:16] lies past the lookups of bag START, and empty bags. The three
+// jobs run back to back with every packet queued before the doorbell, so the
+// source sees that no job takes a packet beyond its own bag B - 1.
+LDM_TEST(train_start_lb, 816) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 10);
+  bench.source.gap_percent = 30;
+  Table table = train_table(bench, 2, 24, 300, 0, 2, 50);
+  fill_train(bench, table);
+  Gather one = lists_in(0, table, ldm::kPoolMean);
+  Gather two = lists_in(1, table, ldm::kPoolWeighted);
+  Gather three = lists_in(2, table, ldm::kPoolSum);
+  bags_from_lengths(bench, one, {4, 0, 7, 9, 0, 3, 12, 1, 0, 5}, table.rows);
+  bags_from_lengths(bench, two, {2, 6, 3, 3, 0, 8}, table.rows);
+  random_bags(bench, three, 8, 1, 10, table.rows, 25);
+  write_lists(bench, one);
+  write_lists(bench, two);
+  write_lists(bench, three);
+  one.start = 3 | (2u << 16);
+  two.start = 2 | (31u << 16);
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, one);
+  write_backward(bench, index + 1, two);
+  write_backward(bench, index + 2, three);
+  send_gradients(bench, index, one, table.dim);
+  send_gradients(bench, index + 1, two, table.dim);
+  send_gradients(bench, index + 2, three, table.dim);
+  write_update(bench, index + 3, table.number);
+  run_jobs(bench, 4);
+  for (size_t back = 0; back < 4; back++)
+    bench.check(code_of(bench, back) == ldm::kOk, "job %zu from the end: status 0x%08x", back,
+                bench.status_writes()[bench.status_count() - 1 - back].words[3]);
+  bench.check(bench.source.idle(), "%zu gradient packets were not taken", bench.source.queued());
+  compare_images(bench, "after the three BACKWARDs");
+  bench.finish();
+}
