@@ -34,7 +34,8 @@ First review
        ``train_repeat_evict`` (one set thrashed at dim 8 with wait
        states) and ``select_basic``, ``select_equal``,
        ``select_invariants`` (small regions); bounded formal check
-       ``gather hazard`` (``make formal``). LB cases: not yet written.
+       ``gather hazard`` (``make formal``). LB: ``train_repeat_evict_lb``
+       (dims 8, 40 and 128 with slow memory, and a thrashed set at dim 8).
    * - R2
      - The first BACKWARD after power-up reads a tag-store set that was never
        written. A random valid bit evicts a phantom row or adds into stale
@@ -95,7 +96,9 @@ First review
        error or abort, the first failing row is reported with a failure
        count, and only that row is undefined.
      - Top-level ``train_errors`` (row write-back error on LQ, every other row
-       exact). LB: not yet written.
+       exact). LB: ``train_row_write_error_lb`` (SLVERR and DECERR in mid-row
+       during UPDATE) and ``train_eviction_error_lb`` (on an eviction, then
+       continued), the latter on the LB known-issues list.
    * - R8
      - A reset with eight reads and two writes outstanding left the memory
        model owing responses, which later landed on reused IDs.
@@ -117,8 +120,8 @@ First review
        after a failure. Gradient input is flushed after a failed BACKWARD
        (see S4).
      - LB top-level ``r9_packet_boundary`` (abort and index error in
-       mid-GATHER, then a clean job). Mid-BACKWARD: not yet written
-       (BACKWARD not built in LB).
+       mid-GATHER, then a clean job). Mid-BACKWARD: LB ``r9_backward_flush``
+       and ``train_stream_error_lb``, both on the LB known-issues list.
    * - R10
      - After a failed last job the Q-channel accepted, and the power-off lost
        the halt, the captured error and the pending interrupt.
@@ -159,9 +162,9 @@ First review
      - 512-word row buffers cut into spans of the rounded dimension, so
        LQ holds four to eight rows and LB four to 32, with 16 and 32
        entries from read-out to slot free.
-     - ``make opt-rate``: LQ ``update_rate`` (one window per point in
-       ``make test``), then LB ``update_rate_lb`` (256 slots behind 40
-       cycles, with the R-channel occupancy).
+     - LQ ``make opt-rate`` (``update_rate``, one window per point in
+       ``make test``). LB ``make opt-rate-lb`` (``update_rate_lb``, 256 rows
+       at dims 8 and 128 behind 40 cycles, also in ``make test-lb``).
    * - R14
      - A misaligned 64-element bfloat16 row takes two bursts. With six IDs
        for rows the LB R channel was 77 to 82% busy, short of 85%.
@@ -224,8 +227,7 @@ Second review
        LQ (Loudi-EMB arithmetic, Quantization).
      - Packetizer bench dense payload with the scale clamped at 15 and acc at
        the int32 limits; top-level ``select_invariants`` and
-       ``rounds_short``. LB packetizer bench ``scale_clamp`` (``make
-       test-pkt-lb``) with scales clamped at -24 and 15.
+       ``rounds_short``. LB clamp at -24: not yet written.
    * - S4
      - An LB BACKWARD is aborted after the accelerator has stopped sending.
        The abort waited for the rest of the job's gradient packets and never
@@ -235,7 +237,7 @@ Second review
        waiting for the stream. STATUS.FLUSH (reset 0) is then set and every
        gradient beat is dropped until software writes CTRL.FLUSH_END
        (Loudi-EMB interface specification, Gradient stream flush).
-     - LB abort with a silent accelerator: not yet written (LB not built).
+     - LB ``train_abort_silent_lb``, on the LB known-issues list.
    * - S5
      - Two SELECT_PACK jobs of one round cover two regions of a large table.
        Their packets share (table, round, sequence), so a receiver drops the

@@ -4,9 +4,11 @@ Test plan
 This plan maps every feature of the Loudi-EMB interface specification to the
 tests that exercise it and to the cover points that show it was reached. It
 covers the LQ build. The LB build has its own top-level tests
-(``make test-lb``) for GATHER, FENCE, its bus ports and the pooled-vector
-stream, unit testbenches of the binary32 units (``make test-fp32``) and of
-the LB optimizer arithmetic (``make test-optf32``), but no cover points yet.
+(``make test-lb``) for GATHER, BACKWARD, UPDATE, FENCE, its bus ports and
+both streams, with every row write-back of BACKWARD and UPDATE recomputed
+with SoftFloat. It also has unit testbenches of the binary32 units
+(``make test-fp32``) and of the LB optimizer arithmetic
+(``make test-optf32``), but no cover points yet.
 
 Testbenches
 -----------
