@@ -50,6 +50,7 @@ struct Job {
   uint32_t start = 0;  // [15:0] bag, [20:16] lookup
   std::vector<Bag> bags;
   Malformed malformed;
+  uint32_t silent_from = 0xFFFFFFFF;  // the accelerator sends no packet from this bag on
 };
 
 struct ReadOut {
@@ -346,7 +347,7 @@ class Bench : public tb::UnitBench<Vtb_slot> {
     beats_.clear();
     if (job.op != kOpBackward) return;
     uint32_t per_bag = (job.dim + 3) / 4;
-    for (uint32_t b = job.start & 0xFFFF; b < job.bags.size(); b++) {
+    for (uint32_t b = job.start & 0xFFFF; b < job.bags.size() && b < job.silent_from; b++) {
       uint32_t count = per_bag;
       uint32_t last_at = per_bag - 1;
       bool faulty = b == job.malformed.bag;
@@ -747,6 +748,26 @@ void abort_test(Bench& bench) {
   if (!bench.slots_empty()) bench.fail("slots left after UPDATE");
 }
 
+// The accelerator stops sending in mid-job, and an abort still ends the job
+// at a bag boundary, reported as an abort because the stream was cut.
+void abort_silent_test(Bench& bench) {
+  bench.randomize_knobs();
+  uint32_t dim = 32;
+  Job job = backward(dim, kPoolSum, random_bags(bench, dim, 20, 16, 80));
+  job.silent_from = bench.draw(3, 15);
+  Bench::Result r = bench.run(job, bench.draw(600, 1500));
+  std::vector<Contribution> want;
+  for (uint32_t b = 0; b < job.bags.size(); b++)
+    for (uint32_t i = 0; i < job.bags[b].rows.size(); i++) want.push_back({b, i, job.bags[b].rows[i]});
+  bench.check_prefix(want, r, r.contributions.size());
+  for (const auto& c : r.contributions)
+    if (c.bag >= job.silent_from) bench.failf("lookup of bag %u applied without its gradient", c.bag);
+  if (!r.gacc.fail || r.gacc.code != kAborted)
+    bench.failf("accumulator report fail %d code 0x%02x, expected ABORTED", r.gacc.fail, r.gacc.code);
+  bench.run(update(dim));
+  if (!bench.slots_empty()) bench.fail("slots left after UPDATE");
+}
+
 // Two BACKWARD jobs in a row, then the flush of a stray packet between jobs.
 void two_jobs_test(Bench& bench) {
   bench.randomize_knobs();
@@ -786,6 +807,7 @@ const std::vector<tb::Test<Bench>>& tests() {
     t.push_back({"stream_tlast_early", [](Bench& b) { malformed_test(b, true); }});
     t.push_back({"stream_tlast_missing", [](Bench& b) { malformed_test(b, false); }});
     t.push_back({"abort_mid_job", abort_test});
+    t.push_back({"abort_silent_stream", abort_silent_test});
     t.push_back({"two_jobs_and_flush", two_jobs_test});
     return t;
   }();
