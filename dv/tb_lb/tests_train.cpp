@@ -601,6 +601,8 @@ LDM_TEST(train_exactly_once_lb, 808) {
     bench.check(last_word(bench, 1) >= start, "%s: COUNT %u below START %u", what, last_word(bench, 1), start);
   }
   bench.check(last_code(bench) == ldm::kOk, "the BACKWARD never completed: status 0x%08x", last_word(bench, 3));
+  // A fault that the last attempt did not meet must not hit the UPDATE
+  bench.clear_errors();
   write_update(bench, bench.model.regs.cmd_prod, table.number);
   run_jobs(bench, 1);
   bench.check(last_code(bench) == ldm::kOk, "UPDATE: status 0x%08x", last_word(bench, 3));
