@@ -11,7 +11,7 @@ FORMAL_DIR    := $(BUILD)/formal
 FORMAL_GATHER := ids hazard beats order slots words lb_ids lb_hazard lb_beats lb_order lb_slots lb_words
 FORMAL_WR     := writes bursts
 FORMAL_QCH    := qchannel reach
-FORMAL_GACC   := interlock order
+FORMAL_GACC   := interlock order interlock_lb order_lb
 
 GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv formal/ldm_macro_2p_256x32.v rtl/wrap/ldm_ram_2p.v \
   rtl/core/ldm_gather.v rtl/core/ldm_gather_req.v rtl/core/ldm_gather_align.v
@@ -21,7 +21,9 @@ QCH_FV_SRC    := formal/ldm_qchannel.sby formal/ldm_qchannel_fv.sv formal/ldm_cl
   rtl/core/ldm_cmd_fence.v rtl/core/ldm_cmd_fetch.v rtl/core/ldm_cmd_report.v rtl/core/ldm_pwr.v
 GACC_FV_SRC   := formal/ldm_gacc.sby formal/ldm_gacc_fv.sv formal/ldm_macro_2p_1024x32.v \
   rtl/wrap/ldm_fifo.v rtl/wrap/ldm_ram_2p.v rtl/core/ldm_mul16.v rtl/core/ldm_idx_fifo.v \
-  rtl/core/ldm_gacc.v rtl/core/ldm_gacc_fetch.v rtl/core/ldm_gacc_lane_i16.v
+  rtl/core/ldm_gacc.v rtl/core/ldm_gacc_fetch.v rtl/core/ldm_gacc_lane_i16.v \
+  rtl/core/ldm_gacc_stream.v rtl/core/ldm_gacc_lane_f32.v rtl/core/ldm_fp32_add.v \
+  rtl/core/ldm_fp32_mul.v rtl/core/ldm_rb_table.v
 
 FORMAL_RESULTS := $(FORMAL_GATHER:%=$(FORMAL_DIR)/gather_%.result) \
   $(FORMAL_WR:%=$(FORMAL_DIR)/wr_%.result) $(FORMAL_QCH:%=$(FORMAL_DIR)/qchannel_%.result) \

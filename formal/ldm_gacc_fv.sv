@@ -1,8 +1,10 @@
 // Formal environment and properties of the slot pipeline, bound into ldm_gacc and its lanes.
 module ldm_gacc_fv #(
-    parameter int LANES = 2,
-    parameter int LAT   = 7,
-    parameter int GGW   = 6
+    parameter int LANES      = 2,
+    parameter int LAT        = 7,
+    parameter int GGW        = 6,
+    parameter int READ_STAGE = 4,  // issue to slot read
+    parameter int ADD_STAGES = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,14 +38,15 @@ module ldm_gacc_fv #(
     input logic        ro_end,
 
     input logic [     LAT:1] x_valid,
-    input logic [LANES+28:0] ctl4,
-    input logic [LANES+28:0] ctl5,
-    input logic [LANES+28:0] ctl6,
-    input logic [LANES+28:0] ctl7,
+    input logic [LANES+28:0] ctl_r0,        // slot read stage and the four after it
+    input logic [LANES+28:0] ctl_r1,
+    input logic [LANES+28:0] ctl_r2,
+    input logic [LANES+28:0] ctl_r3,
+    input logic [LANES+28:0] ctl_r4,
     input logic [LANES+28:0] out_ctl,
     input logic              ro_push,
     input logic              ro_in_ready,
-    input logic [  GGW-1:0] cfg_groups_m1
+    input logic [   GGW-1:0] cfg_groups_m1
 );
 
   // CONTROL VECTOR FIELDS
@@ -66,8 +69,9 @@ module ldm_gacc_fv #(
   end
 
   always_comb begin
-    if (start) assume (!rst_n);
-    else assume (rst_n);
+    if (start)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // JOBS
@@ -82,9 +86,9 @@ module ldm_gacc_fv #(
   // SLOT OPERATIONS
   // The deduplicator sends operations only inside a job and up to its end
   // entry, and only slots of the window the row size allows.
-  logic       so_wait_q;
+  logic so_wait_q;
   logic [50:0] so_payload_q;
-  logic       end_sent;
+  logic end_sent;
   wire [50:0] so_payload = {
     so_kind, so_slot, so_row, so_first, so_flush, so_weight, so_count, so_last, so_end
   };
@@ -115,26 +119,42 @@ module ldm_gacc_fv #(
 `ifdef FV_INTERLOCK
   // SLOT INTERLOCK
   // Two groups of different operations on one slot never sit together
-  // between the slot read (stage 4) and the last adder stage (stage 7). Two
-  // groups belong to different operations when a first group lies between.
-  wire live4 = x_valid[4] && ctl4[C_KIND+:2] != K_END;
-  wire live5 = x_valid[5] && ctl5[C_KIND+:2] != K_END;
-  wire live6 = x_valid[6] && ctl6[C_KIND+:2] != K_END;
-  wire live7 = x_valid[7] && ctl7[C_KIND+:2] != K_END;
-  wire new4 = x_valid[4] && ctl4[C_GFIRST];
-  wire new5 = x_valid[5] && ctl5[C_GFIRST];
-  wire new6 = x_valid[6] && ctl6[C_GFIRST];
-  wire clash45 = live4 && live5 && ctl4[C_SLOT+:8] == ctl5[C_SLOT+:8] && new4;
-  wire clash56 = live5 && live6 && ctl5[C_SLOT+:8] == ctl6[C_SLOT+:8] && new5;
-  wire clash67 = live6 && live7 && ctl6[C_SLOT+:8] == ctl7[C_SLOT+:8] && new6;
-  wire clash46 = live4 && live6 && ctl4[C_SLOT+:8] == ctl6[C_SLOT+:8] && (new4 || new5);
-  wire clash57 = live5 && live7 && ctl5[C_SLOT+:8] == ctl7[C_SLOT+:8] && (new5 || new6);
-  wire clash47 = live4 && live7 && ctl4[C_SLOT+:8] == ctl7[C_SLOT+:8] && (new4 || new5 || new6);
+  // between the slot read and the last adder stage, which are READ_STAGE and
+  // READ_STAGE + 1 + ADD_STAGES (4 to 7 in LQ, 5 to 9 in LB). Two groups
+  // belong to different operations when a first group lies between.
+  localparam int NWIN = ADD_STAGES + 2;
+
+  logic [LANES+28:0] ctl[0:4];
+  logic [4:0] live;
+  logic [4:0] fresh;
+  logic clash;
+
+  assign ctl[0] = ctl_r0;
+  assign ctl[1] = ctl_r1;
+  assign ctl[2] = ctl_r2;
+  assign ctl[3] = ctl_r3;
+  assign ctl[4] = ctl_r4;
+
+  always_comb begin
+    for (int k = 0; k < 5; k++) begin
+      live[k]  = (k < NWIN) && x_valid[READ_STAGE+k] && ctl[k][C_KIND+:2] != K_END;
+      fresh[k] = (k < NWIN) && x_valid[READ_STAGE+k] && ctl[k][C_GFIRST];
+    end
+    clash = 1'b0;
+    for (int young = 0; young < 5; young++) begin
+      for (int old = young + 1; old < 5; old++) begin
+        logic between;
+        between = 1'b0;
+        for (int k = young; k < old; k++) between = between || fresh[k];
+        if (live[young] && live[old] && ctl[young][C_SLOT+:8] == ctl[old][C_SLOT+:8] && between)
+          clash = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     if (checking) begin
-      ap_slot_interlock : assert (!clash45 && !clash56 && !clash67 && !clash46 && !clash57 &&
-          !clash47);
+      ap_slot_interlock : assert (!clash);
     end
   end
 `endif
@@ -160,11 +180,11 @@ module ldm_gacc_fv #(
   logic [ 7:0] ro_groups;
   logic        ro_inside;
 
-  wire out_done = x_valid[LAT] && out_ctl[C_GLAST] && out_ctl[C_KIND+:2] != K_END;
-  wire op_in = so_take && !so_end;
-  wire ro_in = op_in && so_kind;
-  wire ro_row_end = ro_valid && ro_ready && ro_last && !ro_end;
-  wire ro_take = ro_valid && ro_ready && !ro_end;
+  wire         out_done = x_valid[LAT] && out_ctl[C_GLAST] && out_ctl[C_KIND+:2] != K_END;
+  wire         op_in = so_take && !so_end;
+  wire         ro_in = op_in && so_kind;
+  wire         ro_row_end = ro_valid && ro_ready && ro_last && !ro_end;
+  wire         ro_take = ro_valid && ro_ready && !ro_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,11 +237,13 @@ module ldm_gacc_fv #(
       if (out_done) ap_leave_taken : assert (ops_open != 0);
       if (ro_row_end) ap_readout_taken : assert (ros_open != 0);
       if (mark_out) begin
-        ap_leave_in_order : assert (out_ctl[C_KIND] == mark_kind &&
+        ap_leave_in_order :
+        assert (out_ctl[C_KIND] == mark_kind &&
             out_ctl[C_SLOT+:8] == mark_slot && out_ctl[C_ROW+:16] == mark_row);
       end
       if (mark_ro) begin
-        ap_readout_in_order : assert (ro_slot == mark_slot && ro_row == mark_row &&
+        ap_readout_in_order :
+        assert (ro_slot == mark_slot && ro_row == mark_row &&
             ro_flush == mark_flush && ro_first == !ro_inside);
         ap_readout_length : assert (ro_last == (ro_groups == 8'(cfg_groups_m1)));
       end
@@ -273,10 +295,50 @@ module ldm_gacc_lane_fv #(
 
 endmodule
 
+// Word-level interlock of one LB lane, which reads at stage 3 and writes at stage 8.
+module ldm_gacc_lane_f32_fv #(
+    parameter int BANKW = 1,
+    parameter int ADDRW = 10
+) (
+    input logic             rst_n,
+    input logic             read,
+    input logic [      8:1] valid,
+    input logic [      8:1] readout,
+    input logic             write,
+    input logic [BANKW-1:0] bank3,
+    input logic [ADDRW-1:0] addr3,
+    input logic [BANKW-1:0] bank4,
+    input logic [ADDRW-1:0] addr4,
+    input logic [BANKW-1:0] bank5,
+    input logic [ADDRW-1:0] addr5,
+    input logic [BANKW-1:0] bank6,
+    input logic [ADDRW-1:0] addr6,
+    input logic [BANKW-1:0] bank7,
+    input logic [ADDRW-1:0] addr7,
+    input logic [BANKW-1:0] bank8,
+    input logic [ADDRW-1:0] addr8
+);
+
+  wire hit4 = valid[4] && !readout[4] && bank4 == bank3 && addr4 == addr3;
+  wire hit5 = valid[5] && !readout[5] && bank5 == bank3 && addr5 == addr3;
+  wire hit6 = valid[6] && !readout[6] && bank6 == bank3 && addr6 == addr3;
+  wire hit7 = valid[7] && !readout[7] && bank7 == bank3 && addr7 == addr3;
+  wire hit8 = write && bank8 == bank3 && addr8 == addr3;
+
+`ifdef FV_INTERLOCK
+  always_comb begin
+    if (rst_n && read) ap_read_after_write_f32 : assert (!hit4 && !hit5 && !hit6 && !hit7 && !hit8);
+  end
+`endif
+
+endmodule
+
 bind ldm_gacc ldm_gacc_fv #(
-    .LANES(LANES),
-    .LAT  (LAT),
-    .GGW  (GGW)
+    .LANES     (LANES),
+    .LAT       (LAT),
+    .GGW       (GGW),
+    .READ_STAGE(READ_STAGE),
+    .ADD_STAGES(ADD_STAGES)
 ) u_gacc_fv (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -306,10 +368,11 @@ bind ldm_gacc ldm_gacc_fv #(
     .ro_flush     (ro_flush),
     .ro_end       (ro_end),
     .x_valid      (x_valid),
-    .ctl4         (x_ctl[4]),
-    .ctl5         (x_ctl[5]),
-    .ctl6         (x_ctl[6]),
-    .ctl7         (x_ctl[7]),
+    .ctl_r0       (x_ctl[READ_STAGE]),
+    .ctl_r1       (x_ctl[READ_STAGE+1]),
+    .ctl_r2       (x_ctl[READ_STAGE+2]),
+    .ctl_r3       (x_ctl[READ_STAGE+3]),
+    .ctl_r4       (x_ctl[READ_STAGE+4]),
     .out_ctl      (out_ctl),
     .ro_push      (ro_push),
     .ro_in_ready  (ro_in_ready),
@@ -339,4 +402,27 @@ bind ldm_gacc_lane_i16 ldm_gacc_lane_fv #(
     .write_s6  (write_s6),
     .bank_s6   (bank_s6),
     .addr_s6   (addr_s6)
+);
+
+bind ldm_gacc_lane_f32 ldm_gacc_lane_f32_fv #(
+    .BANKW(BANKW),
+    .ADDRW(ADDRW)
+) u_lane_f32_fv (
+    .rst_n  (rst_n),
+    .read   (read),
+    .valid  (valid),
+    .readout(readout),
+    .write  (write),
+    .bank3  (bank[3]),
+    .addr3  (addr[3]),
+    .bank4  (bank[4]),
+    .addr4  (addr[4]),
+    .bank5  (bank[5]),
+    .addr5  (addr[5]),
+    .bank6  (bank[6]),
+    .addr6  (addr[6]),
+    .bank7  (bank[7]),
+    .addr7  (addr[7]),
+    .bank8  (bank[8]),
+    .addr8  (addr[8])
 );
