@@ -23,7 +23,7 @@ SLANG_WAIVERS     := rtl/lint/slang.args
 TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk dv/tb_fp32/tests.mk dv/tb_optf32/tests.mk dv/tb_lb/tests.mk
 
 # PROTOCOL MODELS
-MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot
+MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot ldm_slot_lb
 
 SDC    := syn/ldm_lq.sdc
 LB_SDC := syn/ldm_lb.sdc
@@ -120,6 +120,14 @@ $(MODEL_DIR)/ldm_rob.m: model/ldm_rob.m
 $(MODEL_DIR)/ldm_slot.m: model/ldm_slot.m
 	@mkdir -p $(@D)
 	cp $< $@
+
+# The LB run has the three adder stages of the binary32 lanes, and one
+# lookup less to stay within the time limit.
+$(MODEL_DIR)/ldm_slot_lb.m: model/ldm_slot.m
+	@mkdir -p $(@D)
+	sed -E -e 's/^(  ADD_STAGES:) 2;/\1 3;/' -e 's/^(  NLOOK:) 6;.*$$/\1 5;/' $< >$@
+	grep -q '^  ADD_STAGES: 3;' $@
+	grep -q '^  NLOOK: 5;' $@
 
 $(MODEL_DIR)/ldm_rob_oldrule.m: model/ldm_rob.m
 	@mkdir -p $(@D)
