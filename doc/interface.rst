@@ -584,10 +584,9 @@ While the logic is in reset, ``S_AXIL_AWREADY``, ``S_AXIL_WREADY``,
 ``S_AXIL_ARREADY``, ``M_AXI_RREADY``, ``M_AXI_BREADY`` and ``S_AXIS_TREADY``
 are low, and so is every valid output.
 
-The LB build runs GATHER, SELECT_PACK and FENCE. BACKWARD and UPDATE are not
-built in LB yet: they pass the control word's checks, have their table
-descriptor read and then end with UNSUPPORTED. No job takes gradients, so
-``S_AXIS_TREADY`` stays low and STATUS.FLUSH stays zero.
+The LB build runs GATHER, BACKWARD, UPDATE and FENCE. SELECT_PACK is not
+built in LB yet: it passes the control word's checks, has its table
+descriptor read and then ends with UNSUPPORTED.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -675,6 +674,13 @@ the job with STREAM_ERROR and ITEM = b. ``S_AXIS_TREADY`` is high only while a
 BACKWARD needs gradients or while STATUS.FLUSH is set. The engine may take the
 gradients of later bags before it applies earlier ones, and it takes nothing
 beyond the packet of bag B - 1.
+
+The packet of a bag with no lookup to apply is taken and dropped, and no
+lookup waits for it. A BACKWARD that succeeds ends only after it has taken
+the packet of bag B - 1. An abort stops the port at once, so an abort that
+arrives after the last bag was released but before the packet of bag B - 1
+has been taken fails the job with ABORTED. COUNT and LOOKUP then name the
+first lookup not applied, as for every failure, which can be bag B.
 
 Gradient stream flush
 ~~~~~~~~~~~~~~~~~~~~~
