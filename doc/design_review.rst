@@ -121,7 +121,9 @@ First review
        (see S4).
      - LB top-level ``r9_packet_boundary`` (abort and index error in
        mid-GATHER, then a clean job). Mid-BACKWARD: LB ``r9_backward_flush``
-       and ``train_stream_error_lb``, both on the LB known-issues list.
+       and ``train_stream_error_lb``, both on the LB known-issues list, and
+       the LB slot bench's ``stream_tlast_early``, ``stream_tlast_missing``
+       and ``two_jobs_and_flush``.
    * - R10
      - After a failed last job the Q-channel accepted, and the power-off lost
        the halt, the captured error and the pending interrupt.
@@ -237,7 +239,9 @@ Second review
        waiting for the stream. STATUS.FLUSH (reset 0) is then set and every
        gradient beat is dropped until software writes CTRL.FLUSH_END
        (Loudi-EMB interface specification, Gradient stream flush).
-     - LB ``train_abort_silent_lb``, on the LB known-issues list.
+     - LB ``train_abort_silent_lb``, on the LB known-issues list. LB slot
+       bench ``abort_silent_stream`` (the stream stops in mid-job, an abort
+       ends the job at a bag boundary with ABORTED).
    * - S5
      - Two SELECT_PACK jobs of one round cover two regions of a large table.
        Their packets share (table, round, sequence), so a receiver drops the
