@@ -85,14 +85,14 @@ module tb_slot #(
 );
 
   // CHANNELS BETWEEN THE UNITS
-  wire        gq_valid;
-  wire        gq_ready;
-  wire [15:0] gq_bag;
-  wire        gd_valid;
-  wire        gd_err;
-  wire [15:0] so_weight;
-  wire [ 5:0] so_count;
-  wire        so_last;
+  wire                gq_valid;
+  wire                gq_ready;
+  wire [        15:0] gq_bag;
+  wire                gd_valid;
+  wire                gd_err;
+  wire [        15:0] so_weight;
+  wire [         5:0] so_count;
+  wire                so_last;
 
   // GRADIENT STREAM PORT
   wire                gs_go;
@@ -112,12 +112,12 @@ module tb_slot #(
   wire                gs_ram_sel;
 
   // UNUSED STATUS
-  wire [ 2:0] dd_table;
-  wire        dd_table_valid;
-  wire        dd_busy;
-  wire        dd_ram_sel;
-  wire        gacc_busy;
-  wire        gacc_ram_sel;
+  wire [         2:0] dd_table;
+  wire                dd_table_valid;
+  wire                dd_busy;
+  wire                dd_ram_sel;
+  wire                gacc_busy;
+  wire                gacc_ram_sel;
 
   ldm_idx_dedup u_dedup (
       .clk           (clk),
@@ -314,7 +314,9 @@ module tb_slot #(
   else $error("slot operation changed while it waited");
 
   property p_gq_stable;
-    @(posedge clk) disable iff (!rst_n) gq_valid && !gq_ready |=> gq_valid && $stable(gq_bag);
+    @(posedge clk) disable iff (!rst_n) gq_valid && !gq_ready |=> gq_valid && $stable(
+        gq_bag
+    );
   endproperty
   a_gq_stable :
   assert property (p_gq_stable)
