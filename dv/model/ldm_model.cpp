@@ -1026,18 +1026,31 @@ bool Model::train_tdesc(const uint32_t* desc, Expect& expect, uint32_t* tdesc) {
   return true;
 }
 
+// The LB memory answers for whole 8-byte beats, so a faulty byte fails every
+// request whose burst covers its beat, also a neighbour's state word or row end.
 void Model::train_faults() {
   trainer.faults.clear();
-  for (const BusFault& fault : faults) trainer.faults.push_back({fault.addr, fault.bytes, fault.write});
+  for (const BusFault& fault : faults) {
+    uint32_t first = lb_ ? fault.addr & ~7u : fault.addr;
+    uint32_t end = lb_ ? (fault.addr + fault.bytes + 7) & ~7u : fault.addr + fault.bytes;
+    trainer.faults.push_back({first, end - first, fault.write});
+  }
 }
 
-// Rows of the table that the job wrote, with whether any of their beats failed.
+// Rows of the table that the job wrote, with whether any of their beats
+// failed, the state word's included.
 std::map<uint32_t, bool> Model::rows_written(const train::Table& table) const {
   std::map<uint32_t, bool> rows;
   uint64_t end = static_cast<uint64_t>(table.base) + static_cast<uint64_t>(table.rows) * table.stride;
+  uint64_t state_end = static_cast<uint64_t>(table.state) + 4ull * table.rows;
   for (const WriteSeen& write : job_writes_) {
     uint32_t first = write.addr & ~(write.bytes - 1);
     for (uint32_t byte = first; byte < first + write.bytes; byte++) {
+      if (table.adagrad() && byte >= table.state && byte < state_end) {
+        uint32_t row = (byte - table.state) / 4;
+        rows[row] = rows[row] || write.error;
+        continue;
+      }
       if (byte < table.base || byte >= end) continue;
       uint32_t offset = byte - table.base;
       if (offset % table.stride >= 2 * table.dim) continue;

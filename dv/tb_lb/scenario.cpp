@@ -222,6 +222,15 @@ void restore_row(Bench& bench, const Table& table, uint32_t row) {
   }
 }
 
+void restore_undefined(Bench& bench, const Table& table) {
+  for (uint32_t row = 0; row < table.rows; row++) {
+    bool undefined = table.optimizer == 1 && bench.model.undefined(table.state_address(row));
+    for (uint32_t e = 0; e < table.dim && !undefined; e++)
+      undefined = bench.model.undefined(table.row_address(row) + 2 * e);
+    if (undefined) restore_row(bench, table, row);
+  }
+}
+
 void fill_train(Bench& bench, const Table& table) {
   write_table(bench, table);
   for (uint32_t row = 0; row < table.rows; row++) restore_row(bench, table, row);

@@ -111,6 +111,8 @@ uint32_t special_f32(Bench& bench);
 // again, as software does after a failed write-back.
 void restore_row(Bench& bench, const Table& table, uint32_t row);
 void fill_train(Bench& bench, const Table& table);
+// Restores every row whose row or state word the model holds undefined
+void restore_undefined(Bench& bench, const Table& table);
 void write_backward(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t seed = 0);
 void write_update(Bench& bench, uint32_t ring_index, uint32_t table, uint32_t seed = 0, bool irq = true);
 // Bag lists from explicit rows, with random weights

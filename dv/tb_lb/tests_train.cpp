@@ -256,7 +256,7 @@ LDM_TEST(train_row_write_error_lb, 804) {
     bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0), victim);
     expect_flush(bench, false, "after a failed UPDATE");
     compare_images(bench, "after the row write error");
-    restore_row(bench, sgd, victim);
+    restore_undefined(bench, sgd);
     clear_and_resume(bench);
     write_update(bench, bench.model.regs.cmd_prod, sgd.number);
     run_jobs(bench, 1);
@@ -289,7 +289,7 @@ LDM_TEST(train_state_errors_lb, 814) {
     run_jobs(bench, 1);
     expect_failure(bench, round == 0 ? ldm::kWriteError : ldm::kReadError, "optimizer bus error");
     bench.check(last_word(bench, 0) == row, "optimizer bus error: ITEM %u, expected row %u", last_word(bench, 0), row);
-    if (round == 0) restore_row(bench, ada, row);
+    restore_undefined(bench, ada);
     clear_and_resume(bench);
     write_update(bench, bench.model.regs.cmd_prod, ada.number);
     run_jobs(bench, 1);
@@ -327,7 +327,7 @@ LDM_TEST(train_eviction_error_lb, 815) {
   bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,
               lookup);
   flush_failed(bench, "eviction write error");
-  restore_row(bench, evict, set[1]);
+  restore_undefined(bench, evict);
   clear_and_resume(bench);
   first.start = count | (lookup << 16);
   index = bench.model.regs.cmd_prod;
@@ -561,7 +561,6 @@ LDM_TEST(train_exactly_once_lb, 808) {
     GradientPlan plan;
     plan.values = &gradients;
     int kind = attempt < 8 ? attempt % 4 : 4;
-    std::vector<uint32_t> restore;
     if (kind == 0 && start + 2 < lists.bags()) {
       plan.malformed_bag = start + 1 + bench.rng() % (lists.bags() - start - 1);
       plan.last_missing = bench.rng() % 2;
@@ -569,11 +568,9 @@ LDM_TEST(train_exactly_once_lb, 808) {
       uint32_t row = hot[bench.rng() % hot.size()];
       bench.inject_write_error(table.row_address(row) + 2 * (bench.rng() % 8), 2,
                                bench.rng() % 2 ? axi::kSlverr : axi::kDecerr);
-      restore.push_back(row);
     } else if (kind == 2) {
       uint32_t row = hot[bench.rng() % hot.size()];
       bench.inject_write_error(table.state_address(row), 4, axi::kSlverr);
-      restore.push_back(row);
     } else if (kind == 3) {
       bench.inject_read_error(table.row_address(hot[bench.rng() % hot.size()]), 16, axi::kDecerr);
     }
@@ -593,9 +590,7 @@ LDM_TEST(train_exactly_once_lb, 808) {
     std::snprintf(what, sizeof what, "attempt %d", attempt);
     compare_images(bench, what);
     flush_failed(bench, what);
-    for (uint32_t row : restore)
-      if (bench.model.undefined(table.row_address(row)) || bench.model.undefined(table.state_address(row)))
-        restore_row(bench, table, row);
+    restore_undefined(bench, table);
     clear_and_resume(bench);
     lists.start = last_word(bench, 1) | (last_word(bench, 2) << 16);
     bench.check(last_word(bench, 1) >= start, "%s: COUNT %u below START %u", what, last_word(bench, 1), start);
