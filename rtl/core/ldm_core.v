@@ -399,7 +399,7 @@ module ldm_core #(
       .rg_sel     (rg_sel),
       .regs_busy  (regs_busy),
       .cmd_busy   (cmd_busy),
-      .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | st_pending),
+      .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | cfg_flush_end | st_pending),
       .job_active (st_busy),
       .job_live   (st_live),
       .live_op    (st_op),
