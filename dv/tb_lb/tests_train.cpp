@@ -946,3 +946,113 @@ LDM_TEST(train_start_lb, 816) {
   compare_images(bench, "after the three BACKWARDs");
   bench.finish();
 }
+
+// RANDOM TRAINING
+namespace {
+
+// Runs the BACKWARD of the lists to its end. A failure of a random kind may
+// be planted in each of the first attempts, and the job is continued from
+// COUNT and LOOKUP after each one, with failed rows restored.
+void backward_resumed(Bench& bench, const Table& table, Gather lists, bool faults, int special_percent) {
+  std::map<uint32_t, std::vector<uint32_t>> gradients;
+  lists.start = 0;
+  for (int attempt = 0; attempt < 8; attempt++) {
+    uint32_t start = lists.start & 0xFFFF;
+    GradientPlan plan;
+    plan.values = &gradients;
+    plan.special_percent = special_percent;
+    int kind = faults && attempt < 3 ? static_cast<int>(bench.rng() % 6) : 5;
+    uint32_t row = lists.idx.empty() ? 0 : lists.idx[bench.rng() % lists.idx.size()];
+    if (kind == 0 && start < lists.bags()) {
+      plan.malformed_bag = start + bench.rng() % (lists.bags() - start);
+      plan.last_missing = bench.rng() % 2;
+    } else if (kind == 1) {
+      bench.inject_write_error(table.row_address(row) + 2 * (bench.rng() % table.dim), 2,
+                               bench.rng() % 2 ? axi::kSlverr : axi::kDecerr);
+    } else if (kind == 2 && table.optimizer == 1) {
+      bench.inject_write_error(table.state_address(row), 4, axi::kSlverr);
+    } else if (kind == 3) {
+      bench.inject_read_error(table.row_address(row), 2 * table.dim, axi::kDecerr);
+    }
+    uint32_t index = bench.model.regs.cmd_prod;
+    write_backward(bench, index, lists);
+    send_gradients(bench, index, lists, table.dim, plan);
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    if (kind == 4) {
+      bench.tick(50 + bench.rng() % 1500);
+      bench.abort_job();
+    }
+    bench.wait_jobs(before + 1, 300000);
+    if (last_code(bench) == ldm::kOk) break;
+    char what[64];
+    std::snprintf(what, sizeof what, "BACKWARD attempt %d, code 0x%02x", attempt, last_code(bench));
+    compare_images(bench, what);
+    flush_failed(bench, what);
+    restore_undefined(bench, table);
+    clear_and_resume(bench);
+    lists.start = last_word(bench, 1) | (last_word(bench, 2) << 16);
+  }
+  bench.check(last_code(bench) == ldm::kOk, "BACKWARD never completed: status 0x%08x", last_word(bench, 3));
+  bench.clear_errors();
+  compare_images(bench, "after BACKWARD");
+}
+
+// Runs UPDATE until the slot buffer is empty, with a write error, a read
+// error or an abort planted in the first attempt.
+void update_resumed(Bench& bench, const Table& table, bool faults) {
+  for (int attempt = 0; attempt < 4; attempt++) {
+    std::vector<uint32_t> held;
+    for (uint32_t slot : bench.model.trainer.slots.occupied()) held.push_back(bench.model.trainer.slots.tag[slot]);
+    int kind = faults && attempt == 0 && !held.empty() ? static_cast<int>(bench.rng() % 4) : 4;
+    uint32_t row = held.empty() ? 0 : held[bench.rng() % held.size()];
+    if (kind == 0) bench.inject_write_error(table.row_address(row) + 2 * (bench.rng() % table.dim), 2, axi::kSlverr);
+    if (kind == 1 && table.optimizer == 1) bench.inject_write_error(table.state_address(row), 4, axi::kDecerr);
+    if (kind == 2) bench.inject_read_error(table.row_address(row), 2, axi::kSlverr);
+    write_update(bench, bench.model.regs.cmd_prod, table.number);
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    if (kind == 3) {
+      bench.tick(20 + bench.rng() % 400);
+      bench.abort_job();
+    }
+    bench.wait_jobs(before + 1, 300000);
+    if (last_code(bench) == ldm::kOk) break;
+    compare_images(bench, "after a failed UPDATE");
+    bench.check(!bench.flush_expected(), "a failed UPDATE left STATUS.FLUSH expected");
+    restore_undefined(bench, table);
+    clear_and_resume(bench);
+  }
+  bench.check(last_code(bench) == ldm::kOk && !bench.model.slots_held(), "UPDATE never emptied the slot buffer");
+  bench.clear_errors();
+  compare_images(bench, "after UPDATE");
+}
+
+}  // namespace
+
+// Rounds of one to three BACKWARDs and an UPDATE on a table of random shape,
+// with failures of every kind planted at random and the jobs continued.
+LDM_TEST(train_random_lb, 817) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 5 + bench.rng() % 30);
+  bench.source.gap_percent = bench.rng() % 40;
+  const uint32_t dims[] = {8, 12, 24, 40, 64, 100, 128};
+  for (uint32_t round = 0; round < 5; round++) {
+    uint32_t dim = dims[bench.rng() % 7];
+    uint32_t optimizer = bench.rng() % 2;
+    Table table = train_table(bench, round % 8, dim, 300 + bench.rng() % 700, optimizer, 2 * (bench.rng() % 4),
+                              2 * dim + 2 * (bench.rng() % 5));
+    fill_train(bench, table);
+    uint32_t span = std::min<uint32_t>(table.rows, 2 * ldm::train::window(dim));
+    uint32_t jobs = 1 + bench.rng() % 3;
+    for (uint32_t job = 0; job < jobs; job++) {
+      Gather lists = lists_in(job, table, bench.rng() % 3);
+      random_bags(bench, lists, 4 + bench.rng() % 10, 1, 32, span, 10);
+      write_lists(bench, lists);
+      backward_resumed(bench, table, lists, bench.rng() % 2, round == 3 ? 20 : 0);
+    }
+    update_resumed(bench, table, bench.rng() % 2);
+  }
+  bench.finish();
+}
