@@ -98,7 +98,7 @@ First review
      - Top-level ``train_errors`` (row write-back error on LQ, every other row
        exact). LB: ``train_row_write_error_lb`` (SLVERR and DECERR in mid-row
        during UPDATE) and ``train_eviction_error_lb`` (on an eviction, then
-       continued), the latter on the LB known-issues list.
+       continued).
    * - R8
      - A reset with eight reads and two writes outstanding left the memory
        model owing responses, which later landed on reused IDs.
@@ -121,8 +121,7 @@ First review
        (see S4).
      - LB top-level ``r9_packet_boundary`` (abort and index error in
        mid-GATHER, then a clean job). Mid-BACKWARD: LB ``r9_backward_flush``
-       and ``train_stream_error_lb``, both on the LB known-issues list, and
-       the LB slot bench's ``stream_tlast_early``, ``stream_tlast_missing``
+       and ``train_stream_error_lb``, and the LB slot bench's ``stream_tlast_early``, ``stream_tlast_missing``
        and ``two_jobs_and_flush``.
    * - R10
      - After a failed last job the Q-channel accepted, and the power-off lost
@@ -239,7 +238,8 @@ Second review
        waiting for the stream. STATUS.FLUSH (reset 0) is then set and every
        gradient beat is dropped until software writes CTRL.FLUSH_END
        (Loudi-EMB interface specification, Gradient stream flush).
-     - LB ``train_abort_silent_lb``, on the LB known-issues list. LB slot
+     - LB ``train_abort_silent_lb`` (silent in mid-packet and at a packet
+       boundary, then the flush and the continued job). LB slot
        bench ``abort_silent_stream`` (the stream stops in mid-job, an abort
        ends the job at a bag boundary with ABORTED).
    * - S5
