@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -33,7 +34,8 @@ struct SourceBeat {
 // TVALID gaps, can stop after a given number of beats (also in mid-packet)
 // and resume, and checks the engine's side of the port:
 // - TREADY only while the testbench allows it (a BACKWARD runs or
-//   STATUS.FLUSH is set),
+//   STATUS.FLUSH is set), and not beyond two cycles after the running job's
+//   last queued packet has been taken,
 // - no beat of a job taken before that job may run, so nothing beyond bag
 //   B - 1 of the running job.
 class Source {
@@ -55,11 +57,14 @@ class Source {
     stray.job = kNoJob;
     stray.dim = 4;
     stray.words.assign(kSourceLanes, 0x3F800000u);
-    queue_.push_back(stray);
+    push(stray);
     offering_ = true;
   }
 
-  void push(const GradientPacket& packet) { queue_.push_back(packet); }
+  void push(const GradientPacket& packet) {
+    queue_.push_back(packet);
+    queued_by_job_[packet.job]++;
+  }
   void stop() { stop_after_ = static_cast<int64_t>(taken_); }
   void stop_after(uint64_t beats) { stop_after_ = static_cast<int64_t>(taken_ + beats); }
   void resume() { stop_after_ = -1; }
@@ -73,6 +78,7 @@ class Source {
       return;
     }
     queue_.clear();
+    queued_by_job_.clear();
     beat_ = 0;
   }
 
@@ -105,6 +111,14 @@ class Source {
       return;
     }
     if (tready && !ready_allowed) violation(cycle, "S_AXIS_TREADY high while no BACKWARD needs gradients and STATUS.FLUSH is clear");
+    // A running job whose packets have all been taken needs no more
+    bool needs = running_valid && queued_by_job_.count(running_job) && queued_by_job_.at(running_job) > 0;
+    if (tready && ready_allowed && !flushing && running_valid && !needs) {
+      if (++ready_after_last_ > 2)
+        violation(cycle, "S_AXIS_TREADY high after the last gradient packet of job " + std::to_string(running_job));
+    } else {
+      ready_after_last_ = 0;
+    }
     if (offering_ && tready) take(cycle);
     if (!offering_ && !queue_.empty() && !stopped())
       offering_ = !(gap_percent > 0 && static_cast<int>(rng_() % 100) < gap_percent);
@@ -113,6 +127,8 @@ class Source {
   // Drops every packet and the beat on offer, for a reset of both ends.
   void reset() {
     queue_.clear();
+    queued_by_job_.clear();
+    ready_after_last_ = 0;
     offering_ = false;
     drop_after_beat_ = false;
     beat_ = 0;
@@ -145,11 +161,13 @@ class Source {
     offering_ = false;
     if (drop_after_beat_) {
       queue_.clear();
+      queued_by_job_.clear();
       beat_ = 0;
       drop_after_beat_ = false;
       return;
     }
     if (last_of_packet) {
+      if (--queued_by_job_[head.job] == 0) queued_by_job_.erase(head.job);
       queue_.pop_front();
       beat_ = 0;
       packets_++;
@@ -173,6 +191,8 @@ class Source {
   uint64_t taken_ = 0;
   uint64_t packets_ = 0;
   std::vector<std::pair<uint32_t, uint64_t>> per_job_;
+  std::map<uint32_t, int> queued_by_job_;
+  int ready_after_last_ = 0;
   std::vector<std::string> violations_;
 };
 
