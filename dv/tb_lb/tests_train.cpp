@@ -1056,3 +1056,61 @@ LDM_TEST(train_random_lb, 817) {
   }
   bench.finish();
 }
+
+// IDLE POWER AND Q-CHANNEL AROUND TRAINING
+// Sixteen cycles after a BACKWARD and after an UPDATE every unit clock gate
+// is closed and every SRAM select low, also while the slot buffer holds
+// gradients. A quiescence request is denied while it holds them and accepted
+// once UPDATE has emptied it.
+LDM_TEST(train_idle_q_lb, 818) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 8);
+  bench.sink.stall_percent = 0;
+  Table table = train_table(bench, 0, 40, 200, 1, 2);
+  fill_train(bench, table);
+  Gather lists = lists_in(0, table, ldm::kPoolMean);
+  random_bags(bench, lists, 5, 1, 12, table.rows, 0);
+  write_lists(bench, lists);
+
+  auto run_and_idle = [&](const char* what) {
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    bench.wait_until([&] { return bench.status_count() > before; }, 100000, "the status block");
+    bench.wait_until([&] { return !bench.axi.writes_in_flight() && !bench.axil.busy(); }, 1000,
+                     "the status write's response");
+    bench.tick(17);
+    bench.check(bench.power_idle(), "%s: a unit clock gate is open or an SRAM select is high 16 cycles after the job",
+                what);
+    bench.wait_jobs(before + 1);
+    bench.check(last_code(bench) == ldm::kOk, "%s: status 0x%08x", what, last_word(bench, 3));
+    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+    bench.tick(20);
+  };
+
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, lists);
+  send_gradients(bench, index, lists, table.dim);
+  run_and_idle("BACKWARD");
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == ldm::kStatusSlots, "STATUS 0x%08x with gradients held, expected SLOTS alone", status);
+  bench.check(bench.qactive(), "QACTIVE low while the slot buffer holds gradients");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kDenied, "Q-channel request accepted with gradients held");
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
+
+  write_update(bench, bench.model.regs.cmd_prod, table.number);
+  run_and_idle("UPDATE");
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == 0, "STATUS 0x%08x after UPDATE, expected 0", status);
+  bench.check(!bench.qactive(), "QACTIVE high with the slot buffer empty");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kAccepted, "Q-channel request denied after UPDATE");
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn(); }, 100, "Q-channel return to run");
+  compare_images(bench, "end");
+  bench.finish();
+}
