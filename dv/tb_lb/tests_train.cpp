@@ -1036,6 +1036,8 @@ LDM_TEST(train_random_lb, 817) {
   standard_setup(bench, 4);
   observe_writes(bench);
   busy_system(bench, 5 + bench.rng() % 30);
+  // Slow write responses keep victims' rows in the hazard table when they are read again
+  bench.axi.timing.write_latency = 2 + bench.rng() % 40;
   bench.source.gap_percent = bench.rng() % 40;
   const uint32_t dims[] = {8, 12, 24, 40, 64, 100, 128};
   for (uint32_t round = 0; round < 5; round++) {
