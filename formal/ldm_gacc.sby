@@ -20,6 +20,7 @@ order_lb: read_slang -DFV_ORDER -I . -G ELEM_FMT=1 -G LANES=4 -G BUS_W=64 --top 
 hierarchy -top ldm_gacc
 proc
 opt_clean
+memory_map -formal
 lq: cutpoint ldm_gacc/w:buf_filled ldm_gacc/w:grad_data ldm_gacc/w:fetch_fail ldm_gacc/w:fetch_idle ldm_gacc/w:fetch_item ldm_gacc/w:fetch_addr ldm_gacc/w:fetch_sel ldm_gacc/w:gq_ready ldm_gacc/w:gr_valid ldm_gacc/w:gr_err ldm_gacc/w:grad_req_valid ldm_gacc/w:grad_req_addr ldm_gacc/w:grad_req_bytes ldm_gacc/w:grad_rsp_ready
 lb: cutpoint ldm_gacc/w:buf_filled ldm_gacc/w:grad_data ldm_gacc/w:fetch_fail ldm_gacc/w:fetch_idle ldm_gacc/w:fetch_item ldm_gacc/w:fetch_sel ldm_gacc/w:gq_ready ldm_gacc/w:gr_valid ldm_gacc/w:gs_ready
 lb: cutpoint ldm_fp32_mul ldm_fp32_add
