@@ -232,6 +232,8 @@ class Bench : public tb::UnitBench<Vtb_slot> {
     if (result.gacc.count != 1) failf("accumulator reported done %u times", result.gacc.count);
     if (ro_end_seen_ != 1) failf("%u ro_end entries", ro_end_seen_);
     if (!expected_.empty()) failf("%zu read-outs taken from the deduplicator never left", expected_.size());
+    if (job.op == kOpUpdate && (result.gacc.fail || result.idx.fail))
+      failf("UPDATE reported a failure (accumulator code 0x%02x)", result.gacc.code);
     if (job.op == kOpBackward && !result.aborted && !stop_at_ && !beats_.empty())
       failf("the job ended with %zu gradient beats not taken", beats_.size());
     if (sim_.context->gotError()) fail("assertion failed in the simulator");

@@ -375,7 +375,7 @@ module ldm_gacc #(
       ) u_stream (
           .clk        (clk),
           .rst_n      (rst_n),
-          .go         (bwd_go),
+          .go         (go),
           .active     (bwd_active),
           .halt       (fetch_halt),
           .drain      (fetch_drain),
