@@ -121,8 +121,9 @@ First review
        (see S4).
      - LB top-level ``r9_packet_boundary`` (abort and index error in
        mid-GATHER, then a clean job). Mid-BACKWARD: LB ``r9_backward_flush``
-       and ``train_stream_error_lb``, and the LB slot bench's ``stream_tlast_early``, ``stream_tlast_missing``
-       and ``two_jobs_and_flush``.
+       and ``train_stream_error_lb``, and the LB slot bench's
+       ``stream_tlast_early``, ``stream_tlast_missing`` and
+       ``two_jobs_and_flush``.
    * - R10
      - After a failed last job the Q-channel accepted, and the power-off lost
        the halt, the captured error and the pending interrupt.
