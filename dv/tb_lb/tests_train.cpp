@@ -45,6 +45,15 @@ void expect_flush(Bench& bench, bool set, const char* what) {
 // takes beats while STATUS.FLUSH is set, and ends the flush.
 void flush_failed(Bench& bench, const char* what) {
   expect_flush(bench, true, what);
+  // The accelerator also sends malformed junk, which must leave no error behind
+  for (int shape = 0; shape < 2; shape++) {
+    axis::GradientPacket junk;
+    junk.job = axis::Source::kNoJob;
+    junk.bag = 0xFFFF;
+    junk.words.assign(4 * (2 + bench.rng() % 4), 0x7FC00000u);
+    junk.shape = shape ? axis::GradientPacket::Shape::kLastMissing : axis::GradientPacket::Shape::kLastEarly;
+    bench.source.push(junk);
+  }
   uint64_t before = bench.source.beats_taken();
   size_t queued = bench.source.queued();
   end_flush(bench);
