@@ -65,22 +65,9 @@ class Source {
     queue_.push_back(packet);
     queued_by_job_[packet.job]++;
   }
-  void stop() { stop_after_ = static_cast<int64_t>(taken_); }
   void stop_after(uint64_t beats) { stop_after_ = static_cast<int64_t>(taken_ + beats); }
   void resume() { stop_after_ = -1; }
   bool stopped() const { return stop_after_ >= 0 && taken_ >= static_cast<uint64_t>(stop_after_); }
-
-  // The accelerator is restarted and sends nothing more. A beat already
-  // offered stays until it is taken, as the protocol requires.
-  void restart() {
-    if (offering_) {
-      drop_after_beat_ = true;
-      return;
-    }
-    queue_.clear();
-    queued_by_job_.clear();
-    beat_ = 0;
-  }
 
   bool idle() const { return queue_.empty(); }
   size_t queued() const { return queue_.size(); }
@@ -110,7 +97,8 @@ class Source {
       if (tready) violation(cycle, "S_AXIS_TREADY high during reset");
       return;
     }
-    if (tready && !ready_allowed) violation(cycle, "S_AXIS_TREADY high while no BACKWARD needs gradients and STATUS.FLUSH is clear");
+    if (tready && !ready_allowed)
+      violation(cycle, "S_AXIS_TREADY high while no BACKWARD needs gradients and STATUS.FLUSH is clear");
     // A running job whose packets have all been taken needs no more
     bool needs = running_valid && queued_by_job_.count(running_job) && queued_by_job_.at(running_job) > 0;
     if (tready && ready_allowed && !flushing && running_valid && !needs) {
@@ -130,17 +118,10 @@ class Source {
     queued_by_job_.clear();
     ready_after_last_ = 0;
     offering_ = false;
-    drop_after_beat_ = false;
     beat_ = 0;
   }
 
   const std::vector<std::string>& violations() const { return violations_; }
-  uint64_t job_beats(uint32_t job) const {
-    uint64_t count = 0;
-    for (const auto& entry : per_job_)
-      if (entry.first == job) count = entry.second;
-    return count;
-  }
 
  private:
   void take(uint64_t cycle) {
@@ -148,24 +129,10 @@ class Source {
     if (!flushing && (!running_valid || head.job != running_job))
       violation(cycle, "beat " + std::to_string(beat_) + " of bag " + std::to_string(head.bag) + " of job " +
                            std::to_string(head.job) + " taken before that job could run");
-    bool found = false;
-    for (auto& entry : per_job_)
-      if (entry.first == head.job) {
-        entry.second++;
-        found = true;
-      }
-    if (!found) per_job_.push_back({head.job, 1});
     taken_++;
     bool last_of_packet = beat_ + 1 >= head.beats();
     if (head.shape == GradientPacket::Shape::kLastEarly && beat_ == head.last_beat) last_of_packet = true;
     offering_ = false;
-    if (drop_after_beat_) {
-      queue_.clear();
-      queued_by_job_.clear();
-      beat_ = 0;
-      drop_after_beat_ = false;
-      return;
-    }
     if (last_of_packet) {
       if (--queued_by_job_[head.job] == 0) queued_by_job_.erase(head.job);
       queue_.pop_front();
@@ -185,12 +152,10 @@ class Source {
   std::mt19937 rng_{1};
   std::deque<GradientPacket> queue_;
   bool offering_ = false;
-  bool drop_after_beat_ = false;
   uint32_t beat_ = 0;
   int64_t stop_after_ = -1;
   uint64_t taken_ = 0;
   uint64_t packets_ = 0;
-  std::vector<std::pair<uint32_t, uint64_t>> per_job_;
   std::map<uint32_t, int> queued_by_job_;
   int ready_after_last_ = 0;
   std::vector<std::string> violations_;

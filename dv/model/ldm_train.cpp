@@ -239,10 +239,12 @@ RowStep optimize_row_lb(const Table& table, const uint32_t* gradient, uint16_t* 
   if (table.adagrad()) {
     // Twelve partial sums of squares, then the fixed reduction tree
     uint32_t partial[12] = {};
-    for (uint32_t e = 0; e < table.dim; e++) partial[e % 12] = fp32::add(partial[e % 12], fp32::mul(gradient[e], gradient[e]));
+    for (uint32_t e = 0; e < table.dim; e++)
+      partial[e % 12] = fp32::add(partial[e % 12], fp32::mul(gradient[e], gradient[e]));
     uint32_t group[3];
     for (int g = 0; g < 3; g++)
-      group[g] = fp32::add(fp32::add(partial[4 * g], partial[4 * g + 1]), fp32::add(partial[4 * g + 2], partial[4 * g + 3]));
+      group[g] = fp32::add(fp32::add(partial[4 * g], partial[4 * g + 1]),
+                           fp32::add(partial[4 * g + 2], partial[4 * g + 3]));
     uint32_t sumsq = fp32::add(fp32::add(group[0], group[1]), group[2]);
     step.sumsq = sumsq;
     step.mean = fp32::mul(sumsq, fp32::reciprocal(table.dim));

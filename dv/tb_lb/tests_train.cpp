@@ -77,7 +77,8 @@ void expect_once(Bench& bench, const Gather& lists, size_t from, const char* wha
   for (uint32_t b = 0; b < lists.bags(); b++)
     for (uint32_t position = 0; position < lists.offs[b + 1] - lists.offs[b]; position++) {
       int count = seen[{b, position}];
-      if (count != 1 && reported++ < 4) bench.fail("%s: bag %u lookup %u reached its row %d times", what, b, position, count);
+      if (count != 1 && reported++ < 4)
+        bench.fail("%s: bag %u lookup %u reached its row %d times", what, b, position, count);
     }
 }
 
@@ -262,7 +263,8 @@ LDM_TEST(train_row_write_error_lb, 804) {
     write_update(bench, bench.model.regs.cmd_prod, sgd.number);
     run_jobs(bench, 1);
     expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
-    bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0), victim);
+    bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0),
+                victim);
     expect_flush(bench, false, "after a failed UPDATE");
     compare_images(bench, "after the row write error");
     restore_undefined(bench, sgd);
@@ -302,7 +304,8 @@ LDM_TEST(train_state_errors_lb, 814) {
     clear_and_resume(bench);
     write_update(bench, bench.model.regs.cmd_prod, ada.number);
     run_jobs(bench, 1);
-    bench.check(last_code(bench) == ldm::kOk, "UPDATE after the optimizer bus error: status 0x%08x", last_word(bench, 3));
+    bench.check(last_code(bench) == ldm::kOk, "UPDATE after the optimizer bus error: status 0x%08x",
+                last_word(bench, 3));
     compare_images(bench, "after the optimizer bus error");
   }
   bench.finish();
@@ -558,7 +561,8 @@ LDM_TEST(train_exactly_once_lb, 808) {
   for (uint32_t b = 0; b < 24; b++) {
     std::vector<uint32_t> bag;
     uint32_t lookups = 1 + bench.rng() % 24;
-    for (uint32_t i = 0; i < lookups; i++) bag.push_back(bench.rng() % 3 ? hot[bench.rng() % hot.size()] : bench.rng() % table.rows);
+    for (uint32_t i = 0; i < lookups; i++)
+      bag.push_back(bench.rng() % 3 ? hot[bench.rng() % hot.size()] : bench.rng() % table.rows);
     bags.push_back(bag);
   }
   bags_of_rows(bench, lists, bags);
