@@ -182,9 +182,10 @@ still. The lane reads the slot word at its stage 3, so the word leaves the
 macro output register in the cycle the product arrives, and the add runs in
 stages 5 to 7 with the write in stage 8. The slot is therefore read one
 cycle later than in LQ (stage 5 from issue instead of 4), and the
-read-out word appears ten cycles after issue instead of eight. The read to
-write distance stays one more than the adder depth, so the interlock of
-four cycles keeps throughput at one lane group per cycle. A read-out and a
+read-out word appears ten cycles after issue instead of eight. The
+interlock stays one cycle more than the adder depth (four cycles). Every
+slot has at least two lane groups, so a word's next read still comes one
+cycle after its write, and throughput stays at one lane group per cycle. A read-out and a
 first contribution bypass the adder through a three-register delay line,
 because an add of zero would turn -0 into +0 and a NaN into the canonical
 one. Only the units that an operation uses load their registers, and a
