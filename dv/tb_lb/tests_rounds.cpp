@@ -34,9 +34,8 @@ RoundTable round_table(Bench& bench, uint32_t number) {
   uint32_t dim = pick(rng, {8, 12, 16, 24, 32, 40, 64, 100, 128});
   uint32_t rows = 64 + rng() % 500;
   uint32_t pad = rng() % 3 == 0 ? 2 * (1 + rng() % 8) : 0;
-  round.table = make_table(number, dim, rows, rng() % 2 ? 2 : 0, 2 * dim + pad);
-  write_table(bench, round.table);
-  fill_random(bench, round.table);
+  round.table = train_table(bench, number, dim, rows, rng() % 2, rng() % 2 ? 2 : 0, 2 * dim + pad);
+  fill_train(bench, round.table);
 
   // Snapshot: most elements equal to the row, the rest drawn afresh
   round.snap = kSnapBase + number * kSnapSpan + (rng() % 2 ? 2 : 0);
@@ -75,11 +74,11 @@ Inputs region_inputs(Bench& bench, const RoundTable& round) {
   return in;
 }
 
-}  // namespace
-
-// ROUNDS OF GATHER AND SELECT_PACK
-// LDM_ROUNDS sets the number of rounds (make rounds-lb runs 200).
-LDM_TEST(rounds_short_lb, 711) {
+// ROUNDS
+// GATHER, BACKWARD with its gradients from the stream, UPDATE and SELECT_PACK
+// of one table per round, or GATHER and SELECT_PACK alone. LDM_ROUNDS sets the
+// number of rounds.
+void run_rounds(Bench& bench, bool training) {
   uint32_t rounds = 4;
   if (const char* text = std::getenv("LDM_ROUNDS")) rounds = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
   std::mt19937& rng = bench.rng;
@@ -88,6 +87,7 @@ LDM_TEST(rounds_short_lb, 711) {
   ring.slot = kUploadSlot;
   ring.count_log2 = kUploadLog2;
   select_setup(bench, ring);
+  observe_writes(bench);
   Consumer consumer{ring};
 
   std::vector<RoundTable> tables;
@@ -127,9 +127,16 @@ LDM_TEST(rounds_short_lb, 711) {
     select.payload = 64 + rng() % 961;
 
     uint32_t index = bench.model.regs.cmd_prod;
-    write_gather(bench, index, gather);
-    write_select(bench, index + 1, select);
-    const uint32_t jobs = 2;
+    uint32_t jobs = 0;
+    write_gather(bench, index + jobs++, gather);
+    Gather backward = gather;
+    backward.pool = rng() % 3;
+    if (training) {
+      write_backward(bench, index + jobs, backward, rng());
+      send_gradients(bench, index + jobs++, backward, table.dim);
+      write_update(bench, index + jobs++, table.number, rng());
+    }
+    write_select(bench, index + jobs++, select);
     size_t before = bench.status_count();
     size_t logged = consumer.log.size();
     uint32_t prod_before = bench.model.regs.upq_prod;
@@ -142,9 +149,9 @@ LDM_TEST(rounds_short_lb, 711) {
     }
     bench.wait_jobs(before + jobs);
     consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
-    for (size_t n = 0; n < jobs; n++) {
+    for (uint32_t n = 0; n < jobs; n++) {
       uint32_t status = bench.status_writes()[before + n].words[3];
-      bench.check((status & 0xFF) == ldm::kOk, "round %u job %zu: status 0x%08x", r, n, status);
+      bench.check((status & 0xFF) == ldm::kOk, "round %u job %u: status 0x%08x", r, n, status);
     }
     bench.drain_stream(400);
     bench.check_stream(false);
@@ -176,8 +183,9 @@ LDM_TEST(rounds_short_lb, 711) {
 
     bool ok = bench.errors() == errors_before;
     ok ? passed++ : failed++;
-    std::printf("round %u: table %u dim %u pool %u bags %u lookups %zu k %u N %u payload %u %s: %s\n", r,
-                table.number, table.dim, gather.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
+    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s: %s\n", r,
+                table.number, table.dim, training ? (table.optimizer ? "Adagrad" : "SGD") : "no training", gather.pool,
+                backward.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
                 select.raw ? "raw" : "int8", ok ? "pass" : "FAIL");
     std::fflush(stdout);
     if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted)) throw TestAbort("round " + std::to_string(r) + " halted the ring");
@@ -185,3 +193,10 @@ LDM_TEST(rounds_short_lb, 711) {
   std::printf("%u passed, %u failed\n", passed, failed);
   bench.finish();
 }
+
+}  // namespace
+
+// make rounds-lb runs 200 rounds of this test.
+LDM_TEST(rounds_short_lb, 711) { run_rounds(bench, true); }
+
+LDM_TEST(rounds_select_lb, 712) { run_rounds(bench, false); }
