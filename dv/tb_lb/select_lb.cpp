@@ -241,14 +241,14 @@ Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const Run
   bench.read_hook = read_before;
   run.end = bench.status_writes()[before].cycle;
   uint32_t code = bench.status_writes()[before].words[3] & 0xFF;
-  bool checked = code != ldm::kBadField && code != ldm::kBadTable && code != ldm::kIndexRange &&
-                 code != ldm::kBadOpcode && code != ldm::kUnsupported && code != ldm::kReadError;
+  bool checked = options.publishes && code != ldm::kBadField && code != ldm::kBadTable &&
+                 code != ldm::kIndexRange && code != ldm::kBadOpcode && code != ldm::kUnsupported;
   int64_t latency = bench.axi.timing.write_latency;
   if (checked)
     bench.check(prod_beat >= 0 && block_start >= 0 && prod_beat + latency <= block_start,
                 "producer index word written at cycle %" PRId64 ", status block address at %" PRId64, prod_beat,
                 block_start);
-  else if (code != ldm::kReadError)
+  else
     bench.check(prod_beat < 0, "a job that failed its checks wrote the producer index word");
   for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before].words[i];
   bench.wait_jobs(before + 1, options.max_cycles);

@@ -121,6 +121,7 @@ struct RunOptions {
   bool consume = true;  // free slots while the job runs
   uint64_t max_cycles = 2000000;
   std::function<void(Run&)> during;  // called between polls
+  bool publishes = true;             // the job passes its checks and publishes UPQ_PROD
 };
 
 Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options = RunOptions());

@@ -668,7 +668,9 @@ LDM_TEST(select_lb_bus_error, 611) {
   rerun_checked(job, in, expected, plan, failed);
   entry = bench.model.entry_address(bench.model.regs.cmd_prod);
   bench.inject_read_error(entry, 4, axi::kSlverr);
-  failed = run_select(bench, consumer, job);
+  RunOptions unread;
+  unread.publishes = false;
+  failed = run_select(bench, consumer, job, unread);
   expect_failed(bench, failed, ldm::kReadError, 0x80);
   bench.check(failed.packets.empty(), "a job whose descriptor read failed published %zu packets", failed.packets.size());
   rerun_checked(job, in, expected, plan, failed);
