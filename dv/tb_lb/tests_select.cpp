@@ -859,11 +859,12 @@ LDM_TEST(select_lb_cost, 613) {
     if (run.code() != ldm::kOk) throw TestAbort("SELECT_PACK of the cost point failed");
 
     uint32_t passes = run.passes();
-    uint64_t bytes = 12ull * point.count + 4ull * point.count * (passes > 0 ? passes - 1 : 0);
+    uint64_t read_bytes = 8ull * point.count + 4ull * point.count * (passes > 0 ? passes - 1 : 0);
+    uint64_t write_bytes = 4ull * point.count;
     uint64_t corrected_words = 0;
     if (expected.m) {
-      bytes += 4ull * point.count;
-      for (const sel::Packet& packet : plan.packets) bytes += sel::slot_image(packet).size();
+      read_bytes += 4ull * point.count;
+      for (const sel::Packet& packet : plan.packets) write_bytes += sel::slot_image(packet).size();
       uint32_t last_word = UINT32_MAX;
       for (uint32_t i : expected.selected) {
         uint32_t word = (job.res_out + 4 * i) / 8;
@@ -871,15 +872,20 @@ LDM_TEST(select_lb_cost, 613) {
         last_word = word;
       }
     }
-    uint64_t beats = (bytes + 7) / 8 + corrected_words;
+    uint64_t read_beats = (read_bytes + 7) / 8;
+    uint64_t write_beats = (write_bytes + 7) / 8 + corrected_words;
+    uint64_t beats = read_beats + write_beats;
     double allowance = 1.1 * static_cast<double>(beats) + 500;
     double ratio = static_cast<double>(run.cycles()) / allowance;
     bool ok = ratio <= 1.0 && passes >= 1 && passes <= 4 && run.code() == ldm::kOk;
     worst = std::max(worst, ratio);
-    std::printf("LB SELECT_PACK cost: N %u k %u m %u passes %u packets %zu: %" PRIu64 " cycles, %" PRIu64
-                " beats (bus moved %" PRIu64 " R and %" PRIu64 " W), allowance %.0f, ratio %.3f %s\n",
-                point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, run.read_beats,
-                run.write_beats, allowance, ratio, ok ? "met" : "MISSED");
+    // The read channel alone, for information: its own beats and the same allowance
+    double read_ratio = static_cast<double>(run.cycles()) / (1.1 * static_cast<double>(read_beats) + 500);
+    std::printf("LB SELECT_PACK cost: N %u k %u m %u passes %u packets %zu: %" PRIu64 " cycles, %" PRIu64 " beats (%" PRIu64
+                " R and %" PRIu64 " W, bus moved %" PRIu64 " R and %" PRIu64 " W, read channel alone ratio %.3f), "
+                "allowance %.0f, ratio %.3f %s\n",
+                point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, read_beats,
+                write_beats, run.read_beats, run.write_beats, read_ratio, allowance, ratio, ok ? "met" : "MISSED");
     std::fflush(stdout);
     if (!ok) bench.fail("selection cost missed at N %u k %u: ratio %.3f, %u passes", point.count, point.k, ratio, passes);
   }
