@@ -588,6 +588,55 @@ Excluded point                       Reason
                                      and the point shows it if that order changes.
 ==================================== ==============================================================================================
 
+LB SELECT_PACK
+--------------
+
+The LB SELECT_PACK tests run on the LB top level (``make test-lb``). Each job
+is planned by the reference model first, and the model's selection is
+compared with a stable sort of the keys. The run is then compared bit for bit
+with the model: packets, residual-out words, the upload ring, the published
+producer index and the status block. Every packet read from the ring is
+decoded by the model's unpacker.
+
+Every successful job is also written to ``build/tb_lb/select`` with its
+region, the residual-out words and the packets. ``dv/tb_lb/select_check.py``
+then recomputes acc and the keys with NumPy binary32 and ml_dtypes bfloat16,
+the selected set with NumPy's stable argsort, the INT8 scale, values and
+residuals and the raw values, and checks every CRC with Python's zlib. It
+counts as one more test of ``make test-lb``.
+
+=================================== ==============================================
+Feature                             LB tests
+=================================== ==============================================
+Dims 8 to 128, INT8 and raw values  ``select_lb_basic`` ``select_lb_invariants``
+All magnitudes equal                ``select_lb_equal``
+k of zero, k above the non-zero     ``select_lb_k0`` ``select_lb_k_above``
+count
+NaN, infinities, scales 2^-24 and   ``select_lb_special``
+2^15
+Three-byte delta at a packet        ``select_lb_leb_boundary``
+boundary
+Payload limits, full ring           ``select_lb_payload`` ``select_lb_ring_full``
+Abort in the delta pass and with    ``select_lb_abort``
+the ring full
+Bus errors, SLVERR and DECERR, on   ``select_lb_bus_error``
+read clients 0, 6, 7 and 8 and      ``select_lb_emit_read_error``
+write clients 0, 4, 5 and 6
+Field checks                        ``select_lb_bad_fields``
+Selection cost                      ``select_lb_cost``, ``make cost-lb``
+Rounds                              ``rounds_short_lb`` ``rounds_select_lb``,
+                                    ``make rounds-lb``
+=================================== ==============================================
+
+The selection cost counts cycles from the AXI4-Lite write response of
+CMD_PROD to the last write beat of the status block. The beats are the 8-byte
+data beats that the passes used need on the read and the write channel
+together. The delta pass reads 8N bytes and writes 4N, every further
+histogram pass reads 4N, and the emit pass (when m is not zero) reads 4N and
+writes the slot images and one beat for every 8-byte word that holds a
+residual correction. The memory answers reads after 4 cycles and takes every
+beat without a gap.
+
 Gaps
 ----
 
