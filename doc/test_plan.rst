@@ -622,6 +622,8 @@ the ring full
 Bus errors, SLVERR and DECERR, on   ``select_lb_bus_error``
 read clients 0, 6, 7 and 8 and      ``select_lb_emit_read_error``
 write clients 0, 4, 5 and 6
+Reset in the delta pass and after   ``select_lb_reset``
+the first packet
 Field checks                        ``select_lb_bad_fields``
 Selection cost                      ``select_lb_cost``, ``make cost-lb``
 Rounds                              ``rounds_short_lb`` ``rounds_select_lb``,

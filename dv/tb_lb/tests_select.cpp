@@ -722,6 +722,50 @@ LDM_TEST(select_lb_emit_read_error, 614) {
   bench.finish();
 }
 
+// RESET IN THE MIDDLE OF A JOB
+// A reset in the delta pass and one after the first packet was published.
+// The lost job leaves residual-out, the ring slots and the producer word
+// undefined, and the same job after the reset must match the model.
+LDM_TEST(select_lb_reset, 615) {
+  UploadRing ring;
+  ring.slot = 152;
+  ring.count_log2 = 2;
+  select_setup(bench, ring);
+  busy_system(bench, 8);
+  Consumer consumer{ring};
+  SelectTable table = select_table(0, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.count = 3000;
+  job.k = 400;
+  job.payload = 128;
+  job.round = 9;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  for (int stage = 0; stage < 2; stage++) {
+    write_select(bench, bench.model.regs.cmd_prod, job);
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    if (stage == 0) {
+      bench.tick(800);
+    } else {
+      uint64_t start = bench.cycle();
+      while (bench.reg_read(ldm::kRegUpqProd) == 0) {
+        if (bench.cycle() - start > 200000) throw TestAbort("watchdog: no packet published before the reset");
+        bench.tick(16);
+      }
+      bench.tick(40);
+    }
+    bench.check(bench.status_count() == before, "the job ended before the reset");
+    bench.reset(4);
+    bench.tick(2);
+    consumer.cons = 0;
+    select_setup(bench, ring);
+    run_and_check(bench, consumer, table, job, in);
+  }
+  bench.finish();
+}
+
 // DESCRIPTOR CHECKS
 LDM_TEST(select_lb_bad_fields, 612) {
   UploadRing ring;
