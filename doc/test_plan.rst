@@ -624,6 +624,7 @@ read clients 0, 6, 7 and 8 and      ``select_lb_emit_read_error``
 write clients 0, 4, 5 and 6
 Reset in the delta pass and after   ``select_lb_reset``
 the first packet
+Clock gates of the selection units  ``select_lb_gating``
 Field checks                        ``select_lb_bad_fields``
 Selection cost                      ``select_lb_cost``, ``make cost-lb``
 Rounds                              ``rounds_short_lb`` ``rounds_select_lb``,

@@ -723,6 +723,7 @@ void Bench::drain_stream(int cycles) {
 
 // OBSERVATION
 bool Bench::power_idle() const { return dut_->core_gate_en == 0 && !dut_->core_sram_sel_any; }
+uint32_t Bench::gate_enables() const { return dut_->core_gate_en; }
 bool Bench::qactive() const { return dut_->QACTIVE; }
 bool Bench::qdeny() const { return dut_->QDENY; }
 bool Bench::qacceptn() const { return dut_->QACCEPTn; }

@@ -122,6 +122,7 @@ class Bench {
 
   // OBSERVATION
   bool power_idle() const;
+  uint32_t gate_enables() const;  // core_gate_en, one bit per unit
   bool qactive() const;
   bool qdeny() const;
   bool qacceptn() const;

@@ -766,6 +766,66 @@ LDM_TEST(select_lb_reset, 615) {
   bench.finish();
 }
 
+// CLOCK GATES OF THE SELECTION UNITS
+// core_gate_en bits of the units that a job does not use must stay low from
+// its doorbell to its status block: the delta unit, selector, packetizer and
+// upload queue (bits 7 to 10) during a GATHER, and the index fetcher, pooling,
+// accumulator and optimizer (bits 2, 3, 11 and 12) during a SELECT_PACK.
+LDM_TEST(select_lb_gating, 616) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  busy_system(bench, 6);
+  Consumer consumer{ring};
+  const uint32_t kSelectUnits = 0xFu << 7;
+  const uint32_t kOtherUnits = (1u << 2) | (1u << 3) | (1u << 11) | (1u << 12);
+
+  uint32_t forbidden = 0;
+  uint32_t seen = 0;
+  uint32_t opened = 0;
+  bench.cycle_hook = [&] {
+    seen |= bench.gate_enables() & forbidden;
+    opened |= bench.gate_enables();
+  };
+
+  // GATHER
+  Table rows = make_table(6, 32, 64);
+  write_table(bench, rows);
+  fill_random(bench, rows);
+  Gather gather = gather_slot(3);
+  gather.table = 6;
+  random_bags(bench, gather, 6, 1, 12, rows.rows);
+  write_lists(bench, gather);
+  write_gather(bench, bench.model.regs.cmd_prod, gather);
+  forbidden = kSelectUnits;
+  run_jobs(bench, 1);
+  forbidden = 0;
+  bench.check(seen == 0, "gates 0x%04x of the selection units opened during a GATHER", seen);
+  bench.drain_stream(200);
+  bench.tick(16);
+  bench.check(bench.power_idle(), "a gate is open or an SRAM select high 16 cycles after the GATHER");
+
+  // SELECT_PACK
+  SelectTable table = select_table(2, 40, 60);
+  write_select_table(bench, table);
+  SelectJob job;
+  job.table = 2;
+  job.count = 1200;
+  job.k = 100;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  seen = 0;
+  opened = 0;
+  forbidden = kOtherUnits;
+  run_and_check(bench, consumer, table, job, in);
+  forbidden = 0;
+  bench.check(seen == 0, "gates 0x%04x of units outside SELECT_PACK opened during it", seen);
+  bench.check((opened & kSelectUnits) == kSelectUnits, "selection gates 0x%04x seen open, expected all of 0x%04x",
+              opened & kSelectUnits, kSelectUnits);
+  bench.tick(16);
+  bench.check(bench.power_idle(), "a gate is open or an SRAM select high 16 cycles after the SELECT_PACK");
+  bench.cycle_hook = nullptr;
+  bench.finish();
+}
+
 // DESCRIPTOR CHECKS
 LDM_TEST(select_lb_bad_fields, 612) {
   UploadRing ring;
