@@ -640,15 +640,19 @@ writes the slot images and one beat for every 8-byte word that holds a
 residual correction. The memory answers reads after 4 cycles and takes every
 beat without a gap.
 
+``make rounds-lb`` runs 200 seeded rounds of GATHER, BACKWARD with its
+gradients from the stream, UPDATE and SELECT_PACK. Every round is compared
+bit for bit with the model, and every SELECT_PACK also goes through the NumPy
+check. The last run passed all 200 rounds, and the NumPy check found no
+difference in their 200 SELECT_PACK jobs.
+
 Gaps
 ----
 
 These features of the specification have no test yet:
 
-- The LB build beyond GATHER and FENCE: the gradient stream with its flush,
-  and the binary32 datapaths of BACKWARD, UPDATE and SELECT_PACK, which are
-  not built yet. The LB tests have no cover points, and the LB RTL is not in
-  the line and branch coverage.
+- The LB tests have no cover points, and the LB RTL is not in the line and
+  branch coverage.
 - An abort that meets the job's own failure in the same cycle. The ordering
   rule says the failure that came first is reported, and no test places the
   two together.
