@@ -640,6 +640,30 @@ writes the slot images and one beat for every 8-byte word that holds a
 residual correction. The memory answers reads after 4 cycles and takes every
 beat without a gap.
 
+``make cost-lb`` measured every point within the target, with at most four
+histogram passes:
+
+========= ====== ====== ========= ========= ===== ==========
+N         k      Passes Cycles    Beats     Ratio Read ratio
+========= ====== ====== ========= ========= ===== ==========
+1         1      1      180       8         0.354 0.358
+8         2      4      268       33        0.500 0.509
+64        8      2      345       173       0.500 0.538
+1,000     16     3      2,948     3,024     0.770 0.907
+1,000     1,000  1      2,815     2,726     0.805 1.309
+8,192     2,048  3      25,245    26,902    0.839 1.096
+65,536    16     4      227,342   229,401   0.899 1.049
+65,536    16,384 3      197,270   215,129   0.832 1.092
+1,048,576 16     2      2,588,632 2,621,467 0.898 1.122
+1,048,576 16,384 4      3,637,492 3,690,770 0.896 1.051
+========= ====== ====== ========= ========= ===== ==========
+
+Ratio is the cycles over 1.1 times the beats plus 500, and must be at most
+1. Read ratio puts the read channel's beats alone in the same formula. It is
+given because the beats of the target add both channels. Counted on the read
+channel alone, the point N = 1,000, k = 1,000 and every point from N = 8,192
+up would miss, because the engine overlaps few of its writes with its reads.
+
 ``make rounds-lb`` runs 200 seeded rounds of GATHER, BACKWARD with its
 gradients from the stream, UPDATE and SELECT_PACK. Every round is compared
 bit for bit with the model, and every SELECT_PACK also goes through the NumPy
