@@ -21,11 +21,8 @@ Parameter       Meaning                  LQ        LB
 =============== ======================== ========= =========
 
 The core derives from ``ELEM_FMT`` the set of jobs the build runs, one bit
-per opcode, and passes it to the command processor. LB runs every job but
-SELECT_PACK for now, so the core leaves out the selection units (the
-``g_select`` generate block) and ties their channels idle. The command
-processor ends SELECT_PACK with UNSUPPORTED after its table descriptor has
-been read.
+per opcode, and passes it to the command processor. Both builds run every
+job, so the core builds every unit in both.
 
 Shared constants sit in ``rtl/include``: ``ldm_defs.vh`` (opcodes, status
 codes, client numbers, channel widths), ``ldm_desc.vh`` (descriptor word and
@@ -202,13 +199,13 @@ Optimizer
 
 ``ldm_opt`` takes a row's gradient from a slot read-out into its gradient
 buffer of 512 words and issues the row read and, for Adagrad, the state word
-read two cycles after the read-out starts. The buffer is split into eight
-spans of 64 elements, or four of 128 when the dimension is above 64, so four
-to eight rows are buffered, and a span is given back once the lanes have read
-it. The old row values sit in a separate row-value buffer (256 x 32 in LQ,
-128 x 64 in LB). Up to 16 rows are held from read-out until their slot is
-freed, which keeps the read and write channels busy behind 40 cycles of
-latency. Rows are written back in the order they entered.
+read two cycles after the read-out starts. The old row values sit in a
+separate row-value buffer of 512 elements (256 x 32 in LQ, 128 x 64 in LB).
+Both buffers are cut into spans of the dimension rounded up to a power of
+two, but never smaller than 64 elements in LQ or 16 in LB, so LQ holds four
+to eight rows and LB four to 32. A span is given back once the lanes have
+read it. Up to 16 rows in LQ and 32 in LB are held from read-out until their
+slot is freed. Rows are written back in the order they entered.
 
 The unit is split into its entry table and spans (``ldm_opt_entries``), the
 row and state reads with the row-value buffer (``ldm_opt_fetch``), the
@@ -221,6 +218,69 @@ acknowledged, because the stop that follows the report makes the write
 engine drop the write-backs it has not issued. A write error or any other
 stop ends the decisions at once.
 
+Rows move through the unit as a pipeline, with every stage working on a
+different row:
+
+- Read-out and reads. A row is allocated an entry and a span with its first
+  gradient group, and its reads leave while the rest of the gradient streams
+  in.
+- Parameters. SGD needs neither the sum of squares nor the state word, so an
+  SGD row enters the parameter pipeline at allocation and its latency (28
+  cycles in LB) overlaps the row read. An Adagrad row enters once its sum of
+  squares and state word are in.
+- Lanes. A row is issued to the lanes once its parameters, its gradient and
+  its old row are in, and the next row is chosen in the cycle that issues
+  the last group of the current one, so the lanes see no gap between rows.
+- Write-back. A row request leaves as soon as the row is issued to the
+  lanes. For Adagrad the state request of its unit is raised only once the
+  write engine has taken the row's first data word, and the next row request
+  waits until the engine has taken the state word's data. The engine chooses
+  among its queued requests as their data arrives, so without these waits it
+  could issue a state word ahead of its row, or the next row between a row
+  and its state word, and split the unit.
+- Acknowledgements. An entry is freed, and its slot with it, when its row
+  and state word are acknowledged.
+
+At dim 8 the optimizer therefore keeps up with memory. On LQ the single AHB
+carries four read and four write data phases per row, plus two for the state
+word, and ``make opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows
+per point, cycles from the doorbell to the status block) measures:
+
+========= ========= ============== =====================
+Dimension Optimizer Cycles per row AHB data-phase cycles
+========= ========= ============== =====================
+8         SGD       8.37           97.2%
+8         Adagrad   10.40          97.5%
+128       SGD       129.48         99.3%
+128       Adagrad   131.48         99.3%
+========= ========= ============== =====================
+
+The figures include each job's descriptor fetches and status write, which
+is most of what they hold above 8, 10, 128 and 130.
+
+LB moves a dim-8 row in two read and two write beats on separate channels,
+so its optimizer must take a row every two to three cycles. ``make opt-rate``
+runs the LB test ``update_rate_lb`` after the LQ one, with 40 cycles of read
+latency and 3 of write latency, and measures:
+
+========= ========= ============== ================
+Dimension Optimizer Cycles per row R channel busy
+========= ========= ============== ================
+8         SGD       7.4            28%
+8         Adagrad   12.4           25%
+128       SGD       36.1           89%
+128       Adagrad   40.1           83%
+========= ========= ============== ================
+
+At dim 8 the read engine, not the optimizer, sets this rate. Every burst
+holds a reorder slot for a round trip of about 44 cycles, and a dim-8 row is
+one burst, plus one more for an Adagrad state word. UPDATE keeps the state
+word client active for SGD too, so one of the eight slots is held back for it
+and seven carry rows. At dim 128 an Adagrad row costs about four cycles more
+than an SGD row, because the write engine forms the next row only after it
+has taken the state word, and the next row request only then leaves the
+optimizer.
+
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
 seed lookup and the Newton step before the update is applied element by
@@ -228,11 +288,9 @@ element. The LQ per-element
 path is one 32 x 16 multiply (two 16 x 16 pieces and an adder level), a
 variable shift, the stochastic-rounding compare and a saturating subtract.
 The LFSR advances 16 shifts per element, which is a fixed XOR network, and
-takes one step per lane per cycle. In LB the same slots in the pipeline carry
-binary32 multiplies (the 24 x 24 significand product from four 16 x 16
-pieces) and the three-stage adder, and the result is rounded to bfloat16.
-Within a row the twelve partial sums of squares come from four lanes that
-each keep three interleaved sums for the three-stage adder.
+takes one step per lane per cycle. In LB the same steps use binary32
+multiplies (the 24 x 24 significand product from four 16 x 16 pieces) and
+the three-stage adder, and the result is rounded to bfloat16.
 
 The LB update lane (``ldm_opt_lane_bf16``) multiplies the slot gradient by
 the row's multiplier, subtracts the product from the widened element and
@@ -292,7 +350,11 @@ boundary and are issued before the search ends, which matters on small
 regions behind 40 cycles of latency.
 
 The emit pass compares each key with the final prefix and counts ties against
-the number still needed, so the lowest indices win. Selected entries (20-bit
+the number still needed, so the lowest indices win. When the key stream ends
+inside the emit pass, the delta unit has failed, and the selector holds its
+end entry until the stop arrives. The packetizer then drops the packet it is
+filling instead of closing it short, because a short packet would take the
+sequence number of the full one that a rerun sends. Selected entries (20-bit
 region index and 32-bit acc) fill one of two packet buffers of 512 entries
 while the other is closed and written. The close computes the scale from the
 largest key of the packet, then a serializer reads the buffer once, emits the
@@ -306,6 +368,36 @@ request a cycle, because the corrections of scattered elements are single
 words. ``ldm_upq`` keeps the slot address as a running sum, checks room
 against UPQ_CONS, advances UPQ_PROD after each packet's acknowledgements and
 writes the producer index at the end.
+
+In LB a beat of the 64-bit bus holds four row elements and two residual
+words, so the delta pass runs two key lanes and each row stream regroups a
+four-element word into two groups. The binary32 lane subtracts the widened
+snapshot element from the widened current element in one adder and adds the
+residual in a second, with the residual delayed to meet the difference. Its
+last stage clears the sign bit for the key, zeroes the key of a NaN and flags
+the NaN for the count. In the later passes the lane feeds -0 and +0 to the
+first adder, so the second one returns the residual-out word unchanged and
+every pass takes the same seven cycles.
+
+The LB quantizer takes the scale exponent from the packet's largest key by a
+compare on its fraction field and a clamp to -24 .. 15, and forms the FP16
+scale bits from that. Its first stage shifts the significand right by
+``150 + x - E`` (E the biased exponent field), rounds half to even, clamps
+to 127 and builds ``val * 2^x`` as a binary32 from the leading one of the
+7-bit magnitude, which is exact. A raw value goes through the shared bfloat16
+rounder instead. The residual comes from a shared binary32 adder as
+``sub(acc, sent)``, so it always uses the value that the packet carries. The
+serializer carries its slot records beside the quantizer for as many stages,
+and the scale exponent in them is six bits wide in LB and four in LQ.
+
+====================== ===== ======= ==========================================
+Module                 Build Latency Stages
+====================== ===== ======= ==========================================
+``ldm_dfb_lane_i16``   LQ    2       saturated sum, magnitude
+``ldm_dfb_lane_f32``   LB    7       difference (3), sum with residual (3), key
+``ldm_pkt_quant_i16``  LQ    3       shift and rounding bit, clamp, residual
+``ldm_pkt_quant_bf16`` LB    4       value and value sent, residual (3)
+====================== ===== ======= ==========================================
 
 LB bus adapters
 ---------------
@@ -515,7 +607,7 @@ Slot buffer            8 x 1024 x 32, two-port          ``ldm_gacc``
 Reorder buffer         8 bursts x 16 beats x bus width  ``ldm_gather``
 Tag store              64 sets x 4 ways x 16-bit tag    ``ldm_idx``
 Pooling accumulators   2 bags x 128 x 32, per lane      ``ldm_pool``
-Optimizer gradient     512 x 32 (4 to 8 rows)           ``ldm_opt``
+Optimizer gradient     512 x 32 (4 to 8 or 32 rows)     ``ldm_opt``
 Optimizer row values   256 x 32 (LQ), 128 x 64 (LB)     ``ldm_opt``
 Histogram              256 x 21 per bank                ``ldm_topk``
 Packet buffers         2 x 512 x (20 + 32)              ``ldm_pkt``
@@ -722,7 +814,11 @@ write client 2 whose ``wr_req_more`` is set, followed by its state word on
 write client 3. Once the
 first burst of a unit has been issued, the rest of the unit is issued even
 after ``wr_stop``. A unit that has not started when ``wr_stop`` is high is
-accepted, not issued, and acknowledged with ``wr_ack_err``.
+accepted, not issued, and acknowledged with ``wr_ack_err``. ``ldm_wr`` takes
+its queued requests in the order their data arrives and does not hold a
+unit together across the two clients, so the optimizer offers a state word
+only after ``ldm_wr`` has taken its row's first data word, and its next row
+only after the state word's data.
 
 The first failing write of a job is captured as ``wr_err_tag`` (client number
 in bits ``[27:24]``, item in ``[23:0]``) and ``wr_err_addr`` (the request's

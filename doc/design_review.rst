@@ -164,9 +164,9 @@ First review
      - 512-word row buffers cut into spans of the rounded dimension, so
        LQ holds four to eight rows and LB four to 32, with 16 and 32
        entries from read-out to slot free.
-     - LQ ``make opt-rate`` (``update_rate``, one window per point in
-       ``make test``). LB ``make opt-rate-lb`` (``update_rate_lb``, 256 rows
-       at dims 8 and 128 behind 40 cycles, also in ``make test-lb``).
+     - ``make opt-rate``: LQ ``update_rate`` (one window per point in
+       ``make test``), then LB ``update_rate_lb`` (256 slots behind 40
+       cycles, with the R-channel occupancy, also in ``make test-lb``).
    * - R14
      - A misaligned 64-element bfloat16 row takes two bursts. With six IDs
        for rows the LB R channel was 77 to 82% busy, short of 85%.
@@ -229,7 +229,8 @@ Second review
        LQ (Loudi-EMB arithmetic, Quantization).
      - Packetizer bench dense payload with the scale clamped at 15 and acc at
        the int32 limits; top-level ``select_invariants`` and
-       ``rounds_short``. LB clamp at -24: not yet written.
+       ``rounds_short``. LB packetizer bench ``scale_clamp`` (``make
+       test-pkt-lb``) with scales clamped at -24 and 15.
    * - S4
      - An LB BACKWARD is aborted after the accelerator has stopped sending.
        The abort waited for the rest of the job's gradient packets and never

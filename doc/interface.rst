@@ -584,9 +584,7 @@ While the logic is in reset, ``S_AXIL_AWREADY``, ``S_AXIL_WREADY``,
 ``S_AXIL_ARREADY``, ``M_AXI_RREADY``, ``M_AXI_BREADY`` and ``S_AXIS_TREADY``
 are low, and so is every valid output.
 
-The LB build runs GATHER, BACKWARD, UPDATE and FENCE. SELECT_PACK is not
-built in LB yet: it passes the control word's checks, has its table
-descriptor read and then ends with UNSUPPORTED.
+The LB build runs every job.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~

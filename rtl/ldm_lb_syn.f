@@ -53,12 +53,12 @@ rtl/core/ldm_opt_rsqrt.v
 rtl/core/ldm_opt_rsqrt_f32.v
 rtl/core/ldm_opt_seed_table.v
 rtl/core/ldm_opt_sumsq_f32.v
+rtl/core/ldm_opt_wb.v
 rtl/core/ldm_pkt.v
 rtl/core/ldm_pkt_frame.v
 rtl/core/ldm_pkt_out.v
 rtl/core/ldm_pkt_quant_bf16.v
 rtl/core/ldm_pkt_ser.v
-rtl/core/ldm_opt_wb.v
 rtl/core/ldm_pool.v
 rtl/core/ldm_pool_lane_bf16.v
 rtl/core/ldm_pool_vec.v

@@ -251,7 +251,7 @@ size_t Model::compare(const SparseMem& design, std::vector<std::string>& errors,
 
 void Model::set_lb() {
   lb_ = true;
-  implemented_ops = {kOpGather, kOpBackward, kOpUpdate, kOpFence};
+  implemented_ops = {kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence};
   trainer.lb = true;
 }
 
@@ -819,7 +819,7 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
 
   // FIELD AND REGION CHECKS
   // INDEX_RANGE is taken as one of the checks, so it publishes nothing.
-  select::Result plan = select::plan(mem, desc, tdesc, regs.upq_slot, false);
+  select::Result plan = select::plan(mem, desc, tdesc, regs.upq_slot, lb_);
   if (plan.code != select::kOk) {
     result.code = plan.code;
     return;
@@ -861,6 +861,10 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       if (fault.write && !fault.emit_only && overlaps(addr, 4, fault.addr, fault.bytes)) return true;
     return false;
   };
+  // An AXI error fails its whole burst of up to 128 bytes, so in LB the
+  // failing request can start a burst's length further back.
+  const uint32_t halfwords = lb_ ? 192 : 128;
+  const uint32_t words = lb_ ? 96 : 64;
   if (!faults.empty()) {
     bool cur_done = false, snap_done = false, res_done = false, out_done = false, pass_done = false;
     for (uint32_t i = 0; i < job.count; i++) {
@@ -869,28 +873,28 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       uint32_t in = job.res_in + 4 * i;
       uint32_t out = job.res_out + 4 * i;
       if (!cur_done && read_fault(cur, 2)) {
-        uint32_t low = back(i, 128);
+        uint32_t low = back(i, halfwords);
         add(0, kReadError, 0x86, low, i, select::current_address(job, shape, low), cur);
         cur_done = true;
       }
       if (!snap_done && read_fault(snap, 2)) {
-        uint32_t low = back(i, 128);
+        uint32_t low = back(i, halfwords);
         add(0, kReadError, 0x87, low, i, select::snapshot_address(job, shape, low), snap);
         snap_done = true;
       }
       if (!res_done && read_fault(in, 4)) {
-        uint32_t low = back(i, 64);
+        uint32_t low = back(i, words);
         add(0, kReadError, 0x88, low, i, job.res_in + 4 * low, in);
         res_done = true;
       }
       if (!out_done && delta_write_fault(out)) {
-        uint32_t low = back(i, 64);
+        uint32_t low = back(i, words);
         add(0, kWriteError, 0xC4, low, i, job.res_out + 4 * low, out);
         out_done = true;
       }
       if (!pass_done && plan.selection.m > 0 && read_fault(out, 4)) {
         // A histogram pass reads residual-out first, else the emit pass does.
-        uint32_t low = back(i, 64);
+        uint32_t low = back(i, words);
         if (plan.selection.passes > 1) {
           add(1, kReadError, 0x88, low, i, job.res_out + 4 * low, out);
         } else {
@@ -915,7 +919,7 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       bool found = false;
       for (const select::Entry& entry : packet.entries) {
         if (!emit_fault(job.res_out + 4 * entry.index)) continue;
-        uint32_t low = back(entry.index, 64);
+        uint32_t low = back(entry.index, words);
         SelectFailure* failure =
             add(2, kWriteError, 0xC5, low, entry.index, job.res_out + 4 * low, job.res_out + 4 * entry.index);
         failure->count_high = packets;

@@ -190,9 +190,8 @@ class Model {
   train::Trainer trainer;  // tag store and slot buffer, carried from job to job
 
   // LB BUILD
-  // The LB model sends pooled vectors to the stream list instead of memory,
-  // takes BACKWARD gradients from the packets that the testbench sends, and
-  // does not implement SELECT_PACK.
+  // The LB model sends pooled vectors to the stream list instead of memory
+  // and takes BACKWARD gradients from the packets that the testbench sends.
   void set_lb();
   bool lb() const { return lb_; }
   std::vector<StreamPacket> stream;

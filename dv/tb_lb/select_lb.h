@@ -150,7 +150,6 @@ Run run_and_check(Bench& bench, Consumer& consumer, const SelectTable& table, co
                   const Inputs& in, const RunOptions& options = RunOptions());
 void expect_failed(Bench& bench, const Run& run, uint32_t code, uint32_t tag_high);
 void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in);
-void clear_and_resume(Bench& bench);
 void compare_by_seq(Bench& bench, const Run& failed, const Run& rerun);
 
 // NUMPY DUMP

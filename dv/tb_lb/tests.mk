@@ -13,11 +13,9 @@ LB_RTL      := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2
 LB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_lb
 LB_DUMP     := $(LB_DIR)/pool
 LB_SELECT_DUMP := $(LB_DIR)/select
-
-.PHONY: test-lb bw-lb cost-lb rounds-lb lb-build lb-trace
 LB_TRAIN    := $(LB_DIR)/train
 
-.PHONY: test-lb bw-lb opt-rate-lb lb-build lb-trace
+.PHONY: test-lb bw-lb opt-rate-lb cost-lb rounds-lb lb-build lb-trace
 
 lb-build: $(LB_BIN)
 
@@ -28,21 +26,15 @@ $(LB_BIN): dv/tb_lb/tb_lb.sv $(LB_CPP) $(LB_HDR) $(LB_RTL_F) $(LB_CHECKERS_F) $(
 	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_lb/tb_lb.sv $(abspath $(LB_CPP)) \
 	  > $(LB_OBJ)/build.log 2>&1 || (tail -40 $(LB_OBJ)/build.log; exit 1)
 
-# Every test, or the ones named in LB_TESTS, then the NumPy checks of every
-# pooled vector and every SELECT_PACK job that the tests compared
-test-lb: $(LB_BIN) pydeps
-	@rm -rf $(LB_DUMP) $(LB_SELECT_DUMP)
-	@mkdir -p $(LB_DUMP) $(LB_SELECT_DUMP)
-	@status=0; \
-	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) \
 # Every test, or the ones named in LB_TESTS, then the NumPy check of every
-# pooled vector that the tests compared and the SoftFloat check of every row
-# write-back of BACKWARD and UPDATE
+# pooled vector and every SELECT_PACK job that the tests compared and the
+# SoftFloat check of every row write-back of BACKWARD and UPDATE
 test-lb: $(LB_BIN) pydeps
-	@rm -rf $(LB_DUMP) $(LB_TRAIN)
-	@mkdir -p $(LB_DUMP) $(LB_TRAIN)
+	@rm -rf $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP)
+	@mkdir -p $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP)
 	@status=0; \
 	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_TRAIN_DIR=$(abspath $(LB_TRAIN)) \
+	  LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) \
 	    dv/tb_top/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
 	    $(LB_PARALLEL) $(LB_TESTS) > $(LB_DIR)/results.txt 2>&1 || status=1; \
 	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $(LB_DIR)/results.txt; \
@@ -56,8 +48,7 @@ test-lb: $(LB_BIN) pydeps
 	  failed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\2/p' $(LB_DIR)/results.txt); \
 	  [ -n "$$passed" ] || { passed=0; failed=1; status=1; }; \
 	  if [ $$pstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
-	  if [ $$sstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
-	    if grep -q '^numpy_select ' $(LB_KNOWN); then echo "NumPy selection check failed (known issue)"; else status=1; fi; fi; \
+	  if [ $$sstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  if [ $$tstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  echo "$$passed passed, $$failed failed"; \
 	  exit $$status

@@ -104,12 +104,10 @@ module ldm_core #(
   localparam integer KEY_LANES = BUS_BYTES / 4;
 
   // JOBS OF THE BUILD
-  // The LB build runs every job but SELECT_PACK until its selection datapath
-  // is built. That job ends with UNSUPPORTED and its units are left out.
+  // Both builds run every job.
   localparam [15:0] JOBS_ALL = (16'd1 << LDM_OP_GATHER) | (16'd1 << LDM_OP_BACKWARD) |
       (16'd1 << LDM_OP_UPDATE) | (16'd1 << LDM_OP_SELECT_PACK) | (16'd1 << LDM_OP_FENCE);
-  localparam [15:0] JOBS_LB = (16'd1 << LDM_OP_GATHER) | (16'd1 << LDM_OP_BACKWARD) |
-      (16'd1 << LDM_OP_UPDATE) | (16'd1 << LDM_OP_FENCE);
+  localparam [15:0] JOBS_LB = JOBS_ALL;
   localparam [15:0] JOBS = (ELEM_FMT == LDM_FMT_INT16) ? JOBS_ALL : JOBS_LB;
   localparam TRAIN_BUILT = JOBS[LDM_OP_BACKWARD];
   localparam SELECT_BUILT = JOBS[LDM_OP_SELECT_PACK];
