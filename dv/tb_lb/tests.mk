@@ -90,7 +90,9 @@ rounds-lb: $(LB_BIN) pydeps
 	  tail -1 $(LB_DIR)/logs/rounds_lb.log; \
 	  $(PYDEPS_ENV) $(PYTHON) dv/tb_lb/select_check.py $(LB_DIR)/rounds_select || status=1; \
 	  exit $$status
-# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 40 cycles of read latency
+
+# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 40 and 4 cycles of
+# read latency
 opt-rate-lb: $(LB_BIN)
 	@mkdir -p $(LB_DIR)/logs
 	@$(LB_BIN) +test=update_rate_lb > $(LB_DIR)/logs/update_rate_lb.log 2>&1; status=$$?; \

@@ -622,61 +622,64 @@ LDM_TEST(train_exactly_once_lb, 808) {
 
 // UPDATE RATE AND DESIGN REVIEW R13
 // UPDATE of 256 rows at dim 8 and, in four jobs of the 64-row window, at dim
-// 128, with SGD and Adagrad behind 40 cycles of read latency. Cycles run from
-// the doorbell write to the status block.
+// 128, with SGD and Adagrad behind 40 and then 4 cycles of read latency.
+// Cycles run from the doorbell write to the status block.
 LDM_TEST(update_rate_lb, 809) {
   standard_setup(bench, 4);
   observe_writes(bench);
-  bench.axi.timing.read_latency = 40;
   bench.axi.timing.write_latency = 3;
-  std::string figures;
-  for (uint32_t dim : {8u, 128u})
-    for (uint32_t optimizer = 0; optimizer < 2; optimizer++) {
-      Table table = train_table(bench, optimizer, dim, 256, optimizer);
-      fill_train(bench, table);
-      uint32_t window = ldm::train::window(dim);
-      uint64_t cycles = 0;
-      uint64_t rbeats = 0;
-      uint32_t rows = 0;
-      for (uint32_t first = 0; first < 256; first += window) {
-        // Consecutive rows land in distinct sets, so the window fills without an eviction
-        std::vector<std::vector<uint32_t>> bags;
-        for (uint32_t row = first; row < first + window; row += 32) {
-          std::vector<uint32_t> bag;
-          for (uint32_t i = row; i < row + 32 && i < first + window; i++) bag.push_back(i);
-          bags.push_back(bag);
-        }
-        Gather lists = lists_in(first / window % 4, table, ldm::kPoolSum);
-        bags_of_rows(bench, lists, bags);
-        uint32_t index = bench.model.regs.cmd_prod;
-        write_backward(bench, index, lists);
-        send_gradients(bench, index, lists, dim);
-        run_jobs(bench, 1);
-        bench.check(last_code(bench) == ldm::kOk, "BACKWARD before the UPDATE: status 0x%08x", last_word(bench, 3));
+  // At 40 cycles the eight read IDs bound a dim-8 row; at 4 the optimizer does
+  for (uint32_t latency : {40u, 4u}) {
+    bench.axi.timing.read_latency = latency;
+    std::string figures;
+    for (uint32_t dim : {8u, 128u})
+      for (uint32_t optimizer = 0; optimizer < 2; optimizer++) {
+        Table table = train_table(bench, optimizer, dim, 256, optimizer);
+        fill_train(bench, table);
+        uint32_t window = ldm::train::window(dim);
+        uint64_t cycles = 0;
+        uint64_t rbeats = 0;
+        uint32_t rows = 0;
+        for (uint32_t first = 0; first < 256; first += window) {
+          // Consecutive rows land in distinct sets, so the window fills without an eviction
+          std::vector<std::vector<uint32_t>> bags;
+          for (uint32_t row = first; row < first + window; row += 32) {
+            std::vector<uint32_t> bag;
+            for (uint32_t i = row; i < row + 32 && i < first + window; i++) bag.push_back(i);
+            bags.push_back(bag);
+          }
+          Gather lists = lists_in(first / window % 4, table, ldm::kPoolSum);
+          bags_of_rows(bench, lists, bags);
+          uint32_t index = bench.model.regs.cmd_prod;
+          write_backward(bench, index, lists);
+          send_gradients(bench, index, lists, dim);
+          run_jobs(bench, 1);
+          bench.check(last_code(bench) == ldm::kOk, "BACKWARD before the UPDATE: status 0x%08x", last_word(bench, 3));
 
-        write_update(bench, bench.model.regs.cmd_prod, table.number);
-        size_t before = bench.status_count();
-        uint64_t start = bench.cycle();
-        uint64_t beats = 0;
-        bench.cycle_hook = [&] { beats += bench.rbeat() ? 1 : 0; };
-        bench.doorbell(1);
-        bench.wait_until([&] { return bench.status_count() > before; }, 400000, "UPDATE status block");
-        bench.cycle_hook = nullptr;
-        cycles += bench.status_writes().back().cycle - start;
-        rbeats += beats;
-        bench.wait_jobs(before + 1);
-        bench.check(last_code(bench) == ldm::kOk, "UPDATE: status 0x%08x", last_word(bench, 3));
-        rows += last_word(bench, 1);
+          write_update(bench, bench.model.regs.cmd_prod, table.number);
+          size_t before = bench.status_count();
+          uint64_t start = bench.cycle();
+          uint64_t beats = 0;
+          bench.cycle_hook = [&] { beats += bench.rbeat() ? 1 : 0; };
+          bench.doorbell(1);
+          bench.wait_until([&] { return bench.status_count() > before; }, 400000, "UPDATE status block");
+          bench.cycle_hook = nullptr;
+          cycles += bench.status_writes().back().cycle - start;
+          rbeats += beats;
+          bench.wait_jobs(before + 1);
+          bench.check(last_code(bench) == ldm::kOk, "UPDATE: status 0x%08x", last_word(bench, 3));
+          rows += last_word(bench, 1);
+        }
+        bench.check(rows == 256, "dim %u: %u rows written back, expected 256", dim, rows);
+        char line[160];
+        std::snprintf(line, sizeof line, "%sdim %u %s %.1f (R channel %.0f%% busy)", figures.empty() ? "" : ", ", dim,
+                      optimizer ? "Adagrad" : "SGD", rows ? static_cast<double>(cycles) / rows : 0.0,
+                      cycles ? 100.0 * static_cast<double>(rbeats) / static_cast<double>(cycles) : 0.0);
+        figures += line;
+        compare_images(bench, "UPDATE rate");
       }
-      bench.check(rows == 256, "dim %u: %u rows written back, expected 256", dim, rows);
-      char line[160];
-      std::snprintf(line, sizeof line, "%sdim %u %s %.1f (R channel %.0f%% busy)", figures.empty() ? "" : ", ", dim,
-                    optimizer ? "Adagrad" : "SGD", rows ? static_cast<double>(cycles) / rows : 0.0,
-                    cycles ? 100.0 * static_cast<double>(rbeats) / static_cast<double>(cycles) : 0.0);
-      figures += line;
-      compare_images(bench, "UPDATE rate");
-    }
-  std::printf("LB UPDATE cycles per row: %s\n", figures.c_str());
+    std::printf("LB UPDATE cycles per row, read latency %u: %s\n", latency, figures.c_str());
+  }
   bench.finish();
 }
 
