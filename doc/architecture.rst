@@ -260,26 +260,29 @@ is most of what they hold above 8, 10, 128 and 130.
 
 LB moves a dim-8 row in two read and two write beats on separate channels,
 so its optimizer must take a row every two to three cycles. ``make opt-rate``
-runs the LB test ``update_rate_lb`` after the LQ one, with 40 cycles of read
-latency and 3 of write latency, and measures:
+runs the LB test ``update_rate_lb`` after the LQ one, with 3 cycles of write
+latency and 40 and then 4 cycles of read latency, and measures:
 
-========= ========= ============== ================
-Dimension Optimizer Cycles per row R channel busy
-========= ========= ============== ================
-8         SGD       7.4            28%
-8         Adagrad   12.4           25%
-128       SGD       36.1           89%
-128       Adagrad   40.1           83%
-========= ========= ============== ================
+========= ========= ================== ============== ================== ==============
+Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
+========= ========= ================== ============== ================== ==============
+8         SGD       7.4                28%            2.5                83%
+8         Adagrad   12.4               25%            6.6                47%
+128       SGD       36.1               89%            34.4               94%
+128       Adagrad   40.1               83%            38.0               88%
+========= ========= ================== ============== ================== ==============
 
-At dim 8 the read engine, not the optimizer, sets this rate. Every burst
-holds a reorder slot for a round trip of about 44 cycles, and a dim-8 row is
-one burst, plus one more for an Adagrad state word. UPDATE keeps the state
-word client active for SGD too, so one of the eight slots is held back for it
-and seven carry rows. At dim 128 an Adagrad row costs about four cycles more
-than an SGD row, because the write engine forms the next row only after it
-has taken the state word, and the next row request only then leaves the
-optimizer.
+Behind 40 cycles the read engine, not the optimizer, sets the dim-8 rate.
+Every burst holds a reorder slot for a round trip of about 44 cycles, and a
+dim-8 row is one burst, plus one more for an Adagrad state word. UPDATE keeps
+the state word client active for SGD too, so one of the eight slots is held
+back for it and seven carry rows. Behind 4 cycles an SGD row at dim 8 takes
+2.5 cycles with the read channel 83% busy, which is the bus limit once the
+descriptor and status traffic is counted. An Adagrad row costs more, because
+the write engine forms the next row only after it has taken the state word,
+and the next row request only then leaves the optimizer. The order keeps a
+row and its state word together in the write engine, which takes whichever
+queued request has its data.
 
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
