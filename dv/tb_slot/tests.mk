@@ -48,14 +48,23 @@ $(SLOT_LB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_LB_CPP) $(SLOT_LB_HDR) $(SLOT_LB_DE
 
 slot-tb: $(SLOT_TB_BIN) $(SLOT_OPT_TXT) $(SLOT_LB_BIN)
 
+# Both builds, then one total line for the summary of CI
 test-slot: slot-tb
-	$(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_TB_KNOWN) --logs $(SLOT_TB_DIR)/logs \
-	  --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_TB_TESTS),--tests $(SLOT_TB_TESTS)) \
-	  --check "$(PYTHON) dv/tb_slot/opt_check.py $(SLOT_OPT_TXT)" \
-	  $(SLOT_TB_BIN)
-	$(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_LB_KNOWN) --logs $(SLOT_LB_DIR)/logs \
-	  --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_LB_TESTS),--tests $(SLOT_LB_TESTS)) \
-	  $(SLOT_LB_BIN)
+	@mkdir -p $(SLOT_TB_DIR) $(SLOT_LB_DIR)
+	@status=0; \
+	  $(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_TB_KNOWN) --logs $(SLOT_TB_DIR)/logs \
+	    --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_TB_TESTS),--tests $(SLOT_TB_TESTS)) \
+	    --check "$(PYTHON) dv/tb_slot/opt_check.py $(SLOT_OPT_TXT)" \
+	    $(SLOT_TB_BIN) > $(SLOT_TB_DIR)/results.txt 2>&1 || status=1; \
+	  cat $(SLOT_TB_DIR)/results.txt; \
+	  $(PYTHON) dv/tb_topk/run_tests.py --known $(SLOT_LB_KNOWN) --logs $(SLOT_LB_DIR)/logs \
+	    --seeds $(SLOT_TB_SEEDS) $(if $(SLOT_LB_TESTS),--tests $(SLOT_LB_TESTS)) \
+	    $(SLOT_LB_BIN) > $(SLOT_LB_DIR)/results.txt 2>&1 || status=1; \
+	  cat $(SLOT_LB_DIR)/results.txt; \
+	  awk '/^[0-9]+ passed, [0-9]+ failed/ { passed += $$1; failed += $$3; runs++ } \
+	    END { if (runs != 2) failed++; printf "test-slot: %d passed, %d failed\n", passed, failed }' \
+	    $(SLOT_TB_DIR)/results.txt $(SLOT_LB_DIR)/results.txt; \
+	  exit $$status
 
 # Waveform build for debugging one test (TB_VCD=file.vcd)
 slot-trace:
