@@ -154,8 +154,8 @@ First review
        status follows the producer index's acknowledgement so that it can
        report a failure of that write. This costs one write round trip,
        which the LB cost sweep must show it can afford.
-     - LQ selection-cost sweep ``make cost-lq`` and its small points in
-       ``select_cost``. LB sweep: not yet written.
+     - Selection-cost sweeps ``make cost-lq`` and ``make cost-lb``, and
+       their small points in ``select_cost`` and ``select_lb_cost``.
    * - R13
      - With two row buffers each row held a buffer for about 66 cycles
        behind 40 cycles of latency, so the read channel was 30% busy on
