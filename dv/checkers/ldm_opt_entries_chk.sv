@@ -14,6 +14,7 @@ module ldm_opt_entries_chk #(
     input wire [SPAN_W-1:0] span_ptr,
     input wire [SPAN_W-1:0] cfg_span_mask,
     input wire [  NENT-1:0] ent_valid,
+    input wire [  NENT-1:0] ent_grad_in,
     input wire [      15:0] ent_row      [0:NENT-1],
     input wire [ NSPAN-1:0] span_busy,
     input wire              wb_issue,
@@ -23,9 +24,11 @@ module ldm_opt_entries_chk #(
   // The unit's clock is gated and stops during reset, so samples taken before
   // reset are stale until one edge has passed after it.
   reg past_valid;
+  reg reset_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      reset_seen <= 1'b1;
       past_valid <= 1'b0;
     end else begin
       past_valid <= 1'b1;
@@ -44,6 +47,13 @@ module ldm_opt_entries_chk #(
       end
     end
   end
+
+  // RESET STATE
+  // The entry flags are control state and must be cleared by the reset, not
+  // by the first allocation. They are checked at the unit's first clock edge.
+  a_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_seen && !past_valid |-> ent_valid == '0 && ent_grad_in == '0);
 
   // HELD ROWS
   a_alloc_free :
