@@ -133,8 +133,7 @@ The tree has moved on from the release: the LB build now runs BACKWARD,
 UPDATE and SELECT_PACK, and the shared units changed with it (the
 optimizer's pipeline, the flush path of the registers and the command
 processor, the selector's end of a cut stream). The targets below ran on this
-tree. `make pnr` was not run again; its figures above are those of the
-release.
+tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -143,17 +142,18 @@ release.
 | Unit testbenches: read engine on both bus widths, top-k and packetizer on both builds, slot pipeline on both builds, binary32 units and LB optimizer arithmetic against SoftFloat | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 22 and 22, slot pipeline 43 and 32, binary32 units 13, LB optimizer arithmetic 9; 0 failed | `make test` |
 | AHB cycles with a data phase, LQ GATHER as above | at least 90% | 99.9% | `make bw-lq` |
 | AXI R-channel cycles with a beat, LB GATHER of 32-lookup bags of 64-element rows, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned (at most 8 bursts in flight) | `make bw-lb` |
-| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | {COSTLB} | `make cost-lb` |
+| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | 10 points; worst ratio 0.899 (N 65,536, k 16); N 2^20 at 0.898 and 0.896; every point at most 4 passes | `make cost-lb` |
 | UPDATE cycles per row, 256 rows, doorbell to status block | no target in the requirements | LQ zero-wait: 8.37 (dim 8 SGD), 10.40 (dim 8 Adagrad), 129.5 and 131.5 (dim 128), AHB 97% to 99% busy. LB: 7.4 and 12.4 at dim 8 behind 40 cycles of read latency, 2.5 and 6.6 behind 4 cycles; 34.4 to 40.1 at dim 128 | `make opt-rate` |
-| Seeded LQ rounds as above | 200 pass | {ROUNDS} | `make rounds` |
+| Seeded LQ rounds as above | 200 pass | 200 passed, 0 failed (4.0 million cycles) | `make rounds` |
 | Seeded LB rounds of all four jobs, bit-exact, packets decoded with their CRC checked and recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.3 million cycles); NumPy check of 200 jobs and 620 packets, 0 differ | `make rounds-lb` |
 | Line and branch coverage of the LQ RTL, and the test plan's cover points | 90% each, every point hit or excluded | 99.0% lines, 98.5% branches; 111 plan points hit, 3 excluded with reasons | `make coverage` |
 | Formal proofs and bounded checks | pass | 27 tasks pass: 10 unbounded proofs (read-engine IDs and hazard on both bus widths, Q-channel, AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 3 covers, 14 bounded checks of depth 8 to 26 | `make formal` |
-| One-line RTL faults | every row killed or settled, at most two waived | {MUT} | `make mutants` |
+| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 45 killed (3 of them by a test or assertion added for the row), 4 proved equivalent, 2 waived (M08, M18), 1 open (M43) | `make mutants` |
 | Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | as expected | `make model` |
 | LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.04 ns; 327,001 cells, 61,337 registers | `make synth` |
 | LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.10 ns; 531,838 cells, 89,939 registers | `make synth-lb` |
 | LQ synthesized netlist: rounds test and start from X | pass | both pass | `make gls` |
+| Unit-by-unit layout of the LQ build | as in the release | all 15 units pass; worst setup slack 3.16 ns (slow corner), worst hold slack 0.09 ns (fast corner); every routed netlist proved equal | `make pnr` |
 | Unit clock gates and SRAM selects 16 cycles after the last job | all low | all low on both builds | `make test-top` (`idle_power`), `make test-lb` |
 
 Notes on the figures:
@@ -183,9 +183,6 @@ not built, with its reason.
   lanes and the binary32 units, but not the LB accumulator lane, gradient
   source, optimizer arithmetic, delta lane or quantizer. The idle power of
   the LB netlist is not compared with the LQ one.
-- `make pnr` was not run again after the release. The optimizer, the
-  command processor, the registers, the accumulator and the selector changed
-  since, so the layout figures are those of the release tree only.
 - The layout (`make pnr`) times each unit alone with port budgets of 30% of
   the period. The glue of `ldm_core` and `ldm_lq_top` is not laid out, and
   the PDK's DRC and LVS decks were run on no unit but the upload queue (DRC
