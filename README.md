@@ -179,10 +179,7 @@ not built, with its reason.
 
 - The LB build is not released. It has no layout and no gate-level run, its
   RTL is outside the line and branch coverage, and it has no cover points of
-  its own. Its mutant rows cover the bus and stream adapters, the pooling
-  lanes and the binary32 units, but not the LB accumulator lane, gradient
-  source, optimizer arithmetic, delta lane or quantizer. The idle power of
-  the LB netlist is not compared with the LQ one.
+  its own. The idle power of the LB netlist is not compared with the LQ one.
 - The layout (`make pnr`) times each unit alone with port budgets of 30% of
   the period. The glue of `ldm_core` and `ldm_lq_top` is not laid out, and
   the PDK's DRC and LVS decks were run on no unit but the upload queue (DRC
