@@ -217,8 +217,12 @@ not built, with its reason.
   `MUTANTS_ROWS` filter that names no row runs every row.
 - `make formal` sets no time limit on a task, so a proof that never closes
   holds the target until it is stopped.
-- The LB testbench repeats parts of the LQ one (its `main.cpp`, scenario
-  helpers and parts of the bench class) instead of sharing them.
+- The LB testbench repeats parts of the LQ one instead of sharing them: its
+  `main.cpp`, scenario helpers and parts of the bench class, and much of the
+  SELECT_PACK and training test code (`dv/tb_lb/tests_select.cpp`,
+  `select_lb.*` and `tests_train.cpp` against their `dv/tb_top`
+  counterparts). The LB slot and optimizer benches repeat parts of the LQ
+  slot and binary32 benches in the same way.
 - The deduplication window is smaller than 256 rows for rows of more than 32
   elements: it is min(256, 8192 / P) rows with P the dimension rounded up to a
   power of two, so 128 rows at 64 elements and 64 rows at 128. The slot
