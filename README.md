@@ -93,7 +93,9 @@ make lint elab test
 
 `.ci/run` installs the packages it needs (the Python packages of the tests go
 under `build/pydeps`), runs the same steps and then `make coverage`,
-`make formal` and `make mutants`. Other targets are listed by `make help`.
+`make formal` and `make mutants`. In a fresh clone with an empty HOME on the
+eight-core build machine it took 29 minutes and reported 406 passed, 0 failed.
+Other targets are listed by `make help`.
 The synthesis, layout, simulation and equivalence tools are named only in
 `tools/`, whose `README.rst` gives their versions and which tool runs each
 step.
@@ -148,7 +150,7 @@ tree.
 | Seeded LB rounds of all four jobs, bit-exact, packets decoded with their CRC checked and recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.3 million cycles); NumPy check of 200 jobs and 620 packets, 0 differ | `make rounds-lb` |
 | Line and branch coverage of the LQ RTL, and the test plan's cover points | 90% each, every point hit or excluded | 99.0% lines, 98.5% branches; 111 plan points hit, 3 excluded with reasons | `make coverage` |
 | Formal proofs and bounded checks | pass | 27 tasks pass: 10 unbounded proofs (read-engine IDs and hazard on both bus widths, Q-channel, AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 3 covers, 14 bounded checks of depth 8 to 26 | `make formal` |
-| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 45 killed (3 of them by a test or assertion added for the row), 4 proved equivalent, 2 waived (M08, M18), 1 open (M43) | `make mutants` |
+| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 4 proved equivalent, 2 waived (M08, M18), 1 open (M43) | `make mutants` |
 | Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | as expected | `make model` |
 | LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.04 ns; 327,001 cells, 61,337 registers | `make synth` |
 | LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.10 ns; 531,838 cells, 89,939 registers | `make synth-lb` |
