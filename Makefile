@@ -46,14 +46,18 @@ help:
 	@echo "make model    Murphi protocol models (not in CI)"
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
 	@echo "make synth-lb synthesis of $(LB_TOP) with timing report (not in CI)"
-	@echo "make synth-fp32  synthesis of each binary32 unit and the LB pooling lane alone (not in CI)"
+	@echo "make synth-fp32  synthesis of each binary32 unit, the LB pooling lane and optimizer units alone (not in CI)"
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
 	@echo "make pnr      layout and equivalence of each unit, or UNIT=name alone (not in CI)"
 	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"
 	@echo "make opt-rate UPDATE cycles per row at dims 8 and 128, LQ then LB"
+	@echo "make bw-lq, bw-lb        GATHER bus occupancy of each build"
+	@echo "make cost-lq, cost-lb    SELECT_PACK cost sweep, N from 1 to 2^20 (not in CI)"
+	@echo "make rounds, rounds-lb   200 seeded rounds of every job (not in CI)"
+	@echo "make regions-lq          two SELECT_PACK regions of 2^20 elements (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
-	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel and slot pipeline"
+	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel, slot pipeline and LB adapters"
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
