@@ -1,14 +1,13 @@
 #!/usr/bin/env python3
-import argparse
 import os
-import random
 import struct
+import sys
 
 import softfloatpy as sf
 
-QNAN32 = 0x7FC00000
-QNAN16 = 0x7FC0
-MASK32 = 0xFFFFFFFF
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from binary32_ref import (MASK32, QNAN16, add, from_f32, mul, pack, rand_finite, start, sub, to_f32,  # noqa: E402
+                          write_groups, write_lines)
 
 # CLASS VALUES
 CLASS_VALUES = [
@@ -29,42 +28,21 @@ CLASS_VALUES = [
 ]
 
 
-def to_f32(bits):
-    return sf.Float32.from_bytes(struct.pack(">I", bits))
-
-
-# Every NaN that an operation produces must be the canonical quiet NaN, so a
-# NaN from SoftFloat is replaced by 0x7FC00000 (0x7FC0 for bfloat16) before it
-# is written. The testbench compares all 32 bits, NaNs included.
-def from_f32(value):
-    bits = struct.unpack(">I", value.to_bytes())[0]
-    if (bits >> 23) & 0xFF == 0xFF and bits & 0x7FFFFF:
-        return QNAN32
-    return bits
-
-
+# SoftFloat's bfloat16 NaN is made the canonical 0x7FC0 as well.
 def expect(op, a, b):
     if op == "add":
-        return from_f32(sf.f32_add(to_f32(a), to_f32(b)))
+        return add(a, b)
     if op == "sub":
-        return from_f32(sf.f32_sub(to_f32(a), to_f32(b)))
+        return sub(a, b)
     if op == "mul":
-        return from_f32(sf.f32_mul(to_f32(a), to_f32(b)))
+        return mul(a, b)
     bits = struct.unpack(">H", sf.f32_to_bf16(to_f32(a)).to_bytes())[0]
     if (bits >> 7) & 0xFF == 0xFF and bits & 0x7F:
         return QNAN16
     return bits
 
 
-def pack(sign, exp, frac):
-    return ((sign & 1) << 31) | ((exp & 0xFF) << 23) | (frac & 0x7FFFFF)
-
-
 # RANDOM OPERANDS
-def rand_finite(rng, exp_lo=0, exp_hi=254):
-    return pack(rng.getrandbits(1), rng.randint(exp_lo, exp_hi), rng.getrandbits(23))
-
-
 def rand_few_bits(rng, exp, width):
     # A significand with at most `width` significant bits, to make exact ties
     frac = (rng.getrandbits(width) << (23 - width)) & 0x7FFFFF
@@ -278,29 +256,19 @@ def pool_bag(rng, weighted):
 
 
 def write_bags(out_dir, name, weighted, rng, count):
-    with open(os.path.join(out_dir, name + ".vec"), "w") as handle:
-        for _ in range(count):
-            handle.write("\n".join(pool_bag(rng, weighted)) + "\n")
+    lines = []
+    for _ in range(count):
+        lines += pool_bag(rng, weighted)
+    write_lines(out_dir, name, lines)
     return count
 
 
 def write_group(out_dir, name, vectors):
-    with open(os.path.join(out_dir, name + ".vec"), "w") as handle:
-        for op, a, b in vectors:
-            handle.write(f"{op} {a:08x} {b:08x} {expect(op, a, b):08x}\n")
+    write_lines(out_dir, name, [f"{op} {a:08x} {b:08x} {expect(op, a, b):08x}" for op, a, b in vectors])
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=40000, help="random vectors per operation")
-    parser.add_argument("--bags", type=int, default=400, help="bags per pooling mode")
-    args = parser.parse_args()
-
-    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
-    os.makedirs(args.out, exist_ok=True)
-    rng = random.Random(args.seed)
+    args, rng = start(40000, [("--bags", 400, "bags per pooling mode")])
     groups = {
         "add_directed": add_directed("add"),
         "sub_directed": add_directed("sub"),
@@ -321,11 +289,9 @@ def main():
         "pool_sum": write_bags(args.out, "pool_sum", False, rng, args.bags),
         "pool_weighted": write_bags(args.out, "pool_weighted", True, rng, args.bags),
     }
-    with open(os.path.join(args.out, "groups.txt"), "w") as handle:
-        for name, vectors in groups.items():
-            handle.write(f"{name} {len(vectors)}\n")
-        for name, count in bags.items():
-            handle.write(f"{name} {count}\n")
+    counts = {name: len(vectors) for name, vectors in groups.items()}
+    counts.update(bags)
+    write_groups(args.out, counts)
 
 
 if __name__ == "__main__":

@@ -1,22 +1,13 @@
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <deque>
-#include <fstream>
-#include <map>
-#include <memory>
 #include <random>
 #include <sstream>
 #include <string>
 #include <vector>
 
 #include "Vtb_fp32.h"
-#include "verilated.h"
-#if VM_TRACE
-#include "verilated_vcd_c.h"
-#endif
+#include "vector_bench.h"
 
 namespace {
 
@@ -30,11 +21,6 @@ struct Vector {
   uint32_t expected;
 };
 
-struct Pending {
-  Vector vector;
-  uint64_t issued;
-};
-
 struct Bag {
   int dim = 0;
   std::vector<uint16_t> weights;
@@ -42,15 +28,8 @@ struct Bag {
   std::vector<uint32_t> expected;
 };
 
-struct Outcome {
-  uint64_t checked = 0;
-  uint64_t mismatches = 0;
-  std::string first;
-};
-
-constexpr int kMaxReported = 8;
-constexpr uint64_t kDrainCycles = 16;
 constexpr int kPoolDepth = 32;
+constexpr uint64_t kDrainCycles = 16;
 
 const char* UnitName(const Vector& vector) {
   switch (vector.unit) {
@@ -63,55 +42,11 @@ const char* UnitName(const Vector& vector) {
   }
 }
 
-bool ParseVector(const std::string& line, Vector* vector) {
-  std::istringstream fields(line);
-  std::string op;
-  std::string a;
-  std::string b;
-  std::string expected;
-  if (!(fields >> op >> a >> b >> expected)) return false;
-  if (op == "add" || op == "sub") {
-    vector->unit = Unit::kAdd;
-  } else if (op == "mul") {
-    vector->unit = Unit::kMul;
-  } else if (op == "bf16") {
-    vector->unit = Unit::kRound;
-  } else {
-    return false;
-  }
-  vector->subtract = op == "sub";
-  vector->a = static_cast<uint32_t>(std::stoul(a, nullptr, 16));
-  vector->b = static_cast<uint32_t>(std::stoul(b, nullptr, 16));
-  vector->expected = static_cast<uint32_t>(std::stoul(expected, nullptr, 16));
-  return true;
-}
-
-class Bench {
+class Bench : public tb::VectorBench<Vtb_fp32> {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
-    top_ = std::make_unique<Vtb_fp32>();
-#if VM_TRACE
-    if (const char* path = std::getenv("TB_VCD")) {
-      Verilated::traceEverOn(true);
-      trace_ = std::make_unique<VerilatedVcdC>();
-      top_->trace(trace_.get(), 99);
-      trace_->open(path);
-    }
-#endif
+  explicit Bench(uint32_t seed) : tb::VectorBench<Vtb_fp32>(seed) {
     Idle();
-    top_->rst_n = 0;
-    top_->clk = 0;
-    top_->eval();
-    for (int i = 0; i < 3; ++i) Tick();
-    top_->rst_n = 1;
-    Tick();
-  }
-
-  ~Bench() {
-    top_->final();
-#if VM_TRACE
-    if (trace_) trace_->close();
-#endif
+    start();
   }
 
   uint32_t Latency(Unit unit) const {
@@ -127,9 +62,7 @@ class Bench {
 
   // Runs the vectors with random idle cycles and random operands on idle
   // inputs, and checks every result and its latency.
-  Outcome Run(const std::vector<Vector>& vectors, double issue_rate) {
-    Outcome outcome;
-    std::deque<Pending> queues[3];
+  tb::Outcome Run(const std::vector<Vector>& vectors, double issue_rate) {
     std::bernoulli_distribution issue(issue_rate);
     size_t next = 0;
     uint64_t quiet = 0;
@@ -137,24 +70,20 @@ class Bench {
       Idle();
       bool busy = false;
       if (next < vectors.size() && issue(rng_)) {
-        const Vector& vector = vectors[next++];
-        Drive(vector);
-        queues[static_cast<int>(vector.unit)].push_back({vector, cycle_});
+        Drive(vectors[next++]);
         busy = true;
       }
-      Tick();
-      Collect(queues, &outcome);
-      bool pending = !queues[0].empty() || !queues[1].empty() || !queues[2].empty();
-      quiet = (busy || pending) ? 0 : quiet + 1;
+      tick();
+      Collect();
+      quiet = (busy || !Drained()) ? 0 : quiet + 1;
     }
-    return outcome;
+    return outcome_;
   }
 
   // Feeds bags to the pooling lane with random gaps, alternating its two
   // buffers, and reads each finished bag out while the next one accumulates.
   // Two elements of one address are kept at least an add latency apart.
-  Outcome RunPool(const std::vector<Bag>& bags, bool weighted) {
-    Outcome outcome;
+  tb::Outcome RunPool(const std::vector<Bag>& bags, bool weighted) {
     const uint64_t spacing = top_->add_latency;
     const uint64_t write_latency = top_->pool_latency;
     std::bernoulli_distribution feed(0.8);
@@ -216,60 +145,54 @@ class Bench {
         }
       }
 
-      Tick();
+      tick();
       while (!reads.empty() && cycle_ >= reads.front().cycle + 2) {
         const Read& done = reads.front();
         uint32_t got = top_->pool_out_rd_data;
         uint32_t expected = bags[done.bag].expected[done.addr];
-        ++outcome.checked;
-        if (got != expected) {
-          ++outcome.mismatches;
-          char text[160];
-          std::snprintf(text, sizeof(text), "bag %zu element %d got=%08x expected=%08x", done.bag, done.addr, got,
-                        expected);
-          if (outcome.first.empty()) outcome.first = text;
-          if (outcome.mismatches <= kMaxReported) std::printf("  %s\n", text);
-        }
+        char text[160];
+        std::snprintf(text, sizeof(text), "bag %zu element %d got=%08x expected=%08x", done.bag, done.addr, got,
+                      expected);
+        outcome_.expect(got == expected, text, cycle_);
         reads.pop_front();
       }
     }
-    Expect(&outcome, read_bag == bags.size(), "the pooling lane run did not finish");
+    outcome_.expect(read_bag == bags.size(), "the pooling lane run did not finish", cycle_);
     top_->pool_cfg_weighted = 0;
-    return outcome;
+    return outcome_;
   }
 
   // Resets with operations in flight, checks that none of them comes out,
   // and issues one operation in the first cycle after the reset.
-  Outcome ResetFlush(const std::vector<Vector>& vectors) {
-    Outcome outcome;
-    std::deque<Pending> queues[3];
+  tb::Outcome ResetFlush(const std::vector<Vector>& vectors) {
     for (size_t index = 0; index < vectors.size(); ++index) {
       const Vector& vector = vectors[index];
       uint32_t in_flight = 1 + (index % Latency(vector.unit));
       Idle();
       Drive(vector);
-      Tick();
+      tick();
       Idle();
-      for (uint32_t i = 1; i < in_flight; ++i) Tick();
+      for (uint32_t i = 1; i < in_flight; ++i) tick();
       top_->rst_n = 0;
       top_->eval();
-      Expect(&outcome, !AnyValid(), "a result is valid during reset");
-      Tick();
-      Tick();
-      Expect(&outcome, !AnyValid(), "a result is valid during reset");
+      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
+      tick();
+      tick();
+      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
+      for (auto& queue : queues_) queue.clear();
       top_->rst_n = 1;
       Drive(vector);
-      queues[static_cast<int>(vector.unit)].push_back({vector, cycle_});
-      Tick();
+      tick();
       Idle();
+      tb::DueQueue& queue = queues_[static_cast<int>(vector.unit)];
       for (uint64_t i = 0; i < kDrainCycles; ++i) {
-        Collect(queues, &outcome);
-        Tick();
+        Collect();
+        tick();
       }
-      Expect(&outcome, queues[static_cast<int>(vector.unit)].empty(), "the operation after reset never came out");
-      queues[static_cast<int>(vector.unit)].clear();
+      outcome_.expect(queue.empty(), "the operation after reset never came out", cycle_);
+      queue.clear();
     }
-    return outcome;
+    return outcome_;
   }
 
  private:
@@ -294,6 +217,7 @@ class Bench {
     top_->pool_out_rd_addr = rng_() % kPoolDepth;
   }
 
+  // Drives the operands and queues the result due at the unit's latency
   void Drive(const Vector& vector) {
     switch (vector.unit) {
       case Unit::kAdd:
@@ -312,102 +236,27 @@ class Bench {
         top_->round_in_value = vector.a;
         break;
     }
+    char text[80];
+    std::snprintf(text, sizeof(text), "%s a=%08x b=%08x", UnitName(vector), vector.a, vector.b);
+    queues_[static_cast<int>(vector.unit)].push(cycle_ + Latency(vector.unit), {vector.expected}, text);
   }
 
   bool AnyValid() const { return top_->add_out_valid || top_->mul_out_valid || top_->round_out_valid; }
 
-  void Tick() {
-    top_->clk = 1;
-    top_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(2 * cycle_ + 1);
-#endif
-    top_->clk = 0;
-    top_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(2 * cycle_ + 2);
-#endif
-    ++cycle_;
+  bool Drained() const { return queues_[0].empty() && queues_[1].empty() && queues_[2].empty(); }
+
+  void Collect() {
+    queues_[0].collect(outcome_, cycle_, top_->add_out_valid, {top_->add_out_result});
+    queues_[1].collect(outcome_, cycle_, top_->mul_out_valid, {top_->mul_out_result});
+    queues_[2].collect(outcome_, cycle_, top_->round_out_valid, {top_->round_out_value});
   }
 
-  void Expect(Outcome* outcome, bool ok, const char* what) {
-    ++outcome->checked;
-    if (ok) return;
-    ++outcome->mismatches;
-    if (outcome->first.empty()) outcome->first = what;
-    if (outcome->mismatches <= kMaxReported) std::printf("  cycle %" PRIu64 ": %s\n", cycle_, what);
-  }
-
-  void Check(Outcome* outcome, std::deque<Pending>* queue, bool valid, uint32_t got, Unit unit) {
-    if (!valid) return;
-    if (queue->empty()) {
-      Expect(outcome, false, "a result came out with nothing in flight");
-      return;
-    }
-    Pending pending = queue->front();
-    queue->pop_front();
-    uint64_t latency = cycle_ - pending.issued;
-    bool ok = got == pending.vector.expected && latency == Latency(unit);
-    ++outcome->checked;
-    if (ok) return;
-    ++outcome->mismatches;
-    char text[160];
-    std::snprintf(text, sizeof(text), "%s a=%08x b=%08x got=%08x expected=%08x latency=%" PRIu64,
-                  UnitName(pending.vector), pending.vector.a, pending.vector.b, got, pending.vector.expected,
-                  latency);
-    if (outcome->first.empty()) outcome->first = text;
-    if (outcome->mismatches <= kMaxReported) std::printf("  %s\n", text);
-  }
-
-  void Collect(std::deque<Pending>* queues, Outcome* outcome) {
-    Check(outcome, &queues[0], top_->add_out_valid, top_->add_out_result, Unit::kAdd);
-    Check(outcome, &queues[1], top_->mul_out_valid, top_->mul_out_result, Unit::kMul);
-    Check(outcome, &queues[2], top_->round_out_valid, top_->round_out_value, Unit::kRound);
-    // Anything older than its latency is lost
-    for (int unit = 0; unit < 3; ++unit) {
-      std::deque<Pending>& queue = queues[unit];
-      if (!queue.empty() && cycle_ - queue.front().issued > Latency(queue.front().vector.unit)) {
-        Expect(outcome, false, "a result did not come out at its latency");
-        queue.pop_front();
-      }
-    }
-  }
-
-  std::unique_ptr<Vtb_fp32> top_;
-#if VM_TRACE
-  std::unique_ptr<VerilatedVcdC> trace_;
-#endif
-  std::mt19937 rng_;
-  uint64_t cycle_ = 0;
+  tb::DueQueue queues_[3] = {tb::DueQueue("add"), tb::DueQueue("mul"), tb::DueQueue("bf16")};
 };
 
-std::map<std::string, std::string> LoadKnown(const std::string& path) {
-  std::map<std::string, std::string> known;
-  std::ifstream file(path);
-  std::string line;
-  while (std::getline(file, line)) {
-    if (line.empty() || line[0] == '#') continue;
-    size_t space = line.find(' ');
-    known[line.substr(0, space)] = space == std::string::npos ? "" : line.substr(space + 1);
-  }
-  return known;
-}
-
-std::vector<uint32_t> HexFields(std::istringstream* fields) {
-  std::vector<uint32_t> values;
-  std::string word;
-  while (*fields >> word) values.push_back(static_cast<uint32_t>(std::stoul(word, nullptr, 16)));
-  return values;
-}
-
+// VECTOR FILES
 bool LoadBags(const std::string& path, std::vector<Bag>* bags, bool* weighted) {
-  std::ifstream file(path);
-  if (!file) return false;
-  std::string line;
-  while (std::getline(file, line)) {
-    std::istringstream fields(line);
-    std::string kind;
-    fields >> kind;
+  bool read = tb::read_vectors(path, [&](const std::string& kind, std::istringstream& fields) {
     if (kind == "bag") {
       std::string mode;
       Bag bag;
@@ -416,21 +265,24 @@ bool LoadBags(const std::string& path, std::vector<Bag>* bags, bool* weighted) {
       if (bag.dim < 1 || bag.dim > kPoolDepth || count < 1) return false;
       *weighted = mode == "weighted";
       bags->push_back(bag);
-    } else if (kind == "lookup" && !bags->empty()) {
-      std::vector<uint32_t> values = HexFields(&fields);
-      Bag& bag = bags->back();
+      return true;
+    }
+    if (bags->empty()) return false;
+    Bag& bag = bags->back();
+    std::vector<uint32_t> values = tb::hex_fields(fields);
+    if (kind == "lookup") {
       if (static_cast<int>(values.size()) != bag.dim + 1) return false;
       bag.weights.push_back(static_cast<uint16_t>(values[0]));
       bag.elements.emplace_back(values.begin() + 1, values.end());
-    } else if (kind == "expect" && !bags->empty()) {
-      Bag& bag = bags->back();
-      bag.expected = HexFields(&fields);
-      if (static_cast<int>(bag.expected.size()) != bag.dim || bag.weights.empty()) return false;
-    } else if (!kind.empty()) {
-      std::printf("  unparsed line in %s: %s\n", path.c_str(), line.c_str());
-      return false;
+      return true;
     }
-  }
+    if (kind == "expect") {
+      bag.expected = values;
+      return static_cast<int>(bag.expected.size()) == bag.dim && !bag.weights.empty();
+    }
+    return false;
+  });
+  if (!read) return false;
   for (const Bag& bag : *bags) {
     if (bag.expected.empty()) return false;
   }
@@ -438,117 +290,60 @@ bool LoadBags(const std::string& path, std::vector<Bag>* bags, bool* weighted) {
 }
 
 bool LoadGroup(const std::string& path, std::vector<Vector>* vectors) {
-  std::ifstream file(path);
-  if (!file) return false;
-  std::string line;
-  while (std::getline(file, line)) {
-    if (line.empty()) continue;
+  bool read = tb::read_vectors(path, [&](const std::string& op, std::istringstream& fields) {
     Vector vector;
-    if (!ParseVector(line, &vector)) {
-      std::printf("  unparsed line in %s: %s\n", path.c_str(), line.c_str());
+    if (op == "add" || op == "sub") {
+      vector.unit = Unit::kAdd;
+    } else if (op == "mul") {
+      vector.unit = Unit::kMul;
+    } else if (op == "bf16") {
+      vector.unit = Unit::kRound;
+    } else {
       return false;
     }
+    std::vector<uint32_t> values = tb::hex_fields(fields);
+    if (values.size() != 3) return false;
+    vector.subtract = op == "sub";
+    vector.a = values[0];
+    vector.b = values[1];
+    vector.expected = values[2];
     vectors->push_back(vector);
-  }
-  return !vectors->empty();
+    return true;
+  });
+  return read && !vectors->empty();
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  // The simulator's match returns a buffer that the next call reuses, so
-  // each value is copied before the next lookup.
-  auto plus_arg = [](const char* name) {
-    std::string match = Verilated::commandArgsPlusMatch(name);
-    std::string prefix = std::string("+") + name;
-    return match.rfind(prefix, 0) == 0 ? match.substr(prefix.size()) : std::string();
-  };
-  std::string dir = plus_arg("vectors=");
-  std::string known_path = plus_arg("known=");
-  std::string seed_text = plus_arg("seed=");
-  uint32_t seed = seed_text.empty() ? 1 : static_cast<uint32_t>(std::stoul(seed_text));
-  if (dir.empty()) {
-    std::printf("FAIL setup: no +vectors=DIR\n0 passed, 1 failed\n");
-    return 1;
-  }
-
-  std::map<std::string, std::string> known = LoadKnown(known_path);
-  std::vector<std::string> names;
-  {
-    std::ifstream list(dir + "/groups.txt");
-    std::string line;
-    while (std::getline(list, line)) {
-      std::istringstream fields(line);
-      std::string name;
-      if (fields >> name) names.push_back(name);
-    }
-  }
-  if (names.empty()) {
-    std::printf("FAIL setup: no groups in %s/groups.txt\n0 passed, 1 failed\n", dir.c_str());
-    return 1;
-  }
-
-  int passed = 0;
-  int failed = 0;
-  int unexpected = 0;
-  auto record = [&](const std::string& name, const Outcome& outcome, bool loaded) {
-    bool ok = loaded && outcome.checked > 0 && outcome.mismatches == 0;
-    if (ok) {
-      ++passed;
-      std::printf("PASS %s: %" PRIu64 " checks\n", name.c_str(), outcome.checked);
-      return;
-    }
-    ++failed;
-    std::string detail = loaded ? std::to_string(outcome.mismatches) + " of " + std::to_string(outcome.checked) +
-                                      " checks failed, first: " + outcome.first
-                                : "cannot read its vectors";
-    auto entry = known.find(name);
-    if (entry != known.end()) {
-      std::printf("FAIL %s: %s [known issue: %s]\n", name.c_str(), detail.c_str(), entry->second.c_str());
-    } else {
-      std::printf("FAIL %s: %s\n", name.c_str(), detail.c_str());
-      ++unexpected;
-    }
-  };
+  tb::GroupRunner runner(argc, argv);
+  if (!runner.ready()) return 1;
 
   std::vector<Vector> directed;
-  for (const std::string& name : names) {
+  for (const std::string& name : runner.groups()) {
+    tb::Outcome outcome;
     if (name.rfind("pool_", 0) == 0) {
       std::vector<Bag> bags;
       bool weighted = false;
-      bool loaded = LoadBags(dir + "/" + name + ".vec", &bags, &weighted);
-      Outcome outcome;
-      if (loaded) {
-        Bench bench(seed);
-        outcome = bench.RunPool(bags, weighted);
-      }
-      record(name, outcome, loaded);
-      std::fflush(stdout);
+      bool loaded = LoadBags(runner.path(name), &bags, &weighted);
+      if (loaded) outcome = Bench(runner.seed()).RunPool(bags, weighted);
+      runner.record(name, outcome, loaded);
       continue;
     }
     std::vector<Vector> vectors;
-    bool loaded = LoadGroup(dir + "/" + name + ".vec", &vectors);
-    Outcome outcome;
+    bool loaded = LoadGroup(runner.path(name), &vectors);
     if (loaded) {
       // Back-to-back issue for directed groups, gaps for random ones
       bool random_group = name.find("random") != std::string::npos || name.find("mixed") != std::string::npos;
-      Bench bench(seed);
-      outcome = bench.Run(vectors, random_group ? 0.7 : 1.0);
-      if (name.find("directed") != std::string::npos) {
+      outcome = Bench(runner.seed()).Run(vectors, random_group ? 0.7 : 1.0);
+      if (name.find("directed") != std::string::npos)
         directed.insert(directed.end(), vectors.begin(), vectors.begin() + std::min<size_t>(vectors.size(), 40));
-      }
     }
-    record(name, outcome, loaded);
-    std::fflush(stdout);
+    runner.record(name, outcome, loaded);
   }
 
-  {
-    Bench bench(seed);
-    Outcome outcome = bench.ResetFlush(directed);
-    record("reset_flush", outcome, !directed.empty());
-  }
-
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return unexpected ? 1 : 0;
+  tb::Outcome outcome;
+  if (!directed.empty()) outcome = Bench(runner.seed()).ResetFlush(directed);
+  runner.record("reset_flush", outcome, !directed.empty());
+  return runner.finish();
 }

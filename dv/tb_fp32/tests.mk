@@ -1,3 +1,7 @@
+# Runner and SoftFloat comparison shared with the optimizer arithmetic bench
+VECTOR_BENCH_HDR := dv/common/vector_bench.h dv/common/unit_bench.h
+VECTOR_REF_PY    := dv/common/binary32_ref.py
+
 FP32_TB_DIR     := $(BUILD)/fp32_tb
 FP32_TB_BIN     := $(FP32_TB_DIR)/obj/Vtb_fp32
 FP32_TB_VECTORS := $(FP32_TB_DIR)/vectors
@@ -24,15 +28,15 @@ lint-fp32: $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 	    -f $(SLANG_WAIVERS) -f $(FP32_RTL_F) $(FP32_LANE_RTL) -f $(FP32_CHECKERS_F) || exit 1; \
 	done
 
-$(FP32_TB_BIN): dv/tb_fp32/tb_fp32.sv dv/tb_fp32/tb_fp32.cpp $(FP32_TB_DEPS) $(FP32_RTL_F) $(FP32_CHECKERS_F)
+$(FP32_TB_BIN): dv/tb_fp32/tb_fp32.sv dv/tb_fp32/tb_fp32.cpp $(VECTOR_BENCH_HDR) $(FP32_TB_DEPS) $(FP32_RTL_F) $(FP32_CHECKERS_F)
 	@mkdir -p $(@D)
 	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_fp32 \
 	  -f $(FP32_RTL_F) $(FP32_LANE_RTL) -f $(FP32_CHECKERS_F) dv/tb_fp32/tb_fp32.sv $(abspath dv/tb_fp32/tb_fp32.cpp) \
-	  -CFLAGS "-O2 -std=c++17" \
+	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common" \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# Expected results come from SoftFloat, see gen_vectors.py for the NaN rule
-$(FP32_TB_VECTORS)/groups.txt: dv/tb_fp32/gen_vectors.py $(PYDEPS_STAMP)
+# Expected results come from SoftFloat, see binary32_ref.py for the NaN rule
+$(FP32_TB_VECTORS)/groups.txt: dv/tb_fp32/gen_vectors.py $(VECTOR_REF_PY) $(PYDEPS_STAMP)
 	@mkdir -p $(@D)
 	$(PYDEPS_ENV) $(PYTHON) dv/tb_fp32/gen_vectors.py --out $(@D) --seed $(FP32_TB_SEED) --count $(FP32_TB_COUNT)
 

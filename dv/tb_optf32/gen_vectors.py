@@ -1,20 +1,19 @@
 #!/usr/bin/env python3
 """Vectors of the LB optimizer arithmetic, expected values from SoftFloat."""
 
-import argparse
 import math
 import os
-import random
-import struct
+import sys
 
 import numpy as np
 import softfloatpy as sf
 
-QNAN32 = 0x7FC00000
-QNAN16 = 0x7FC0
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from binary32_ref import (MASK32, QNAN16, QNAN32, add, from_f32, is_nan, mul, pack, rand_finite,  # noqa: E402
+                          start, sub, to_f32, write_groups, write_lines)
+
 POS_INF = 0x7F800000
 ONE = 0x3F800000
-MASK32 = 0xFFFFFFFF
 MIN_DIM = 8
 MAX_DIM = 128
 PARTIALS = 12
@@ -22,43 +21,10 @@ ENTRIES = 16
 
 
 # BINARY32 OPERATIONS
-# Every NaN that an operation produces is the canonical quiet NaN, so a NaN
-# from SoftFloat becomes 0x7FC00000. Nothing else is changed.
-def to_f32(bits):
-    return sf.Float32.from_bytes(struct.pack(">I", bits & MASK32))
-
-
-def from_f32(value):
-    bits = struct.unpack(">I", value.to_bytes())[0]
-    if is_nan(bits):
-        return QNAN32
-    return bits
-
-
-def is_nan(bits):
-    return (bits >> 23) & 0xFF == 0xFF and bits & 0x7FFFFF != 0
-
-
-def add(a, b):
-    return from_f32(sf.f32_add(to_f32(a), to_f32(b)))
-
-
-def sub(a, b):
-    return from_f32(sf.f32_sub(to_f32(a), to_f32(b)))
-
-
-def mul(a, b):
-    return from_f32(sf.f32_mul(to_f32(a), to_f32(b)))
-
-
 def bf16(x):
     if is_nan(x):
         return QNAN16
     return ((x + 0x7FFF + ((x >> 16) & 1)) >> 16) & 0xFFFF
-
-
-def pack(sign, exp, frac):
-    return ((sign & 1) << 31) | ((exp & 0xFF) << 23) | (frac & 0x7FFFFF)
 
 
 def reciprocal(m):
@@ -150,10 +116,6 @@ BF16_VALUES = [
     0x0000, 0x8000, 0x0001, 0x807F, 0x0080, 0x3F80, 0xBF80, 0x3F81, 0x4000, 0x7F7F,
     0xFF7F, 0x7F80, 0xFF80, 0x7FC0, 0x7F81, 0xFFC1,
 ]
-
-
-def rand_finite(rng, exp_lo, exp_hi):
-    return pack(rng.getrandbits(1), rng.randint(exp_lo, exp_hi), rng.getrandbits(23))
 
 
 def rand_gradient(rng, special_rate):
@@ -310,23 +272,8 @@ def sumsq_rows(rng, count):
     return rows
 
 
-# FILES
-def write_lines(out_dir, name, lines):
-    with open(os.path.join(out_dir, name + ".vec"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    return len(lines)
-
-
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=20000, help="random vectors per unit")
-    args = parser.parse_args()
-
-    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
-    os.makedirs(args.out, exist_ok=True)
-    rng = random.Random(args.seed)
+    args, rng = start(20000)
     assert reciprocal(3) == 0x3EAAAAAB and reciprocal(7) == 0x3E124925 and reciprocal(100) == 0x3C23D70A
     assert seed(16) == 64535 and seed(32) == 45983 and seed(63) == 32896
     assert bf16(0x3F808000) == 0x3F80 and bf16(0x3F818000) == 0x3F82 and bf16(0x7F7F8000) == 0x7F80
@@ -347,9 +294,7 @@ def main():
         groups[name] = write_lines(args.out, name, [
             f"row {dim} {expected:08x} " + " ".join(f"{g:08x}" for g in grads)
             for dim, grads, expected in sumsq_rows(rng, count)])
-    with open(os.path.join(args.out, "groups.txt"), "w") as handle:
-        for name, count in groups.items():
-            handle.write(f"{name} {count}\n")
+    write_groups(args.out, groups)
 
 
 if __name__ == "__main__":

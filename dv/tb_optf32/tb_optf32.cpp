@@ -1,31 +1,19 @@
-#include <cinttypes>
 #include <cstdio>
-#include <cstdlib>
-#include <deque>
-#include <fstream>
-#include <map>
-#include <memory>
 #include <random>
 #include <sstream>
 #include <string>
 #include <vector>
 
 #include "Vtb_optf32.h"
-#include "verilated.h"
-#if VM_TRACE
-#include "verilated_vcd_c.h"
-#endif
+#include "vector_bench.h"
 
 namespace {
 
-constexpr int kMaxReported = 8;
 constexpr int kLanes = 4;
 constexpr int kEntries = 16;
 constexpr uint64_t kDrainCycles = 48;
 
 enum Unit { kLane = 0, kSumsq, kParam, kRsqrt, kUnits };
-
-const char* const kUnitNames[kUnits] = {"lane", "sumsq", "param", "rsqrt"};
 
 struct LaneVector {
   uint32_t grad;
@@ -60,50 +48,16 @@ struct SumsqRow {
   std::vector<uint32_t> grads;
 };
 
-// One expected result, due a fixed number of cycles after its issue
-struct Pending {
-  uint64_t due;
-  std::vector<uint64_t> want;
-  std::string text;
-};
-
-struct Outcome {
-  uint64_t checked = 0;
-  uint64_t mismatches = 0;
-  std::string first;
-};
-
-class Bench {
+class Bench : public tb::VectorBench<Vtb_optf32> {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
-    top_ = std::make_unique<Vtb_optf32>();
-#if VM_TRACE
-    if (const char* path = std::getenv("TB_VCD")) {
-      Verilated::traceEverOn(true);
-      trace_ = std::make_unique<VerilatedVcdC>();
-      top_->trace(trace_.get(), 99);
-      trace_->open(path);
-    }
-#endif
+  explicit Bench(uint32_t seed) : tb::VectorBench<Vtb_optf32>(seed) {
     Idle();
-    top_->rst_n = 0;
-    top_->clk = 0;
-    top_->eval();
-    for (int i = 0; i < 3; ++i) Tick();
-    top_->rst_n = 1;
-    Tick();
-  }
-
-  ~Bench() {
-    top_->final();
-#if VM_TRACE
-    if (trace_) trace_->close();
-#endif
+    start();
   }
 
   // Elements with random gaps, a random last flag each, and random operands
   // on the idle inputs
-  Outcome RunLane(const std::vector<LaneVector>& vectors, double rate) {
+  tb::Outcome RunLane(const std::vector<LaneVector>& vectors, double rate) {
     std::bernoulli_distribution issue(rate);
     size_t next = 0;
     while (next < vectors.size()) {
@@ -115,7 +69,7 @@ class Bench {
     return outcome_;
   }
 
-  Outcome RunRsqrt(const std::vector<RsqrtVector>& vectors, double rate) {
+  tb::Outcome RunRsqrt(const std::vector<RsqrtVector>& vectors, double rate) {
     std::bernoulli_distribution issue(rate);
     size_t next = 0;
     while (next < vectors.size()) {
@@ -130,7 +84,7 @@ class Bench {
   // The table parameters are held for a batch, as they are for a job, and
   // the pipeline drains before they change. Every other batch runs at full
   // rate, a row in every cycle.
-  Outcome RunParam(const std::vector<ParamBatch>& batches, double rate) {
+  tb::Outcome RunParam(const std::vector<ParamBatch>& batches, double rate) {
     std::bernoulli_distribution gapped(rate);
     for (size_t index = 0; index < batches.size(); ++index) {
       const ParamBatch& batch = batches[index];
@@ -156,7 +110,7 @@ class Bench {
 
   // Beats of each row in order, the next row's first beat right behind the
   // last one at full rate. Masked lanes carry random bits.
-  Outcome RunSumsq(const std::vector<SumsqRow>& rows, double rate) {
+  tb::Outcome RunSumsq(const std::vector<SumsqRow>& rows, double rate) {
     std::bernoulli_distribution issue(rate);
     for (size_t index = 0; index < rows.size(); ++index) {
       const SumsqRow& row = rows[index];
@@ -177,7 +131,7 @@ class Bench {
 
   // A reset with work in flight in every unit. Nothing may come out, and
   // work issued in the first cycle after the reset must.
-  Outcome ResetFlush(const std::vector<LaneVector>& lanes, const std::vector<RsqrtVector>& roots,
+  tb::Outcome ResetFlush(const std::vector<LaneVector>& lanes, const std::vector<RsqrtVector>& roots,
                      const std::vector<SumsqRow>& rows, const ParamBatch& batch) {
     top_->param_cfg_adagrad = batch.adagrad;
     top_->param_cfg_dim = batch.dim;
@@ -198,10 +152,10 @@ class Bench {
       Idle();
       top_->rst_n = 0;
       top_->eval();
-      Expect(!AnyValid(), "a result is valid during reset");
-      Tick();
-      Tick();
-      Expect(!AnyValid(), "a result is valid during reset");
+      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
+      tick();
+      tick();
+      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
       for (auto& queue : queues_) queue.clear();
       top_->rst_n = 1;
       Idle();
@@ -298,7 +252,7 @@ class Bench {
   }
 
   void Push(Unit unit, uint32_t latency, std::vector<uint64_t> want, const std::string& text) {
-    queues_[unit].push_back({cycle_ + latency, std::move(want), text});
+    queues_[unit].push(cycle_ + latency, std::move(want), text);
   }
 
   bool AnyValid() const {
@@ -306,7 +260,7 @@ class Bench {
   }
 
   void Step() {
-    Tick();
+    tick();
     Collect();
   }
 
@@ -322,89 +276,18 @@ class Bench {
   }
 
   void Collect() {
-    const bool valid[kUnits] = {static_cast<bool>(top_->lane_out_valid), static_cast<bool>(top_->sumsq_out_valid),
-                                static_cast<bool>(top_->param_out_valid), static_cast<bool>(top_->rsqrt_out_valid)};
-    const std::vector<uint64_t> got[kUnits] = {
-        {top_->lane_out_weight, top_->lane_out_last},
-        {top_->sumsq_out_sumsq, top_->sumsq_out_ent},
-        {top_->param_out_mult, top_->param_out_state, top_->param_out_ent, top_->param_out_shift},
-        {top_->rsqrt_out_r, top_->rsqrt_out_tag},
-    };
-    for (int unit = 0; unit < kUnits; ++unit) {
-      std::deque<Pending>& queue = queues_[unit];
-      if (valid[unit]) {
-        if (queue.empty()) {
-          Expect(false, "a result came out with nothing in flight");
-          continue;
-        }
-        const Pending& pending = queue.front();
-        ++outcome_.checked;
-        if (pending.due != cycle_ || got[unit] != pending.want) {
-          std::string text = pending.text + " got";
-          for (uint64_t value : got[unit]) text += " " + Hex(value);
-          text += " expected";
-          for (uint64_t value : pending.want) text += " " + Hex(value);
-          if (pending.due != cycle_) text += " off by " + std::to_string(static_cast<int64_t>(cycle_ - pending.due));
-          Fail(text);
-        }
-        queue.pop_front();
-      }
-      if (!queue.empty() && queue.front().due < cycle_) {
-        Expect(false, (std::string(kUnitNames[unit]) + " result missing at its latency: " + queue.front().text).c_str());
-        queue.pop_front();
-      }
-    }
+    queues_[kLane].collect(outcome_, cycle_, top_->lane_out_valid, {top_->lane_out_weight, top_->lane_out_last});
+    queues_[kSumsq].collect(outcome_, cycle_, top_->sumsq_out_valid, {top_->sumsq_out_sumsq, top_->sumsq_out_ent});
+    queues_[kParam].collect(outcome_, cycle_, top_->param_out_valid,
+                            {top_->param_out_mult, top_->param_out_state, top_->param_out_ent, top_->param_out_shift});
+    queues_[kRsqrt].collect(outcome_, cycle_, top_->rsqrt_out_valid, {top_->rsqrt_out_r, top_->rsqrt_out_tag});
   }
 
-  static std::string Hex(uint64_t value) {
-    char text[24];
-    std::snprintf(text, sizeof(text), "%" PRIx64, value);
-    return text;
-  }
-
-  void Tick() {
-    top_->clk = 1;
-    top_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(2 * cycle_ + 1);
-#endif
-    top_->clk = 0;
-    top_->eval();
-#if VM_TRACE
-    if (trace_) trace_->dump(2 * cycle_ + 2);
-#endif
-    ++cycle_;
-  }
-
-  void Expect(bool ok, const char* what) {
-    ++outcome_.checked;
-    if (!ok) Fail(what);
-  }
-
-  void Fail(const std::string& text) {
-    ++outcome_.mismatches;
-    if (outcome_.first.empty()) outcome_.first = text;
-    if (outcome_.mismatches <= kMaxReported) std::printf("  cycle %" PRIu64 ": %s\n", cycle_, text.c_str());
-  }
-
-  std::unique_ptr<Vtb_optf32> top_;
-#if VM_TRACE
-  std::unique_ptr<VerilatedVcdC> trace_;
-#endif
-  std::mt19937 rng_;
-  uint64_t cycle_ = 0;
-  std::deque<Pending> queues_[kUnits];
-  Outcome outcome_;
+  tb::DueQueue queues_[kUnits] = {tb::DueQueue("lane"), tb::DueQueue("sumsq"), tb::DueQueue("param"),
+                                  tb::DueQueue("rsqrt")};
 };
 
 // VECTOR FILES
-std::vector<uint32_t> HexFields(std::istringstream* fields) {
-  std::vector<uint32_t> values;
-  std::string word;
-  while (*fields >> word) values.push_back(static_cast<uint32_t>(std::stoul(word, nullptr, 16)));
-  return values;
-}
-
 struct Vectors {
   std::vector<LaneVector> lanes;
   std::vector<RsqrtVector> roots;
@@ -413,14 +296,7 @@ struct Vectors {
 };
 
 bool LoadGroup(const std::string& path, Vectors* vectors) {
-  std::ifstream file(path);
-  if (!file) return false;
-  std::string line;
-  while (std::getline(file, line)) {
-    std::istringstream fields(line);
-    std::string kind;
-    fields >> kind;
-    if (kind.empty()) continue;
+  bool read = tb::read_vectors(path, [&](const std::string& kind, std::istringstream& fields) {
     if (kind == "cfg") {
       ParamBatch batch;
       int adagrad = 0;
@@ -431,121 +307,56 @@ bool LoadGroup(const std::string& path, Vectors* vectors) {
       batch.eps = static_cast<uint32_t>(std::stoul(eps, nullptr, 16));
       batch.lr = static_cast<uint32_t>(std::stoul(lr, nullptr, 16));
       vectors->batches.push_back(batch);
-      continue;
+      return true;
     }
     if (kind == "row") {
       SumsqRow row;
       if (!(fields >> row.dim)) return false;
-      std::vector<uint32_t> values = HexFields(&fields);
+      std::vector<uint32_t> values = tb::hex_fields(fields);
       if (values.size() != row.dim + 1 || row.dim < 8) return false;
       row.expected = values[0];
       row.grads.assign(values.begin() + 1, values.end());
       vectors->rows.push_back(row);
-      continue;
+      return true;
     }
-    std::vector<uint32_t> values = HexFields(&fields);
+    std::vector<uint32_t> values = tb::hex_fields(fields);
     if (kind == "lane" && values.size() == 4) {
-      vectors->lanes.push_back({values[0], static_cast<uint16_t>(values[1]), values[2], static_cast<uint16_t>(values[3])});
+      vectors->lanes.push_back(
+          {values[0], static_cast<uint16_t>(values[1]), values[2], static_cast<uint16_t>(values[3])});
     } else if (kind == "rsqrt" && values.size() == 2) {
       vectors->roots.push_back({values[0], values[1]});
     } else if (kind == "prow" && values.size() == 4 && !vectors->batches.empty()) {
       vectors->batches.back().rows.push_back({values[0], values[1], values[2], values[3]});
     } else {
-      std::printf("  unparsed line in %s: %s\n", path.c_str(), line.c_str());
       return false;
     }
-  }
+    return true;
+  });
+  if (!read) return false;
   for (const ParamBatch& batch : vectors->batches) {
     if (batch.rows.empty()) return false;
   }
   return !vectors->lanes.empty() || !vectors->roots.empty() || !vectors->batches.empty() || !vectors->rows.empty();
 }
 
-std::map<std::string, std::string> LoadKnown(const std::string& path) {
-  std::map<std::string, std::string> known;
-  std::ifstream file(path);
-  std::string line;
-  while (std::getline(file, line)) {
-    if (line.empty() || line[0] == '#') continue;
-    size_t space = line.find(' ');
-    known[line.substr(0, space)] = space == std::string::npos ? "" : line.substr(space + 1);
-  }
-  return known;
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  // The simulator's match returns a buffer that the next call reuses, so
-  // each value is copied before the next lookup.
-  auto plus_arg = [](const char* name) {
-    std::string match = Verilated::commandArgsPlusMatch(name);
-    std::string prefix = std::string("+") + name;
-    return match.rfind(prefix, 0) == 0 ? match.substr(prefix.size()) : std::string();
-  };
-  std::string dir = plus_arg("vectors=");
-  std::string known_path = plus_arg("known=");
-  std::string seed_text = plus_arg("seed=");
-  uint32_t seed = seed_text.empty() ? 1 : static_cast<uint32_t>(std::stoul(seed_text));
-  if (dir.empty()) {
-    std::printf("FAIL setup: no +vectors=DIR\n0 passed, 1 failed\n");
-    return 1;
-  }
-
-  std::map<std::string, std::string> known = LoadKnown(known_path);
-  std::vector<std::string> names;
-  {
-    std::ifstream list(dir + "/groups.txt");
-    std::string line;
-    while (std::getline(list, line)) {
-      std::istringstream fields(line);
-      std::string name;
-      if (fields >> name) names.push_back(name);
-    }
-  }
-  if (names.empty()) {
-    std::printf("FAIL setup: no groups in %s/groups.txt\n0 passed, 1 failed\n", dir.c_str());
-    return 1;
-  }
-
-  int passed = 0;
-  int failed = 0;
-  int unexpected = 0;
-  auto record = [&](const std::string& name, const Outcome& outcome, bool loaded) {
-    bool ok = loaded && outcome.checked > 0 && outcome.mismatches == 0;
-    if (ok) {
-      ++passed;
-      std::printf("PASS %s: %" PRIu64 " checks\n", name.c_str(), outcome.checked);
-      std::fflush(stdout);
-      return;
-    }
-    ++failed;
-    std::string detail = loaded ? std::to_string(outcome.mismatches) + " of " + std::to_string(outcome.checked) +
-                                      " checks failed, first: " + outcome.first
-                                : "cannot read its vectors";
-    auto entry = known.find(name);
-    if (entry != known.end()) {
-      std::printf("FAIL %s: %s [known issue: %s]\n", name.c_str(), detail.c_str(), entry->second.c_str());
-    } else {
-      std::printf("FAIL %s: %s\n", name.c_str(), detail.c_str());
-      ++unexpected;
-    }
-    std::fflush(stdout);
-  };
+  tb::GroupRunner runner(argc, argv);
+  if (!runner.ready()) return 1;
 
   // Directed groups issue every cycle, the others leave random gaps. The
   // back-to-back rows of the sum of squares come at full rate.
   Vectors all;
-  for (const std::string& name : names) {
+  for (const std::string& name : runner.groups()) {
     Vectors vectors;
-    bool loaded = LoadGroup(dir + "/" + name + ".vec", &vectors);
-    Outcome outcome;
+    bool loaded = LoadGroup(runner.path(name), &vectors);
+    tb::Outcome outcome;
     if (loaded) {
       bool full_rate = name.find("directed") != std::string::npos || name.find("back_to_back") != std::string::npos ||
                        name.find("sweep") != std::string::npos;
       double rate = full_rate ? 1.0 : 0.6;
-      Bench bench(seed);
+      Bench bench(runner.seed());
       if (!vectors.lanes.empty()) outcome = bench.RunLane(vectors.lanes, rate);
       if (!vectors.roots.empty()) outcome = bench.RunRsqrt(vectors.roots, rate);
       if (!vectors.batches.empty()) outcome = bench.RunParam(vectors.batches, rate);
@@ -555,19 +366,12 @@ int main(int argc, char** argv) {
       all.batches.insert(all.batches.end(), vectors.batches.begin(), vectors.batches.end());
       all.rows.insert(all.rows.end(), vectors.rows.begin(), vectors.rows.end());
     }
-    record(name, outcome, loaded);
+    runner.record(name, outcome, loaded);
   }
 
-  {
-    bool loaded = !all.lanes.empty() && !all.roots.empty() && !all.batches.empty() && !all.rows.empty();
-    Outcome outcome;
-    if (loaded) {
-      Bench bench(seed);
-      outcome = bench.ResetFlush(all.lanes, all.roots, all.rows, all.batches.back());
-    }
-    record("reset_flush", outcome, loaded);
-  }
-
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return unexpected ? 1 : 0;
+  bool loaded = !all.lanes.empty() && !all.roots.empty() && !all.batches.empty() && !all.rows.empty();
+  tb::Outcome outcome;
+  if (loaded) outcome = Bench(runner.seed()).ResetFlush(all.lanes, all.roots, all.rows, all.batches.back());
+  runner.record("reset_flush", outcome, loaded);
+  return runner.finish();
 }
