@@ -1,773 +1,16 @@
-#include <algorithm>
 #include <cstdio>
-#include <cstdlib>
-#include <deque>
-#include <functional>
-#include <map>
-#include <memory>
-#include <random>
 #include <string>
 #include <vector>
 
-#include "Vtb_slot.h"
-#include "client_port.h"
-#include "ldm_train.h"
-#include "unit_bench.h"
+#include "slot_bench.h"
 
 namespace {
 
-using ldm::train::Outcome;
-using ldm::train::Trainer;
-
-constexpr uint32_t kLanes = 2;
-
-// MEMORY MAP OF A JOB
-constexpr uint32_t kOffsets = 0x01000000;
-constexpr uint32_t kIndices = 0x02000000;
-constexpr uint32_t kWeights = 0x03000000;
-constexpr uint32_t kPooled = 0x04000000;
-constexpr uint32_t kTableBase = 0x10000000;
-constexpr uint32_t kStateBase = 0x20000000;
-constexpr uint32_t kTableNumber = 3;
-
-struct Report : tb::Report {
-  uint32_t value = 0;   // count of finished work
-  uint32_t lookup = 0;
-};
-
-// A row as the optimizer stand-in took it from the read-out channel.
-struct ReadOut {
-  uint32_t row = 0;
-  uint32_t slot = 0;
-  bool flush = false;
-  std::vector<int32_t> words;
-  uint64_t cycle = 0;
-  bool ok = true;  // sf_ok given for it
-};
-
-struct Held {
-  uint32_t row = 0;
-  uint32_t slot = 0;
-  bool ok = true;
-  uint64_t due = 0;
-};
-
-struct Contribution {
-  uint32_t bag = 0;
-  uint32_t position = 0;
-  uint32_t row = 0;
-  uint32_t slot = 0;
-  bool first = false;
-};
-
-// One BACKWARD or UPDATE as the command processor hands it over.
-struct Job {
-  uint32_t op = ldm::train::kOpBackward;
-  uint32_t desc[16] = {};
-  uint32_t tdesc[16] = {};
-};
-
-// Lookups of a BACKWARD in bag order, as the index fetcher delivers them.
-struct Bags {
-  std::vector<std::vector<uint32_t>> rows;
-  std::vector<std::vector<int16_t>> weights;
-};
-
-struct JobResult {
-  Outcome expected;
-  Report idx;
-  Report gacc;
-  std::vector<ReadOut> readouts;
-  std::vector<Contribution> contributions;
-  std::vector<std::pair<uint32_t, uint32_t>> gradient_reads;
-  uint32_t extra_frees = 0;  // read-outs past the model's failure point
-  bool aborted = false;
-  uint32_t abort_floor = 0;  // bags whose contributions had started by the abort
-  bool timed_out = false;
-  uint64_t cycles = 0;
-};
-
-class Bench : public tb::UnitBench<Vtb_slot> {
- public:
-  Bench(const std::string& name, uint64_t seed)
-      : tb::UnitBench<Vtb_slot>(name, seed),
-        rng(seed),
-        grad("grad", mem, rng, tb::kBusBytes) {
-    grad.on_request = [this](uint32_t addr, uint32_t bytes) {
-      if (result_) result_->gradient_reads.push_back({addr, bytes});
-    };
-    grad.latency_min = 2;
-    grad.latency_max = 40;
-    grad.fail_if = [this](uint32_t addr, uint32_t bytes) {
-      for (const auto& f : trainer.faults)
-        if (!f.write && addr < f.addr + f.bytes && f.addr < addr + bytes) return true;
-      return false;
-    };
-  }
-
-  SparseMem mem;
-  tb::Rng rng;
-  tb::ReadClient grad;
-  Trainer trainer;
-
-  // OPTIMIZER STAND-IN SETTINGS
-  uint32_t ro_ready_percent = 70;
-  uint32_t capacity = 4;          // rows held at once
-  uint32_t free_delay_min = 2;
-  uint32_t free_delay_max = 30;
-  uint32_t lookup_percent = 80;   // lookup offered in a cycle
-
-  // Backpressure and latencies from the seed, from smooth to heavily stalled.
-  void randomize_knobs() {
-    ro_ready_percent = draw(15, 100);
-    capacity = draw(1, 8);
-    free_delay_min = draw(1, 20);
-    free_delay_max = free_delay_min + draw(0, percent(30) ? 300 : 40);
-    lookup_percent = draw(30, 100);
-    grad.latency_min = draw(1, 10);
-    grad.latency_max = grad.latency_min + draw(0, 60);
-    grad.ready_percent = draw(30, 100);
-    grad.gap_percent = draw(0, 50);
-  }
-
-  uint32_t draw(uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); }
-  bool percent(uint32_t p) { return draw(0, 99) < p; }
-
-  template <typename... Args>
-  void failf(const char* format, Args... args) {
-    char text[400];
-    std::snprintf(text, sizeof text, format, args...);
-    fail(text);
-  }
-
-  // RESET
-  // The bus partners are reset with the engine, so nothing owed is delivered later.
-  void reset(uint32_t cycles = 5) {
-    // A falling edge, so the asynchronous reset acts before the first clock
-    dut_->rst_n = 1;
-    dut_->eval();
-    hold_reset();
-    clear_inputs();
-    for (uint32_t n = 0; n < cycles; n++) tick();
-    grad.clear();
-    held_.clear();
-    trainer.reset();
-    dut_->rst_n = 1;
-  }
-
-  // JOB BUILDING
-  Job make_backward(uint32_t dim, uint32_t pool, const Bags& bags, uint32_t optimizer = 0, uint32_t start = 0) {
-    Job job;
-    job.op = ldm::train::kOpBackward;
-    fill_table(job, dim, optimizer);
-    job.desc[0] = ldm::train::kOpBackward | (kTableNumber << 4) | (pool << 8);
-    job.desc[2] = static_cast<uint32_t>(bags.rows.size());
-    job.desc[3] = start;
-    job.desc[4] = kOffsets;
-    job.desc[5] = kIndices;
-    job.desc[6] = kWeights;
-    job.desc[7] = kPooled;
-    job.desc[8] = draw(0, 0xFFFFFFFFu);
-    uint32_t position = 0;
-    for (size_t b = 0; b < bags.rows.size(); b++) {
-      mem.write32(kOffsets + 4 * b, position);
-      for (size_t i = 0; i < bags.rows[b].size(); i++, position++) {
-        mem.write32(kIndices + 4 * position, bags.rows[b][i]);
-        int16_t w = pool == ldm::train::kPoolWeighted ? bags.weights[b][i] : 0;
-        mem.write16(kWeights + 2 * position, static_cast<uint16_t>(w));
-      }
-      for (uint32_t e = 0; e < dim; e++)
-        mem.write32(kPooled + (static_cast<uint32_t>(b) * dim + e) * 4, static_cast<uint32_t>(gradient_value()));
-    }
-    mem.write32(kOffsets + 4 * bags.rows.size(), position);
-    return job;
-  }
-
-  Job make_update(uint32_t dim, uint32_t optimizer = 0) {
-    Job job;
-    job.op = ldm::train::kOpUpdate;
-    fill_table(job, dim, optimizer);
-    job.desc[0] = ldm::train::kOpUpdate | (kTableNumber << 4);
-    job.desc[8] = draw(0, 0xFFFFFFFFu);
-    return job;
-  }
-
-  int32_t gradient_range = 1 << 20;
-  int32_t gradient_value() { return static_cast<int32_t>(draw(0, 2 * gradient_range)) - gradient_range; }
-
-  // RUN ONE JOB
-  // Runs the job to its reports, the end of the read-out stream and a quiet
-  // optimizer, and checks everything against the model.
-  JobResult run(const Job& job, uint64_t abort_after = 0, uint64_t max_cycles = 1000000) {
-    JobResult result;
-    Trainer before = trainer;
-    result.expected = model_run(trainer, job);
-    result_ = &result;
-    job_ = &job;
-    stop_at_ = 0;
-    ro_end_seen_ = 0;
-    building_ = false;
-    feed_.clear();
-    if (job.op == ldm::train::kOpBackward) queue_lookups(job);
-
-    for (int w = 0; w < 16; w++) {
-      dut_->job_desc[w] = job.desc[w];
-      dut_->job_tdesc[w] = job.tdesc[w];
-    }
-    dut_->job_op = job.op;
-    dut_->job_go = 1;
-    step();
-    uint64_t start = job_started();
-    while (true) {
-      if (raise_abort(start, abort_after)) {
-        result.aborted = true;
-        result.abort_floor = result.contributions.empty() ? 0 : result.contributions.back().bag + 1;
-        stop_feed(draw(0, 2));
-      }
-      if (stop_at_ && cycle_ >= stop_at_ && !dut_->job_stop) {
-        dut_->job_stop = 1;
-        stop_feed();
-      }
-      step();
-      bool reports = result.idx.count && result.gacc.count;
-      // After a stop the read engine drops what is still owed to the client
-      bool reads_done = grad.idle() || dut_->job_stop;
-      if (reports && ro_end_seen_ && held_.empty() && reads_done && feed_.empty()) break;
-      if (cycle_ - last_activity_ > tb::kStallLimit || cycle_ - start > max_cycles) {
-        result.timed_out = true;
-        failf("watchdog: no progress for %llu cycles (idx done %u, gacc done %u, ro_end %u, held %zu, lookups left %zu)",
-              static_cast<unsigned long long>(cycle_ - last_activity_), result.idx.count, result.gacc.count,
-              ro_end_seen_, held_.size(), feed_.size());
-        break;
-      }
-    }
-    // A quiet tail, sometimes none, so the next job_go can follow at once
-    uint32_t tail = percent(30) ? 0 : draw(1, 30);
-    for (uint32_t n = 0; n < tail; n++) step();
-    result.cycles = cycle_ - start;
-    if (dut_->job_stop) grad.clear();
-    dut_->job_stop = 0;
-    dut_->job_abort = 0;
-    step();
-    result_ = nullptr;
-    job_ = nullptr;
-    check_job(job, before, result);
-    uint32_t evictions = 0;
-    for (const auto& r : result.readouts) evictions += !r.flush;
-    std::printf("  %s: %llu cycles, %zu contributions, %zu read-outs (%u evictions), code 0x%02x count %u lookup %u\n",
-                job.op == ldm::train::kOpBackward ? "BACKWARD" : "UPDATE", static_cast<unsigned long long>(result.cycles),
-                result.contributions.size(), result.readouts.size(), evictions, result.expected.code,
-                result.expected.count, result.expected.lookup);
-    for (const auto& v : grad.violations) fail(v);
-    grad.violations.clear();
-    if (sim_.context->gotError()) fail("assertion failed in the simulator");
-    if (result.timed_out) throw tb::Stop("test stopped after the hang");
-    return result;
-  }
-
-  // Starts a job and leaves it running, for a reset in mid-job.
-  void start_only(const Job& job, uint64_t cycles) {
-    JobResult ignored;
-    result_ = &ignored;
-    job_ = &job;
-    feed_.clear();
-    building_ = false;
-    if (job.op == ldm::train::kOpBackward) queue_lookups(job);
-    for (int w = 0; w < 16; w++) {
-      dut_->job_desc[w] = job.desc[w];
-      dut_->job_tdesc[w] = job.tdesc[w];
-    }
-    dut_->job_op = job.op;
-    dut_->job_go = 1;
-    step();
-    dut_->job_go = 0;
-    for (uint64_t n = 0; n < cycles; n++) step();
-    result_ = nullptr;
-    job_ = nullptr;
-  }
-
-  // Every contribution reaches its row exactly once: the read-outs of a row
-  // over all jobs add up to the sum of its contributions.
-  void account(const JobResult& result) {
-    for (const auto& a : result.expected.applied) {
-      auto& sum = contributed_[a.row];
-      sum.resize(a.contribution.size());
-      for (uint32_t e = 0; e < a.contribution.size(); e++) sum[e] += a.contribution[e];
-    }
-    for (const auto& r : result.readouts) {
-      if (!r.ok) continue;
-      auto& sum = read_out_[r.row];
-      sum.resize(r.words.size());
-      for (uint32_t e = 0; e < r.words.size(); e++) sum[e] += r.words[e];
-    }
-  }
-
-  // A reset loses every gradient in the slots, so the totals start again.
-  void forget() {
-    contributed_.clear();
-    read_out_.clear();
-  }
-
-  void check_exactly_once() {
-    if (!trainer.slots.empty()) {
-      fail("exactly-once check called with gradients left in the model's slots");
-      return;
-    }
-    for (const auto& kv : contributed_) {
-      auto it = read_out_.find(kv.first);
-      if (it == read_out_.end()) {
-        failf("row %u: contributions never read out", kv.first);
-        continue;
-      }
-      if (it->second != kv.second) failf("row %u: read-out total differs from its contributions", kv.first);
-    }
-    for (const auto& kv : read_out_)
-      if (!contributed_.count(kv.first)) failf("row %u read out without a contribution", kv.first);
-  }
-
-  void clear_inputs() {
-    dut_->lk_valid = 0;
-    dut_->gr_req_ready = 0;
-    dut_->gr_rsp_valid = 0;
-    dut_->ro_ready = 0;
-    dut_->sf_valid = 0;
-    dut_->sf_ok = 0;
-  }
-
- private:
-  // One table per dimension for the whole test, so rows keep their addresses.
-  void fill_table(Job& job, uint32_t dim, uint32_t optimizer) {
-    auto it = tables_.find(dim);
-    if (it == tables_.end()) {
-      std::vector<uint32_t> t(16, 0);
-      t[0] = kTableBase;
-      t[1] = 65536;
-      t[2] = dim | (draw(0, 15) << 8);
-      t[3] = 2 * dim + 2 * draw(0, 3);
-      t[5] = kStateBase;
-      t[6] = draw(0x8000, 0xFFFF);
-      t[7] = draw(0, 1000);
-      t[8] = draw(0, 30) | (draw(0, 8) << 8);
-      it = tables_.emplace(dim, t).first;
-    }
-    for (int w = 0; w < 16; w++) job.tdesc[w] = it->second[w];
-    job.tdesc[2] |= optimizer << 12;
-    table_stride_ = job.tdesc[3];
-  }
-
-  struct Lookup {
-    uint32_t bag, position, row, count;
-    int16_t weight;
-    bool first, last, empty, end;
-  };
-
-  void queue_lookups(const Job& job) {
-    uint32_t bags = job.desc[2] & 0xFFFF;
-    uint32_t pool = (job.desc[0] >> 8) & 3;
-    for (uint32_t b = job.desc[3] & 0xFFFF; b < bags; b++) {
-      uint32_t lo = mem.read32(kOffsets + 4 * b);
-      uint32_t n = mem.read32(kOffsets + 4 * b + 4) - lo;
-      if (n == 0) {
-        Lookup empty{};
-        empty.bag = b;
-        empty.position = lo;
-        empty.first = true;
-        empty.last = true;
-        empty.empty = true;
-        feed_.push_back(empty);
-      }
-      for (uint32_t i = 0; i < n; i++) {
-        Lookup lk;
-        lk.bag = b;
-        lk.position = lo + i;
-        lk.row = mem.read32(kIndices + 4 * (lo + i));
-        lk.count = n;
-        lk.weight = pool == ldm::train::kPoolWeighted ? static_cast<int16_t>(mem.read16(kWeights + 2 * (lo + i))) : 0;
-        lk.first = i == 0;
-        lk.last = i + 1 == n;
-        lk.empty = false;
-        lk.end = false;
-        feed_.push_back(lk);
-      }
-    }
-    Lookup end{};
-    end.end = true;
-    feed_.push_back(end);
-  }
-
-  // ONE CLOCK
-  void step() {
-    sim_.edge(false);
-    activity_ = false;
-
-    // INPUTS OF THIS CYCLE
-    tb::ReadOut grad_out = TB_READ_OUT(dut_, gr);
-    tb::ReadIn grad_in;
-    grad.drive(grad_out, grad_in, cycle_);
-    TB_READ_IN(dut_, gr, grad_in);
-    drive_lookup();
-    drive_optimizer();
-    dut_->eval();
-
-    // HANDSHAKES
-    grad_out = TB_READ_OUT(dut_, gr);
-    if ((grad_out.req_valid && grad_in.req_ready) || (grad_in.rsp_valid && grad_out.rsp_ready)) activity_ = true;
-    if (grad_in.rsp_valid && grad_out.rsp_ready && grad_in.rsp_err && !stop_at_) stop_at_ = cycle_ + 2;
-    if (verbose_) {
-      if (grad_out.req_valid && grad_in.req_ready)
-        std::printf("    %llu: gradient read 0x%08x %u\n", static_cast<unsigned long long>(cycle_), grad_out.addr,
-                    grad_out.bytes);
-      if (grad_in.rsp_valid && grad_out.rsp_ready && grad_in.rsp_last)
-        std::printf("    %llu: gradient response last err %d\n", static_cast<unsigned long long>(cycle_), grad_in.rsp_err);
-      if (dut_->lk_valid && dut_->lk_ready)
-        std::printf("    %llu: lookup bag %u row %u end %d\n", static_cast<unsigned long long>(cycle_), dut_->lk_bag,
-                    dut_->lk_row, dut_->lk_end);
-      if (dut_->job_stop && !stop_logged_) {
-        stop_logged_ = true;
-        std::printf("    %llu: job_stop\n", static_cast<unsigned long long>(cycle_));
-      }
-    }
-    grad.clock(grad_out, grad_in, cycle_);
-    if (dut_->lk_valid && dut_->lk_ready) {
-      feed_.pop_front();
-      activity_ = true;
-    }
-    sample_slot_ops();
-    sample_optimizer();
-    sample_reports();
-
-    sim_.edge(true);
-    cycle_++;
-    if (activity_) last_activity_ = cycle_;
-  }
-
-  // LOOKUP STREAM
-  // A valid lookup stays up, unchanged, until it is taken.
-  void drive_lookup() {
-    if (!dut_->lk_valid || dut_->lk_ready) {
-      bool offer = !feed_.empty() && (percent(lookup_percent) || feed_.front().end);
-      dut_->lk_valid = offer;
-    }
-    if (dut_->lk_valid) {
-      const Lookup& lk = feed_.front();
-      dut_->lk_row = lk.row;
-      dut_->lk_bag = lk.bag;
-      dut_->lk_pos = lk.position;
-      dut_->lk_count = lk.count;
-      dut_->lk_weight = static_cast<uint16_t>(lk.weight);
-      dut_->lk_addr = kTableBase + lk.row * table_stride_;
-      dut_->lk_first = lk.first;
-      dut_->lk_last = lk.last;
-      dut_->lk_empty = lk.empty;
-      dut_->lk_end = lk.end;
-    }
-  }
-
-  // The fetcher releases no further bag once the job has stopped, apart from
-  // the given number of whole bags it had already released.
-  void stop_feed(uint32_t released = 0) {
-    if (feed_.empty()) return;
-    uint32_t bag = feed_.front().bag;
-    bool partial = dut_->lk_valid || !feed_.front().first;
-    uint32_t last_bag = bag + released - (partial ? 0 : 1);
-    bool keep_any = partial || released > 0;
-    std::deque<Lookup> kept;
-    for (const Lookup& lk : feed_)
-      if (lk.end || (keep_any && lk.bag <= last_bag)) kept.push_back(lk);
-    feed_ = kept;
-  }
-
-  // OPTIMIZER STAND-IN
-  bool holds(uint32_t row) const {
-    for (const Held& h : held_)
-      if (h.row == row) return true;
-    return false;
-  }
-
-  void drive_optimizer() {
-    bool room = building_ || held_.size() < capacity;
-    bool refuse = dut_->ro_valid && dut_->ro_first && !dut_->ro_end && holds(dut_->ro_row);
-    dut_->ro_ready = room && !refuse && percent(ro_ready_percent);
-    dut_->sf_valid = 0;
-    dut_->sf_ok = 0;
-    if (!held_.empty() && held_.front().due <= cycle_) {
-      dut_->sf_valid = 1;
-      dut_->sf_slot = held_.front().slot;
-      dut_->sf_ok = held_.front().ok;
-    }
-  }
-
-  void sample_optimizer() {
-    if (dut_->sf_valid) {
-      activity_ = true;
-      if (!dut_->sf_ok && !stop_at_) stop_at_ = cycle_ + 2;
-      held_.pop_front();
-    }
-    if (!(dut_->ro_valid && dut_->ro_ready)) return;
-    activity_ = true;
-    if (!result_) return;
-    if (dut_->ro_end) {
-      ro_end_seen_++;
-      if (building_) fail("ro_end inside a row");
-      return;
-    }
-    if (dut_->ro_first) {
-      if (building_) failf("row %u: first flag inside row %u", dut_->ro_row, current_.row);
-      building_ = true;
-      current_ = ReadOut();
-      current_.row = dut_->ro_row;
-      current_.slot = dut_->ro_slot;
-      current_.flush = dut_->ro_flush;
-      current_.cycle = cycle_;
-    } else if (!building_) {
-      failf("read-out group of row %u without a first flag", dut_->ro_row);
-      return;
-    }
-    if (dut_->ro_row != current_.row || dut_->ro_slot != current_.slot || dut_->ro_flush != current_.flush)
-      failf("row %u slot %u: row, slot or flush changed inside the row", current_.row, current_.slot);
-    for (uint32_t lane = 0; lane < kLanes; lane++)
-      current_.words.push_back(static_cast<int32_t>(lane_word(lane)));
-    if (dut_->ro_last) {
-      building_ = false;
-      row_complete();
-    }
-  }
-
-  uint32_t lane_word(uint32_t lane) const {
-    uint64_t data = dut_->ro_data;
-    return static_cast<uint32_t>(data >> (32 * lane));
-  }
-
-  // Queues the free of a finished read-out. A write-back fails when the row
-  // meets a write fault, as in the model.
-  void row_complete() {
-    JobResult& result = *result_;
-    uint32_t dim = job_->tdesc[2] & 0xFF;
-    uint32_t groups = (dim + kLanes - 1) / kLanes;
-    if (current_.words.size() != groups * kLanes)
-      failf("row %u slot %u: %zu words read out, expected %u", current_.row, current_.slot, current_.words.size(),
-            groups * kLanes);
-    current_.words.resize(dim);
-    uint32_t row_addr = job_->tdesc[0] + current_.row * (job_->tdesc[3] & 0xFFFF);
-    current_.ok = true;
-    for (const auto& f : trainer.faults)
-      if (f.write && row_addr < f.addr + f.bytes && f.addr < row_addr + 2 * dim) current_.ok = false;
-    Held held;
-    held.row = current_.row;
-    held.slot = current_.slot;
-    held.ok = current_.ok;
-    held.due = cycle_ + draw(free_delay_min, free_delay_max);
-    result.readouts.push_back(current_);
-    held_.push_back(held);
-  }
-
-  // SLOT OPERATIONS BETWEEN THE UNITS
-  void sample_slot_ops() {
-    if (!(dut_->so_valid && dut_->so_ready)) return;
-    activity_ = true;
-    if (!result_ || dut_->so_end || dut_->so_kind) return;
-    Contribution c;
-    c.bag = dut_->so_bag;
-    c.position = dut_->so_pos;
-    c.row = dut_->so_row;
-    c.slot = dut_->so_slot;
-    c.first = dut_->so_first;
-    result_->contributions.push_back(c);
-  }
-
-  void sample_reports() {
-    if (!result_) return;
-    if (TB_REPORT(dut_, dd, result_->idx)) {
-      result_->idx.value = dut_->dd_count;
-      result_->idx.lookup = dut_->dd_lookup;
-      activity_ = true;
-    }
-    if (TB_REPORT(dut_, gacc, result_->gacc)) activity_ = true;
-  }
-
-  // MODEL
-  Outcome model_run(Trainer& model, const Job& job, uint32_t cut = 0xFFFFFFFF) {
-    SparseMem scratch = mem;
-    if (job.op == ldm::train::kOpBackward)
-      return model.backward(scratch, job.desc, job.tdesc, kTableNumber, 0xFFFFFFFF, cut);
-    return model.update(scratch, job.desc, job.tdesc, kTableNumber);
-  }
-
-  static bool bus_error(uint32_t code) { return code == ldm::train::kReadError || code == ldm::train::kWriteError; }
-
-  // CHECKS AT THE END OF A JOB
-  void check_job(const Job& job, const Trainer& before, JobResult& result) {
-    bool backward = job.op == ldm::train::kOpBackward;
-    if (result.idx.count != 1) failf("deduplicator reported done %u times", result.idx.count);
-    if (result.gacc.count != 1) failf("accumulator reported done %u times", result.gacc.count);
-    if (ro_end_seen_ != 1) failf("%u ro_end entries", ro_end_seen_);
-
-    // A bus error may stop BACKWARD before the model meets it, because the
-    // hardware fetches gradients ahead and applies no lookup once it has seen the error.
-    Outcome natural = result.expected;
-    uint32_t seen_point = (result.idx.value << 8) | result.idx.lookup;
-    uint32_t natural_point = (natural.count << 8) | natural.lookup;
-    if (backward && bus_error(natural.code) && seen_point < natural_point) {
-      trainer = before;
-      result.expected = model_run(trainer, job, seen_point);
-      result.expected.code = natural.code;
-      result.expected.item = natural.item;
-      result.expected.tag = natural.tag;
-    }
-    // An abort stops BACKWARD at a bag boundary that the hardware chooses, no
-    // earlier than the bag after the last one whose contributions had started.
-    if (backward && result.aborted && natural.code == ldm::train::kOk) {
-      uint32_t bags = job.desc[2] & 0xFFFF;
-      uint32_t stop_bag = result.idx.value;
-      if (stop_bag < result.abort_floor)
-        failf("abort stopped at bag %u although bag %u had started", stop_bag, result.abort_floor - 1);
-      if (stop_bag < bags) {
-        trainer = before;
-        SparseMem scratch = mem;
-        result.expected = trainer.backward(scratch, job.desc, job.tdesc, kTableNumber, stop_bag);
-      }
-    }
-    // An abort stops UPDATE at a row boundary: the rows read out complete
-    if (!backward && result.aborted && natural.code == ldm::train::kOk) {
-      uint32_t rows = static_cast<uint32_t>(result.readouts.size());
-      if (rows < natural.writebacks.size()) {
-        trainer = before;
-        SparseMem scratch = mem;
-        result.expected = trainer.update(scratch, job.desc, job.tdesc, kTableNumber, rows);
-      }
-    }
-    const Outcome& expected = result.expected;
-    bool failed = expected.code != ldm::train::kOk;
-
-    // Read-outs: the model's write-backs in order, then on failure only
-    // write-backs already issued, with the gradient the model holds for them
-    int last_flush = -1;
-    for (size_t k = 0; k < result.readouts.size(); k++) {
-      const ReadOut& seen = result.readouts[k];
-      if (seen.flush) {
-        if (static_cast<int>(seen.slot) <= last_flush) failf("flush of slot %u after slot %d", seen.slot, last_flush);
-        last_flush = seen.slot;
-      }
-      if (k < expected.writebacks.size()) {
-        const auto& wb = expected.writebacks[k];
-        if (wb.row != seen.row || wb.slot != seen.slot || wb.flush != seen.flush) {
-          failf("read-out %zu: row %u slot %u %s, expected row %u slot %u %s", k, seen.row, seen.slot,
-                seen.flush ? "flush" : "eviction", wb.row, wb.slot, wb.flush ? "flush" : "eviction");
-          return;
-        }
-        for (uint32_t e = 0; e < seen.words.size(); e++)
-          if (seen.words[e] != wb.gradient[e]) {
-            failf("read-out %zu (row %u slot %u): word %u is %d, expected %d", k, wb.row, wb.slot, e, seen.words[e],
-                  wb.gradient[e]);
-            break;
-          }
-        continue;
-      }
-      auto& slots = trainer.slots;
-      bool known = failed && seen.slot < slots.capacity && slots.valid[seen.slot] && slots.tag[seen.slot] == seen.row;
-      if (!known) {
-        failf("read-out %zu of row %u slot %u not expected by the model (%zu write-backs, code 0x%02x)", k, seen.row,
-              seen.slot, expected.writebacks.size(), expected.code);
-        return;
-      }
-      if (seen.words != slots.data[seen.slot])
-        failf("read-out %zu after the failure: row %u slot %u holds other words than the model", k, seen.row,
-              seen.slot);
-      if (seen.ok) {
-        if (seen.flush)
-          slots.release(seen.slot);
-        else
-          slots.release_victim(seen.slot);
-        result.extra_frees++;
-      }
-    }
-    if (trainer.slots.empty()) trainer.slots.owner = ldm::train::kNoTable;
-    if (result.readouts.size() < expected.writebacks.size())
-      failf("%zu read-outs, the model expects %zu (next: row %u slot %u)", result.readouts.size(),
-            expected.writebacks.size(), expected.writebacks[result.readouts.size()].row,
-            expected.writebacks[result.readouts.size()].slot);
-
-    // Contributions: each applied lookup exactly once, in lookup order
-    size_t n = std::min(result.contributions.size(), expected.applied.size());
-    for (size_t k = 0; k < n; k++) {
-      const auto& seen = result.contributions[k];
-      const auto& want = expected.applied[k];
-      if (seen.bag != want.bag || seen.position != want.position || seen.row != want.row || seen.slot != want.slot ||
-          seen.first != want.first) {
-        failf("contribution %zu: bag %u pos %u row %u slot %u first %d, expected bag %u pos %u row %u slot %u first %d",
-              k, seen.bag, seen.position, seen.row, seen.slot, seen.first, want.bag, want.position, want.row,
-              want.slot, want.first);
-        break;
-      }
-    }
-    // After a failure the deduplicator may issue lookups that the accumulator then drops
-    bool short_stream = result.contributions.size() < expected.applied.size();
-    bool long_stream = result.contributions.size() > expected.applied.size();
-    if (short_stream || (long_stream && !failed))
-      failf("%zu contributions issued, the model applies %zu", result.contributions.size(), expected.applied.size());
-
-    // Gradients: every bag with a lookup to apply, each byte once
-    if (backward && !failed) check_gradient_reads(job, result);
-
-    // Reports
-    bool seen_fail = result.idx.fail || result.gacc.fail;
-    if (failed != seen_fail && expected.code != ldm::train::kWriteError)
-      failf("job %s, the model expects code 0x%02x", seen_fail ? "failed" : "passed", expected.code);
-    if (expected.code == ldm::train::kReadError && expected.tag == ldm::train::kTagReadGradient) {
-      if (!result.gacc.fail || result.gacc.code != ldm::train::kReadError || result.gacc.item != expected.item)
-        failf("gradient read error: accumulator reports fail %d code 0x%02x item %u, expected item %u",
-              result.gacc.fail, result.gacc.code, result.gacc.item, expected.item);
-    }
-    if (backward && !failed && result.idx.fail) failf("deduplicator failed with code 0x%02x", result.idx.code);
-    if (backward && (result.idx.value != expected.count || result.idx.lookup != expected.lookup))
-      failf("BACKWARD stopped at bag %u lookup %u, expected bag %u lookup %u", result.idx.value, result.idx.lookup,
-            expected.count, expected.lookup);
-  }
-
-  void check_gradient_reads(const Job& job, const JobResult& result) {
-    uint32_t dim = job.tdesc[2] & 0xFF;
-    uint32_t bags = job.desc[2] & 0xFFFF;
-    uint32_t start = job.desc[3] & 0xFFFF;
-    uint32_t first = (job.desc[3] >> 16) & 0x1F;
-    std::map<uint32_t, uint32_t> bytes_of_bag;
-    for (const auto& read : result.gradient_reads) {
-      uint32_t offset = read.first - kPooled;
-      if (read.first < kPooled || offset % 4 || read.second % 4) {
-        failf("gradient read 0x%08x of %u bytes outside the gradient array", read.first, read.second);
-        continue;
-      }
-      uint32_t bag = offset / (dim * 4);
-      if ((offset + read.second - 1) / (dim * 4) != bag)
-        failf("gradient read 0x%08x of %u bytes crosses a bag", read.first, read.second);
-      bytes_of_bag[bag] += read.second;
-    }
-    for (uint32_t b = start; b < bags; b++) {
-      uint32_t n = mem.read32(kOffsets + 4 * b + 4) - mem.read32(kOffsets + 4 * b);
-      bool needed = n > (b == start ? first : 0);
-      uint32_t got = bytes_of_bag.count(b) ? bytes_of_bag[b] : 0;
-      if (got != (needed ? dim * 4 : 0))
-        failf("bag %u: %u gradient bytes read, expected %u", b, got, needed ? dim * 4 : 0);
-      bytes_of_bag.erase(b);
-    }
-    for (const auto& kv : bytes_of_bag) failf("gradient of bag %u read outside the job", kv.first);
-  }
-
-  uint32_t table_stride_ = 0;
-  std::map<uint32_t, std::vector<uint32_t>> tables_;
-  uint64_t stop_at_ = 0;
-  bool activity_ = false;
-  const Job* job_ = nullptr;
-  bool verbose_ = std::getenv("TB_VERBOSE") != nullptr;
-  bool stop_logged_ = false;
-  bool building_ = false;
-  uint32_t ro_end_seen_ = 0;
-  ReadOut current_;
-  std::deque<Held> held_;
-  std::deque<Lookup> feed_;
-  JobResult* result_ = nullptr;
-  std::map<uint32_t, std::vector<int64_t>> contributed_;
-  std::map<uint32_t, std::vector<int64_t>> read_out_;
-};
+using slot::Bags;
+using slot::Bench;
+using slot::Job;
+using slot::JobResult;
+using slot::kBuild;
 
 // SCENARIOS
 
@@ -934,7 +177,7 @@ void grad_error_test(Bench& bench) {
   Job job = bench.make_backward(dim, ldm::train::kPoolSum, bags);
   uint32_t bad = bench.draw(8, 20);
   while (bags.rows[bad].empty()) bad++;
-  bench.trainer.faults.push_back({kPooled + bad * dim * 4 + 4 * bench.draw(0, dim - 1), 4, false});
+  bench.trainer.faults.push_back({slot::kPooled + bad * dim * 4 + 4 * bench.draw(0, dim - 1), 4, false});
   JobResult result = bench.run(job);
   if (result.expected.code != ldm::train::kReadError) bench.fail("the model did not fail the job");
   bench.account(result);
@@ -979,9 +222,7 @@ void eviction_error_test(Bench& bench) {
   Bags bags = random_bags(bench, 40, 32, 400);
   Job job = bench.make_backward(dim, ldm::train::kPoolSum, bags);
   // The first eviction of the model's run is made to fail
-  Trainer probe = bench.trainer;
-  SparseMem scratch = bench.mem;
-  Outcome dry = probe.backward(scratch, job.desc, job.tdesc, kTableNumber);
+  ldm::train::Outcome dry = bench.dry_run(job);
   if (dry.writebacks.size() < 3) {
     bench.fail("scenario makes too few evictions");
     return;
@@ -1027,7 +268,7 @@ void grad_error_ends_test(Bench& bench) {
     for (size_t b = 0; b < bags.rows.size(); b++) bags.weights[b].resize(bags.rows[b].size(), 0x4000);
     Job job = bench.make_backward(dim, ldm::train::kPoolSum, bags);
     uint32_t bad = last ? 9 : 0;
-    bench.trainer.faults.push_back({kPooled + bad * dim * 4 + 4 * (dim - 1), 4, false});
+    bench.trainer.faults.push_back({slot::kPooled + bad * dim * 4 + 4 * (dim - 1), 4, false});
     bench.account(bench.run(job));
     bench.trainer.faults.clear();
   }
@@ -1047,7 +288,7 @@ void grad_error_prefetch_test(Bench& bench) {
   Bags bags;
   for (uint32_t b = 0; b < 10; b++) add_bag(bags, {b * 7 + 1, b * 7 + 2, b * 7 + 3}, bench);
   Job job = bench.make_backward(dim, ldm::train::kPoolSum, bags);
-  bench.trainer.faults.push_back({kPooled, 4, false});
+  bench.trainer.faults.push_back({slot::kPooled, 4, false});
   bench.account(bench.run(job));
   bench.trainer.faults.clear();
   bench.account(bench.run(bench.make_update(dim)));
@@ -1141,6 +382,98 @@ void saturate_test(Bench& bench) {
   bench.run(bench.make_update(dim));
 }
 
+// LB-ONLY TESTS
+// Mean and weighted sum over one hot row of the smallest dim, so the slot
+// interlock decides every few cycles.
+void interlock_test(Bench& bench, uint32_t pool) {
+  uint32_t dim = slot::kMinDim;
+  bench.ro_ready_percent = 100;
+  bench.lookup_percent = 100;
+  bench.beat_percent = 100;
+  std::vector<uint32_t> same = rows_in_set(bench.draw(0, 63), dim, 3);
+  Bags bags;
+  for (int b = 0; b < 12; b++) {
+    std::vector<uint32_t> rows;
+    for (uint32_t i = 0; i < 32; i++) rows.push_back(same[bench.percent(80) ? 0 : bench.draw(1, 2)]);
+    add_bag(bags, rows, bench);
+  }
+  backward_then_update(bench, dim, pool, bags);
+}
+
+// NaN with payloads, infinities, signed zeros, subnormals and overflow.
+void special_test(Bench& bench, uint32_t pool) {
+  bench.randomize_knobs();
+  bench.special_percent = 40;
+  backward_then_update(bench, 16, pool, random_bags(bench, 30, 8, 40));
+}
+
+// Bags without lookups before, between and after the applied ones, and a
+// continued first bag, so the gradients of bags that no lookup uses are dropped.
+void empty_bags_test(Bench& bench) {
+  bench.randomize_knobs();
+  uint32_t dim = 24;
+  Bags bags;
+  for (int b = 0; b < 20; b++) {
+    bool empty = b < 2 || b > 16 || bench.percent(30);
+    std::vector<uint32_t> rows;
+    if (!empty)
+      for (uint32_t i = 0, n = bench.draw(1, 10); i < n; i++) rows.push_back(bench.draw(0, 300));
+    add_bag(bags, rows, bench);
+  }
+  bags.rows[3] = {7, 8, 9, 10, 11, 12};
+  bags.weights[3].assign(6, 0x4000);
+  bench.account(bench.run(bench.make_backward(dim, ldm::train::kPoolMean, bags, 0, 3 | (4u << 16))));
+  bench.account(bench.run(bench.make_update(dim)));
+  bench.check_exactly_once();
+}
+
+// A packet whose TLAST comes early or is missing fails the job with
+// STREAM_ERROR naming its bag, and no lookup of that bag or later is applied.
+void malformed_test(Bench& bench, bool early) {
+  bench.randomize_knobs();
+  uint32_t dim = 32;
+  Job job = bench.make_backward(dim, ldm::train::kPoolSum, random_bags(bench, 16, 12, 60));
+  job.malformed_bag = bench.draw(2, 12);
+  job.malformed_early = early;
+  JobResult result = bench.run(job);
+  if (result.expected.code != ldm::train::kStreamError) bench.fail("the model did not fail the job");
+  for (const auto& c : result.contributions)
+    if (c.bag >= job.malformed_bag) bench.failf("lookup of bag %u applied after the stream error", c.bag);
+  bench.run(bench.make_update(dim));
+  bench.check_exactly_once();
+}
+
+// The accelerator stops sending in mid-job, and an abort still ends the job
+// at a bag boundary, reported as an abort because the stream was cut.
+void abort_silent_test(Bench& bench) {
+  bench.randomize_knobs();
+  uint32_t dim = 32;
+  Job job = bench.make_backward(dim, ldm::train::kPoolSum, random_bags(bench, 20, 16, 80));
+  job.silent_from = bench.draw(3, 15);
+  JobResult result = bench.run(job, bench.draw(600, 1500));
+  for (const auto& c : result.contributions)
+    if (c.bag >= job.silent_from) bench.failf("lookup of bag %u applied without its gradient", c.bag);
+  if (!result.gacc.fail || result.gacc.code != ldm::train::kAborted)
+    bench.failf("accumulator report fail %d code 0x%02x, expected ABORTED", result.gacc.fail, result.gacc.code);
+  bench.run(bench.make_update(dim));
+  bench.check_exactly_once();
+}
+
+// Two BACKWARD jobs in a row, then the flush of a stray packet between jobs.
+void two_jobs_test(Bench& bench) {
+  bench.randomize_knobs();
+  uint32_t dim = 64;
+  bench.run(bench.make_backward(dim, ldm::train::kPoolSum, random_bags(bench, 12, 16, 90)));
+  bench.flush_beats(bench.draw(5, 40));
+  bench.run(bench.make_backward(dim, ldm::train::kPoolMean, random_bags(bench, 12, 16, 90)));
+  bench.run(bench.make_update(dim));
+  bench.check_exactly_once();
+}
+
+// TEST LIST
+// Gradients from memory and saturating sums are LQ's, the stream port and
+// binary32 special values LB's. The interlock tests need a row of fewer lane
+// groups than the interlock distance.
 const std::vector<tb::Test<Bench>>& tests() {
   static const std::vector<tb::Test<Bench>> list = [] {
     std::vector<tb::Test<Bench>> t;
@@ -1152,21 +485,34 @@ const std::vector<tb::Test<Bench>>& tests() {
       }
     t.push_back({"weighted_d13", [](Bench& b) { pool_test(b, ldm::train::kPoolWeighted, 13); }});
     t.push_back({"sum_d100", [](Bench& b) { pool_test(b, ldm::train::kPoolSum, 100); }});
+    t.push_back({"mean_d100", [](Bench& b) { pool_test(b, ldm::train::kPoolMean, 100); }});
     for (uint32_t dim : {8u, 16u, 32u, 128u}) {
       std::string name = "repeat32_d" + std::to_string(dim);
       t.push_back({name, [dim](Bench& b) { repeat_test(b, dim); }});
     }
+    if (slot::interlock_reachable())
+      for (uint32_t pool : {ldm::train::kPoolMean, ldm::train::kPoolWeighted, ldm::train::kPoolSum}) {
+        std::string name = std::string("interlock_") + pools[pool] + "_d" + std::to_string(slot::kMinDim);
+        t.push_back({name, [pool](Bench& b) { interlock_test(b, pool); }});
+      }
+    if (kBuild.binary32)
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        std::string name = std::string("special_") + pools[pool];
+        t.push_back({name, [pool](Bench& b) { special_test(b, pool); }});
+      }
     t.push_back({"thrash_set_d8", thrash_test});
     t.push_back({"realloc_behind_blocked_readout", realloc_test});
     t.push_back({"held_row_evicted_twice", held_twice_test});
     t.push_back({"update_empty", update_empty_test});
     t.push_back({"update_after_backward", update_order_test});
-    t.push_back({"gradient_read_error", grad_error_test});
+    if (!kBuild.binary32) t.push_back({"gradient_read_error", grad_error_test});
     t.push_back({"free_not_ok", sf_not_ok_test});
     t.push_back({"eviction_write_error", eviction_error_test});
     t.push_back({"flush_write_error", flush_error_test});
-    t.push_back({"gradient_error_first_last", grad_error_ends_test});
-    t.push_back({"gradient_error_prefetch", grad_error_prefetch_test});
+    if (!kBuild.binary32) {
+      t.push_back({"gradient_error_first_last", grad_error_ends_test});
+      t.push_back({"gradient_error_prefetch", grad_error_prefetch_test});
+    }
     t.push_back({"carried_state", carried_state_test});
     t.push_back({"abort_mid_job", abort_test});
     t.push_back({"abort_mid_update", abort_update_test});
@@ -1174,7 +520,14 @@ const std::vector<tb::Test<Bench>>& tests() {
     t.push_back({"start_mid_bag", start_mid_bag_test});
     t.push_back({"reset_mid_job", reset_mid_job_test});
     t.push_back({"first_job_after_reset", first_after_reset_test});
-    t.push_back({"saturating_sums", saturate_test});
+    if (!kBuild.binary32) t.push_back({"saturating_sums", saturate_test});
+    t.push_back({"empty_and_continued_bags", empty_bags_test});
+    if (kBuild.binary32) {
+      t.push_back({"stream_tlast_early", [](Bench& b) { malformed_test(b, true); }});
+      t.push_back({"stream_tlast_missing", [](Bench& b) { malformed_test(b, false); }});
+      t.push_back({"abort_silent_stream", abort_silent_test});
+      t.push_back({"two_jobs_and_flush", two_jobs_test});
+    }
     return t;
   }();
   return list;

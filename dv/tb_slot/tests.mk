@@ -5,9 +5,19 @@ SLOT_TB_SEEDS ?= 1
 SLOT_TB_TESTS ?=
 SLOT_TB_MODEL := dv/model/ldm_train.cpp
 SLOT_TB_CPP   := dv/tb_slot/tb_slot.cpp $(SLOT_TB_MODEL)
-SLOT_TB_HDR   := dv/model/ldm_train.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
+SLOT_TB_HDR   := dv/tb_slot/slot_bench.h dv/model/ldm_train.h dv/model/ldm_fp32.h dv/common/client_port.h \
+                 dv/common/sparse_mem.h dv/common/unit_bench.h
 SLOT_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
-SLOT_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
+SLOT_CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_slot
+
+# Parameters of each build: element format, lanes and adder stages of the
+# accumulator. The bench top takes the first two, the C++ bench all three.
+SLOT_LQ_PARAMS := -GELEM_FMT=0 -GLANES=2 -GBUS_W=32
+SLOT_LQ_BUILD  := -DSLOT_ELEM_FMT=0 -DSLOT_LANES=2 -DSLOT_ADD_STAGES=2
+SLOT_LB_PARAMS := -GELEM_FMT=1 -GLANES=4 -GBUS_W=64
+SLOT_LB_BUILD  := -DSLOT_ELEM_FMT=1 -DSLOT_LANES=4 -DSLOT_ADD_STAGES=3
+SLOT_TB_FLAGS  := $(SLOT_CXXFLAGS) $(SLOT_LQ_BUILD)
+
 # Units of the slot pipeline not yet in the build's file list
 SLOT_TB_RTL   := $(filter-out $(shell cat $(LQ_RTL_F) 2>/dev/null),$(wildcard rtl/core/ldm_idx_dedup*.v rtl/core/ldm_gacc*.v))
 SLOT_TB_CHK   := $(filter-out $(shell cat $(CHECKERS_F) 2>/dev/null),$(wildcard dv/checkers/ldm_idx_dedup_chk.sv dv/checkers/ldm_gacc_chk.sv))
@@ -16,18 +26,16 @@ SLOT_OPT_TXT  := $(SLOT_TB_DIR)/opt_cases.txt
 
 .PHONY: test-slot slot-tb slot-trace
 
-# LB build of the same top: four binary32 lanes and the gradient stream port
+# LB build of the same top and bench: four binary32 lanes and the gradient stream port
 SLOT_LB_DIR   := $(BUILD)/slot_lb_tb
 SLOT_LB_BIN   := $(SLOT_LB_DIR)/obj/Vtb_slot
 SLOT_LB_KNOWN := dv/tb_slot/known_issues_lb.txt
-SLOT_LB_CPP   := dv/tb_slot/tb_slot_lb.cpp
-SLOT_LB_HDR   := dv/model/ldm_fp32.h dv/common/unit_bench.h
 SLOT_LB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
-SLOT_LB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model
+SLOT_LB_FLAGS := $(SLOT_CXXFLAGS) $(SLOT_LB_BUILD)
 
 $(SLOT_TB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_TB_CPP) $(SLOT_TB_HDR) $(SLOT_TB_DEPS) $(SLOT_TB_RTL) $(SLOT_TB_CHK) $(LQ_RTL_F) $(CHECKERS_F)
 	@mkdir -p $(@D)
-	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot \
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot $(SLOT_LQ_PARAMS) \
 	  -f $(LQ_RTL_F) $(SLOT_TB_RTL) -f $(CHECKERS_F) $(SLOT_TB_CHK) dv/tb_slot/tb_slot.sv $(abspath $(SLOT_TB_CPP)) \
 	  -CFLAGS "$(SLOT_TB_FLAGS)" \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
@@ -38,11 +46,10 @@ $(SLOT_OPT_TXT): dv/tb_slot/opt_cases.cpp $(SLOT_TB_MODEL) dv/model/ldm_train.h
 	$(CXX) -O2 -std=c++17 -Idv/common -Idv/model -o $(SLOT_OPT_BIN) dv/tb_slot/opt_cases.cpp $(SLOT_TB_MODEL)
 	$(SLOT_OPT_BIN) $@
 
-$(SLOT_LB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_LB_CPP) $(SLOT_LB_HDR) $(SLOT_LB_DEPS) $(LB_RTL_F) $(LB_CHECKERS_F)
+$(SLOT_LB_BIN): dv/tb_slot/tb_slot.sv $(SLOT_TB_CPP) $(SLOT_TB_HDR) $(SLOT_LB_DEPS) $(LB_RTL_F) $(LB_CHECKERS_F)
 	@mkdir -p $(@D)
-	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot \
-	  -GELEM_FMT=1 -GLANES=4 -GBUS_W=64 \
-	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_slot/tb_slot.sv $(abspath $(SLOT_LB_CPP)) \
+	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_slot $(SLOT_LB_PARAMS) \
+	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_slot/tb_slot.sv $(abspath $(SLOT_TB_CPP)) \
 	  -CFLAGS "$(SLOT_LB_FLAGS)" \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
