@@ -98,12 +98,13 @@ class DueQueue {
 };
 
 // VECTOR BENCH BASE
-// The unit top from a random initial state, a clock, and the random stream
-// that fills idle inputs and gaps.
+// The unit top from a random initial state, a clock, the random stream that
+// fills idle inputs and gaps, and one queue of owed results per unit.
 template <typename Top>
 class VectorBench {
  public:
-  explicit VectorBench(uint32_t seed) : sim_(seed), top_(sim_.dut.get()), rng_(seed) {}
+  VectorBench(uint32_t seed, const std::vector<std::string>& units)
+      : sim_(seed), top_(sim_.dut.get()), rng_(seed), queues_(units.begin(), units.end()) {}
 
  protected:
   // Reset for three cycles, with the inputs the caller has set held idle
@@ -121,11 +122,32 @@ class VectorBench {
     ++cycle_;
   }
 
+  bool drained() const {
+    for (const DueQueue& queue : queues_)
+      if (!queue.empty()) return false;
+    return true;
+  }
+
+  // A two-cycle reset in mid-run. No result may be valid during it, and the
+  // results owed from before it are dropped.
+  template <typename AnyValid>
+  void reset_in_flight(AnyValid any_valid) {
+    top_->rst_n = 0;
+    top_->eval();
+    outcome_.expect(!any_valid(), "a result is valid during reset", cycle_);
+    tick();
+    tick();
+    outcome_.expect(!any_valid(), "a result is valid during reset", cycle_);
+    for (DueQueue& queue : queues_) queue.clear();
+    top_->rst_n = 1;
+  }
+
   Sim<Top> sim_;
   Top* top_;
   std::mt19937 rng_;
   uint64_t cycle_ = 0;
   Outcome outcome_;
+  std::vector<DueQueue> queues_;
 };
 
 // VECTOR FILES

@@ -44,7 +44,7 @@ const char* UnitName(const Vector& vector) {
 
 class Bench : public tb::VectorBench<Vtb_fp32> {
  public:
-  explicit Bench(uint32_t seed) : tb::VectorBench<Vtb_fp32>(seed) {
+  explicit Bench(uint32_t seed) : tb::VectorBench<Vtb_fp32>(seed, {"add", "mul", "bf16"}) {
     Idle();
     start();
   }
@@ -75,7 +75,7 @@ class Bench : public tb::VectorBench<Vtb_fp32> {
       }
       tick();
       Collect();
-      quiet = (busy || !Drained()) ? 0 : quiet + 1;
+      quiet = (busy || !drained()) ? 0 : quiet + 1;
     }
     return outcome_;
   }
@@ -173,14 +173,7 @@ class Bench : public tb::VectorBench<Vtb_fp32> {
       tick();
       Idle();
       for (uint32_t i = 1; i < in_flight; ++i) tick();
-      top_->rst_n = 0;
-      top_->eval();
-      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
-      tick();
-      tick();
-      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
-      for (auto& queue : queues_) queue.clear();
-      top_->rst_n = 1;
+      reset_in_flight([this] { return AnyValid(); });
       Drive(vector);
       tick();
       Idle();
@@ -243,15 +236,11 @@ class Bench : public tb::VectorBench<Vtb_fp32> {
 
   bool AnyValid() const { return top_->add_out_valid || top_->mul_out_valid || top_->round_out_valid; }
 
-  bool Drained() const { return queues_[0].empty() && queues_[1].empty() && queues_[2].empty(); }
-
   void Collect() {
     queues_[0].collect(outcome_, cycle_, top_->add_out_valid, {top_->add_out_result});
     queues_[1].collect(outcome_, cycle_, top_->mul_out_valid, {top_->mul_out_result});
     queues_[2].collect(outcome_, cycle_, top_->round_out_valid, {top_->round_out_value});
   }
-
-  tb::DueQueue queues_[3] = {tb::DueQueue("add"), tb::DueQueue("mul"), tb::DueQueue("bf16")};
 };
 
 // VECTOR FILES

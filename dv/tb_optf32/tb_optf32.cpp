@@ -50,7 +50,7 @@ struct SumsqRow {
 
 class Bench : public tb::VectorBench<Vtb_optf32> {
  public:
-  explicit Bench(uint32_t seed) : tb::VectorBench<Vtb_optf32>(seed) {
+  explicit Bench(uint32_t seed) : tb::VectorBench<Vtb_optf32>(seed, {"lane", "sumsq", "param", "rsqrt"}) {
     Idle();
     start();
   }
@@ -150,14 +150,7 @@ class Bench : public tb::VectorBench<Vtb_optf32> {
         Step();
       }
       Idle();
-      top_->rst_n = 0;
-      top_->eval();
-      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
-      tick();
-      tick();
-      outcome_.expect(!AnyValid(), "a result is valid during reset", cycle_);
-      for (auto& queue : queues_) queue.clear();
-      top_->rst_n = 1;
+      reset_in_flight([this] { return AnyValid(); });
       Idle();
       DriveLane(lanes[round % lanes.size()]);
       DriveRsqrt(roots[round % roots.size()]);
@@ -268,8 +261,7 @@ class Bench : public tb::VectorBench<Vtb_optf32> {
     Idle();
     uint64_t quiet = 0;
     while (quiet < kDrainCycles) {
-      bool pending = false;
-      for (const auto& queue : queues_) pending = pending || !queue.empty();
+      bool pending = !drained();
       Step();
       quiet = pending ? 0 : quiet + 1;
     }
@@ -282,9 +274,6 @@ class Bench : public tb::VectorBench<Vtb_optf32> {
                             {top_->param_out_mult, top_->param_out_state, top_->param_out_ent, top_->param_out_shift});
     queues_[kRsqrt].collect(outcome_, cycle_, top_->rsqrt_out_valid, {top_->rsqrt_out_r, top_->rsqrt_out_tag});
   }
-
-  tb::DueQueue queues_[kUnits] = {tb::DueQueue("lane"), tb::DueQueue("sumsq"), tb::DueQueue("param"),
-                                  tb::DueQueue("rsqrt")};
 };
 
 // VECTOR FILES
