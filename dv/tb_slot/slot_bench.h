@@ -276,24 +276,9 @@ class Bench : public tb::UnitBench<Vtb_slot> {
     Trainer before = trainer;
     result.expected = model_run(trainer, job);
     result_ = &result;
-    job_ = &job;
     stop_at_ = 0;
     ro_end_seen_ = 0;
-    building_ = false;
-    feed_.clear();
-    beats_.clear();
-    if (job.op == ldm::train::kOpBackward) {
-      queue_lookups(job);
-      queue_beats(job);
-    }
-
-    for (int w = 0; w < 16; w++) {
-      dut_->job_desc[w] = job.desc[w];
-      dut_->job_tdesc[w] = job.tdesc[w];
-    }
-    dut_->job_op = job.op;
-    dut_->job_go = 1;
-    step();
+    launch(job);
     uint64_t start = job_started();
     while (true) {
       if (raise_abort(start, abort_after)) {
@@ -352,21 +337,7 @@ class Bench : public tb::UnitBench<Vtb_slot> {
   void start_only(const Job& job, uint64_t cycles) {
     JobResult ignored;
     result_ = &ignored;
-    job_ = &job;
-    feed_.clear();
-    beats_.clear();
-    building_ = false;
-    if (job.op == ldm::train::kOpBackward) {
-      queue_lookups(job);
-      queue_beats(job);
-    }
-    for (int w = 0; w < 16; w++) {
-      dut_->job_desc[w] = job.desc[w];
-      dut_->job_tdesc[w] = job.tdesc[w];
-    }
-    dut_->job_op = job.op;
-    dut_->job_go = 1;
-    step();
+    launch(job);
     dut_->job_go = 0;
     for (uint64_t n = 0; n < cycles; n++) step();
     result_ = nullptr;
@@ -472,6 +443,25 @@ class Bench : public tb::UnitBench<Vtb_slot> {
     for (int w = 0; w < 16; w++) job.tdesc[w] = it->second[w];
     job.tdesc[2] |= optimizer << 12;
     table_stride_ = job.tdesc[3];
+  }
+
+  // Queues the job's lookups and packets and raises job_go for one cycle.
+  void launch(const Job& job) {
+    job_ = &job;
+    building_ = false;
+    feed_.clear();
+    beats_.clear();
+    if (job.op == ldm::train::kOpBackward) {
+      queue_lookups(job);
+      queue_beats(job);
+    }
+    for (int w = 0; w < 16; w++) {
+      dut_->job_desc[w] = job.desc[w];
+      dut_->job_tdesc[w] = job.tdesc[w];
+    }
+    dut_->job_op = job.op;
+    dut_->job_go = 1;
+    step();
   }
 
   struct Lookup {
