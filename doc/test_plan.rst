@@ -29,10 +29,10 @@ Bench          Make target          Scope
 ``tb_topk``    ``make test-topk``   top-k selector against the model and NumPy
 ``tb_pkt``     ``make test-pkt``    packetizer and upload queue, packets decoded
                                     and their CRC checked with zlib
-``tb_slot``    ``make test-slot``   deduplicator, accumulator and optimizer; a
-                                    second build runs the LB accumulator and the
-                                    gradient stream port against a binary32 slot
-                                    model
+``tb_slot``    ``make test-slot``   deduplicator, accumulator and optimizer; the
+                                    same bench and tests built for LB, with the
+                                    gradient stream port, against the model's
+                                    binary32 arithmetic
 ============== ==================== ===============================================
 
 The selection and packetizer benches also build for LB (``make
