@@ -597,8 +597,15 @@ select is low.
 
 The Q-channel answers a request with a denial while a job runs, a descriptor
 is pending, a burst is outstanding, the slot buffer holds gradients, the ring
-is halted or an enabled interrupt is pending, and accepts otherwise. All
-other state is in memory, so the domain can then be switched off.
+is halted, the gradient stream is being flushed (``st_flush``) or an enabled
+interrupt is pending, and accepts otherwise. All other state is in memory,
+so the domain can then be switched off.
+
+The flush flag counts as busy because nothing in memory records it. A
+software resume clears the halt but not the flag, and a power-off in that
+window would hand the failed job's remaining gradient beats to the next
+BACKWARD. The flag is only ever set in LB, but ``ldm_pwr`` takes it in both
+builds, so the rule needs no parameter.
 
 On-chip memories
 ----------------

@@ -128,12 +128,16 @@ First review
      - After a failed last job the Q-channel accepted, and the power-off lost
        the halt, the captured error and the pending interrupt.
      - medium
-     - Deny, and keep QACTIVE high, while the ring is halted or an enabled
-       interrupt status bit is set.
+     - Deny, and keep QACTIVE high, while the ring is halted, STATUS.FLUSH
+       is set or an enabled interrupt status bit is set. The flush flag
+       outlives a resume, so it is a condition of its own.
      - Top-level Q-channel tests: ``q_deny_halted``, ``q_deny_irq``,
        ``q_deny_bursts``, ``q_deny_fence``, ``train_q_slots``, and
        ``q_status_race`` (a request in each cycle around a job's last status
        write, denied at every offset while the done interrupt is enabled).
+       LB ``qch_flush_deny`` (a request after a resume without
+       CTRL.FLUSH_END, then after it). Formal task ``qchannel_lb``
+       (``make formal``).
    * - R11
      - 256 rows of 64 elements at 32 bits need 64 KB, and of 128 elements
        128 KB, against a 32 KB slot buffer.

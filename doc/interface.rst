@@ -692,6 +692,7 @@ writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. An LB BACKWARD that
 starts while STATUS.FLUSH is set fails with STREAM_ERROR (ITEM zero, ERR_TAG
 bits [31:24] zero) and reads nothing. This is its last check, after
 TABLE_MISMATCH. In LQ, STATUS.FLUSH stays low and CTRL.FLUSH_END has no effect.
+The Q-channel denies quiescence while STATUS.FLUSH is set (see Quiescence).
 
 BACKWARD
 --------
@@ -1112,8 +1113,15 @@ The chip's power controller uses the AMBA Q-channel. ``QREQn`` passes a
 two-flop synchronizer. The engine is busy when any of these holds: a job is
 running, CMD_CONS differs from CMD_PROD, a burst is outstanding on the bus,
 the pooled-vector port holds a beat (LB), the slot buffer holds gradients,
-the ring is halted, or an enabled interrupt status bit is set. ``QACTIVE`` is
-high exactly while the engine is busy.
+the ring is halted, STATUS.FLUSH is set, or an enabled interrupt status bit is
+set. ``QACTIVE`` is high exactly while the engine is busy.
+
+STATUS.FLUSH is held only in the engine, so a power-off while it is set would
+lose it, and the next BACKWARD would take the rest of the failed job's
+gradient packets as its own. A request is therefore denied, and ``QACTIVE``
+stays high, from the end of the failed BACKWARD until software writes
+CTRL.FLUSH_END, also after CTRL.RESUME has released the ring. In LQ
+STATUS.FLUSH is never set, and the rule has no effect.
 
 When ``QREQn`` falls the engine answers once: with ``QDENY`` high if it is
 busy, or with ``QACCEPTn`` low if it is not. A denial holds ``QDENY`` until
