@@ -585,8 +585,8 @@ is open while the unit is busy or while a job that uses it is live:
 
 The command processor's ``st_live`` is high from the cycle of ``job_go``
 (or from the start of a job that failed its checks) until the job's
-completion, and ``st_op`` gives its opcode. ``st_live`` is low while a
-descriptor is fetched, because ``st_op`` still names the job before. A
+completion, and ``st_op`` gives its opcode. While a descriptor is fetched
+``st_live`` is low and ``st_op`` is zero, as STATUS[11:8] shows. A
 unit's inputs, ``job_go``, the abort, the stop and the end of the job all
 arrive while its job is live, so the unit sees every one of them. After the
 job the unit's own busy flag keeps its clock until it is idle.

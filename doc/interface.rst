@@ -146,7 +146,7 @@ STATUS           [2]     QSTOP: the Q-channel is in its stopped state
 STATUS           [3]     FENCE: a FENCE is waiting on its memory word
 STATUS           [4]     SLOTS: the slot buffer holds gradients
 STATUS           [5]     FLUSH: the gradient stream is being flushed (LB)
-STATUS           [11:8]  opcode of the running job, zero when idle
+STATUS           [11:8]  opcode of the running job, zero while none runs
 IRQ_STATUS       [0]     DONE: a job with the IRQ flag completed without error
 IRQ_STATUS       [1]     ERROR: a job failed
 IRQ_ENABLE       [1:0]   enables of the two bits above
@@ -175,6 +175,15 @@ ERR_COUNT        [15:0]  write requests of that job that failed
 ``irq_done`` is ``IRQ_STATUS.DONE & IRQ_ENABLE[0]`` and ``irq_error`` is
 ``IRQ_STATUS.ERROR & IRQ_ENABLE[1]``, both from flops. A bit set by the
 engine in the cycle software clears it stays set.
+
+A job runs, for STATUS[11:8], from the clock edge at which it starts, once
+its descriptor and table descriptor have been read and checked, until the
+edge at which CMD_CONS advances past it. The field then holds the opcode
+field of the job's status block, also for a job that failed its checks. At
+every other time it reads zero. This includes the fetch of a descriptor,
+while STATUS.BUSY is already 1. A job that starts from a descriptor read
+ahead of time shows its opcode from the edge at which CMD_CONS advances past
+the job before it.
 
 CMD_BASE, CMD_SIZE, TDESC_BASE and the UPQ configuration registers (all but
 UPQ_CONS) can be written only while STATUS.BUSY is 0 and either CTRL.ENABLE
