@@ -218,6 +218,14 @@ acknowledged, because the stop that follows the report makes the write
 engine drop the write-backs it has not issued. A write error or any other
 stop ends the decisions at once.
 
+The read error that is reported is captured when the decision reaches its
+row, not when the response arrives. Row and state word responses come back
+on separate clients, so a later row's read error can arrive first, and only
+the decision sees the rows in entry order. An entry records whether its row
+read failed, so the report can name the row client or the state word client.
+A write error of a row ahead of the failing one always arrives before the
+failing row leaves its entry, so it is reported first.
+
 Rows move through the unit as a pipeline, with every stage working on a
 different row:
 

@@ -803,7 +803,10 @@ gradient packet of bag b malformed (LB)     STREAM_ERROR   b     0x00
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
-ERR_ADDR holds the start address of the failing request, as in GATHER.
+ERR_ADDR holds the start address of the failing request, as in GATHER. When
+reads or write-backs of several victims fail, the report follows the rule of
+UPDATE, with the victims in the order of the lookups that evict them in place
+of the slot order.
 
 Deduplication
 -------------
@@ -894,6 +897,25 @@ unless a write error stops the job first, and is freed when acknowledged
 without error. No row from the failing one on is written back. So the failing
 row's slot and every valid slot above it stay occupied, and COUNT is the
 number of slots below it that were freed. The failing row takes no LFSR step.
+
+Reads of several rows can fail in one job. Row reads and state word reads
+are separate clients, so their errors can arrive in any order, for example a
+later row's read before an earlier row's state word read. The write-backs
+then stop at the failing row in the lowest slot, and that row is reported,
+whatever the order in which the errors arrived:
+
+- The code is READ_ERROR and ITEM is its row number r.
+- ERR_TAG[27:24] is 4 when its row read failed, also when its state word
+  read failed as well, and 5 when only its state word read failed.
+- ERR_ADDR is the start address of that read, ``BASE + r * STRIDE`` for the
+  row and ``STATE + r * 4`` for the state word.
+- The read errors of rows in higher slots are not reported. ERR_COUNT counts
+  failed write requests only, so no read error changes it.
+
+A failed write-back always belongs to a row in a lower slot than the first
+failing read, because no row from that one on is written back. The job then
+reports WRITE_ERROR for the first write request that failed, as in the table
+below, and none of its read errors.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
