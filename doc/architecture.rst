@@ -784,6 +784,12 @@ progress (the generalization of the held-back last slot). ``LDM_RC_CMD`` is
 never in ``job_rd_active``, because descriptor prefetch may wait for the end
 of the job.
 
+BACKWARD and UPDATE name the optimizer's state word client
+(``LDM_RC_OSTATE``) in ``job_rd_active`` only when the table's optimizer is
+Adagrad. An SGD row reads no state word, and a client that never issues
+would keep one slot back for the whole job, leaving seven of the eight IDs
+to rows.
+
 A client's bursts go out on the memory port in its request order, and a burst
 that waits on a hazard entry holds back the client's later bursts. The
 message model showed why: a later read of a row that passed an earlier one
