@@ -10,7 +10,7 @@ SBY ?= sby
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_GATHER := ids hazard beats order slots words lb_ids lb_hazard lb_beats lb_order lb_slots lb_words
 FORMAL_WR     := writes bursts
-FORMAL_QCH    := qchannel reach
+FORMAL_QCH    := qchannel reach qchannel_lb reach_lb
 FORMAL_GACC   := interlock order interlock_lb order_lb
 
 GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv formal/ldm_macro_2p_256x32.v rtl/wrap/ldm_ram_2p.v \

@@ -1,18 +1,21 @@
 [tasks]
-qchannel
-reach
+qchannel prove
+reach cover
+qchannel_lb prove lb
+reach_lb cover lb
 
 [options]
-qchannel: mode prove
-qchannel: depth 4
-reach: mode cover
-reach: depth 30
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I . --top ldm_qchannel_fv ldm_sync.v ldm_clk_gate_fv.v ldm_fifo.v ldm_cmd_check.v ldm_cmd_fence.v ldm_cmd_fetch.v ldm_cmd_report.v ldm_cmd.v ldm_pwr.v ldm_qchannel_fv.sv
+~lb: read_slang -I . --top ldm_qchannel_fv ldm_sync.v ldm_clk_gate_fv.v ldm_fifo.v ldm_cmd_check.v ldm_cmd_fence.v ldm_cmd_fetch.v ldm_cmd_report.v ldm_cmd.v ldm_pwr.v ldm_qchannel_fv.sv
+lb: read_slang -I . -G BUS_W=64 --top ldm_qchannel_fv ldm_sync.v ldm_clk_gate_fv.v ldm_fifo.v ldm_cmd_check.v ldm_cmd_fence.v ldm_cmd_fetch.v ldm_cmd_report.v ldm_cmd.v ldm_pwr.v ldm_qchannel_fv.sv
 prep -top ldm_qchannel_fv
 flatten
 setundef -undriven -anyseq

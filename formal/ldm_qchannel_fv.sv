@@ -1,8 +1,12 @@
 // Formal composition of the command processor and the Q-channel of the power controller.
-module ldm_qchannel_fv (
+module ldm_qchannel_fv #(
+    parameter integer BUS_W = 32  // 64 sets the LB gradient stream flag free to rise
+) (
     input logic clk,
     input logic rst_n,
-    input logic qreq_n
+    input logic qreq_n,
+    // A port, because left undriven the clear of the flush flag was folded away
+    input logic cfg_flush_end
 );
 
   `include "ldm_defs.vh"
@@ -22,6 +26,7 @@ module ldm_qchannel_fv (
   logic st_busy;
   logic st_halted;
   logic st_pending;
+  logic st_flush;
   logic job_go;
   logic qaccept_n;
   logic qdeny;
@@ -30,31 +35,34 @@ module ldm_qchannel_fv (
 
   // Every other input of both units is left open, so it is free.
   ldm_cmd #(
-      .BUS_W(32),
+      .BUS_W(BUS_W),
       .NRC  (LDM_NRC)
   ) u_cmd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg_abort (cfg_abort),
-      .cfg_resume(cfg_resume),
-      .q_stopped (q_stopped),
-      .st_busy   (st_busy),
-      .st_halted (st_halted),
-      .st_pending(st_pending),
-      .job_go    (job_go),
-      .cmd_busy  (cmd_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_abort    (cfg_abort),
+      .cfg_resume   (cfg_resume),
+      .cfg_flush_end(cfg_flush_end),
+      .q_stopped    (q_stopped),
+      .st_busy      (st_busy),
+      .st_halted    (st_halted),
+      .st_flush     (st_flush),
+      .st_pending   (st_pending),
+      .job_go       (job_go),
+      .cmd_busy     (cmd_busy)
   );
 
   ldm_pwr u_pwr (
       .clk        (clk),
       .rst_n      (rst_n),
       .cmd_busy   (cmd_busy),
-      .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | st_pending),
+      .cmd_wake   (cfg_doorbell | cfg_abort | cfg_resume | cfg_flush_end | st_pending),
       .job_active (st_busy),
       .gather_busy(gather_busy),
       .wr_busy    (wr_busy),
       .bus_busy   (bus_busy),
       .st_halted  (st_halted),
+      .st_flush   (st_flush),
       .st_pending (st_pending),
       .irq_pending(irq_pending),
       .slots_busy (slots_busy),
@@ -78,9 +86,10 @@ module ldm_qchannel_fv (
   // ENGINE BUSY
   // The engine's busy terms of the specification, taken from the ports.
   wire engine_busy = st_busy | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
-      slots_busy | st_halted | irq_pending;
+      slots_busy | st_halted | st_flush | irq_pending;
 
   logic busy_q;
+  logic flush_q;
   logic accept_q;
   logic qreq_n_q;
   logic qreq_n_qq;
@@ -89,12 +98,14 @@ module ldm_qchannel_fv (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q    <= 1'b0;
+      flush_q   <= 1'b0;
       accept_q  <= 1'b0;
       qreq_n_q  <= 1'b1;
       qreq_n_qq <= 1'b1;
       qreq_n_qqq <= 1'b1;
     end else begin
       busy_q    <= engine_busy;
+      flush_q   <= st_flush;
       accept_q  <= !qaccept_n;
       qreq_n_q  <= qreq_n;
       qreq_n_qq <= qreq_n_q;
@@ -140,7 +151,9 @@ module ldm_qchannel_fv (
       if (!qaccept_n) begin
         ap_stopped_no_job : assert (!st_busy && !cmd_busy);
         ap_stopped_no_go : assert (!job_go);
+        ap_stopped_no_flush : assert (!st_flush);
       end
+      if (flush_q) ap_flush_active : assert (qactive);
     end
   end
 
@@ -160,5 +173,25 @@ module ldm_qchannel_fv (
       cp_stopped_after_job : cover (job_seen && !qaccept_n);
     end
   end
+
+  // With the LB bus a failed BACKWARD sets the flush, a request meets it and
+  // the engine stops once software has ended it.
+  generate
+    if (BUS_W != 32) begin : g_flush_reach
+      logic flush_seen;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) flush_seen <= 1'b0;
+        else if (st_flush) flush_seen <= 1'b1;
+      end
+
+      always_comb begin
+        if (!start) begin
+          cp_flush_deny : cover (st_flush && qdeny);
+          cp_stopped_after_flush : cover (flush_seen && !qaccept_n);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -5,12 +5,14 @@ module ldm_qchannel_chk (
     input logic qreq_n,
     input logic qaccept_n,
     input logic qdeny,
+    input logic qactive,
     input logic q_stopped,
     input logic st_busy,
     input logic cmd_busy,
     input logic job_go,
     input logic st_pending,
     input logic st_halted,
+    input logic st_flush,
     input logic irq_pending,
     input logic dd_slots_busy,
     input logic gather_busy,
@@ -27,7 +29,7 @@ module ldm_qchannel_chk (
   end
 
   wire engine_busy = st_busy | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
-      dd_slots_busy | st_halted | irq_pending;
+      dd_slots_busy | st_halted | st_flush | irq_pending;
 
   // PROPERTIES
   answer_once :
@@ -40,6 +42,10 @@ module ldm_qchannel_chk (
   accept_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
       !qaccept_n && $past(qaccept_n) |-> $past(!engine_busy));
+  flush_active :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) st_flush |=> qactive);
+  flush_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) !qaccept_n |-> !st_flush);
   accept_requested :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
       !qaccept_n && $past(qaccept_n) |-> $past(!qreq_n, 3));

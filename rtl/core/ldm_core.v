@@ -413,6 +413,7 @@ module ldm_core #(
       .opt_busy   (opt_busy),
       .bus_busy   (bus_busy),
       .st_halted  (st_halted),
+      .st_flush   (st_flush),
       .st_pending (st_pending),
       .irq_pending(irq_pending),
       .slots_busy (dd_slots_busy),

@@ -25,6 +25,7 @@ module ldm_pwr #(
     input wire opt_busy,
     input wire bus_busy,
     input wire st_halted,
+    input wire st_flush,
     input wire st_pending,
     input wire irq_pending,
     input wire slots_busy,
@@ -140,8 +141,10 @@ module ldm_pwr #(
   assign clk_opt    = gclk[G_OPT];
 
   // ENGINE BUSY
+  // The gradient stream flush outlives a resume and is kept nowhere in memory,
+  // so it holds the domain on until software ends it.
   wire busy = job_active | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
-      slots_busy | st_halted | irq_pending;
+      slots_busy | st_halted | st_flush | irq_pending;
 
   // Q-CHANNEL
   localparam [1:0] Q_RUN = 2'd0;
