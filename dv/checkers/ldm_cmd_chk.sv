@@ -8,6 +8,8 @@ module ldm_cmd_chk #(
 
     input wire q_stopped,
     input wire st_busy,
+    input wire st_live,
+    input wire [3:0] st_op,
     input wire st_halted,
     input wire [15:0] st_cmd_cons,
     input wire irq_set_done,
@@ -200,6 +202,10 @@ module ldm_cmd_chk #(
   assert property (@(posedge clk) disable iff (!past_valid) job_go |-> !q_stopped);
   a_halted_idle :
   assert property (@(posedge clk) disable iff (!past_valid) st_halted |-> !st_busy);
+
+  // STATUS OPCODE
+  a_opcode_idle :
+  assert property (@(posedge clk) disable iff (!past_valid) !st_live |-> st_op == 4'd0);
 
 endmodule
 

@@ -710,7 +710,7 @@ module ldm_cmd #(
   assign st_busy  = (state != J_IDLE);
   assign st_live  = st_busy && (state != J_FETCH);
   assign st_fence = fence_waiting;
-  assign st_op    = st_busy ? cur_op : 4'd0;
+  assign st_op    = st_live ? cur_op : 4'd0;
   assign cmd_busy = st_busy || !fe_idle || fetch_start || discard;
 
   // DESCRIPTOR FETCH
