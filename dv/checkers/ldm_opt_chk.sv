@@ -83,10 +83,20 @@ module ldm_opt_chk #(
     input wire [LANES-1:0] lane_valid,
     input wire             wb_dat_room,
     input wire             launch,
+    input wire             free_cut,
+    input wire             comp_read,
+    input wire             comp_rd_err,
+    input wire [     15:0] comp_row,
 
-    input wire opt_done,
-    input wire opt_busy
+    input wire        opt_done,
+    input wire        opt_fail,
+    input wire [ 7:0] opt_code,
+    input wire [23:0] opt_item,
+    input wire [31:0] opt_addr,
+    input wire        opt_busy
 );
+
+  `include "ldm_defs.vh"
 
   // The unit's clock is gated and stops during reset, so samples taken before
   // reset are stale until one edge has passed after it.
@@ -325,6 +335,30 @@ module ldm_opt_chk #(
   // parameter stage on the cycle after go.
   a_rd_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |=> !launch);
+
+  // READ ERROR REPORT
+  // The reported read error is the first row in entry order whose read
+  // failed. Its report rises when that row leaves, after every row ahead of it
+  // has been acknowledged, so no write error can replace it later.
+  reg cut_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_seen <= 1'b0;
+    else if (go) cut_seen <= 1'b0;
+    else if (decide && comp_read && comp_rd_err) cut_seen <= 1'b1;
+  end
+
+  a_read_report_first_cut :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      decide && comp_read && comp_rd_err && !cut_seen && !opt_fail
+      |=> opt_code == LDM_ST_WRITE_ERROR || opt_item == {8'd0, $past(comp_row)});
+  a_read_report_at_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      $rose(opt_fail) && (opt_code == LDM_ST_READ_ERROR) |-> $past(free_cut));
+  a_read_report_final :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      opt_fail && (opt_code == LDM_ST_READ_ERROR) && !go |=> $stable(opt_item) && $stable(opt_addr)
+      && (opt_code == LDM_ST_READ_ERROR));
 
 endmodule
 

@@ -240,9 +240,6 @@ module ldm_opt #(
   wire [SPAN_W-1:0] span_ptr;
   wire [  NENT-1:0] ent_valid;
   wire [SPAN_W-1:0] rsp_row_span;
-  wire [      15:0] rsp_row_row;
-  wire [      31:0] rsp_row_addr;
-  wire [      15:0] rsp_state_row;
   wire              launch;
   wire [ ENT_W-1:0] launch_ptr;
   wire [      37:0] launch_sumsq;
@@ -251,6 +248,7 @@ module ldm_opt #(
   wire [ ENT_W-1:0] comp_ptr;
   wire              comp_read;
   wire              comp_rd_err;
+  wire              comp_row_err;
   wire [SPAN_W-1:0] comp_span;
   wire [      15:0] comp_row;
   wire [      31:0] comp_addr;
@@ -731,9 +729,6 @@ module ldm_opt #(
       .state_rsp_err  (ostate_rsp_err),
       .state_rsp_word (ostate_rsp_data[31:0]),
       .rsp_row_span   (rsp_row_span),
-      .rsp_row_row    (rsp_row_row),
-      .rsp_row_addr   (rsp_row_addr),
-      .rsp_state_row  (rsp_state_row),
       .launch         (launch),
       .launch_ptr     (launch_ptr),
       .launch_sumsq   (launch_sumsq),
@@ -749,6 +744,7 @@ module ldm_opt #(
       .comp_ptr       (comp_ptr),
       .comp_read      (comp_read),
       .comp_rd_err    (comp_rd_err),
+      .comp_row_err   (comp_row_err),
       .comp_span      (comp_span),
       .comp_row       (comp_row),
       .comp_addr      (comp_addr),
@@ -785,14 +781,14 @@ module ldm_opt #(
       .free_good      (free_good),
       .free_cut       (free_cut),
       .read_cut       (decide && comp_read && comp_rd_err),
+      .cut_row_err    (comp_row_err),
+      .cut_row        (comp_row),
+      .cut_addr       (comp_addr),
       .active         (active),
       .halt           (halt),
       .wb_halt        (wb_halt),
       .row_rsp_bad    (row_rsp_bad),
-      .rsp_row_row    (rsp_row_row),
-      .rsp_row_addr   (rsp_row_addr),
       .state_rsp_bad  (state_rsp_end && ostate_rsp_err),
-      .rsp_state_row  (rsp_state_row),
       .row_ack_valid  (orow_wack_valid),
       .row_ack_err    (orow_wack_err),
       .row_ack_row    (row_ack_row),

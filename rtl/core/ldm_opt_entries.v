@@ -39,9 +39,6 @@ module ldm_opt_entries #(
     input  wire              state_rsp_err,
     input  wire [      31:0] state_rsp_word,
     output wire [SPAN_W-1:0] rsp_row_span,
-    output wire [      15:0] rsp_row_row,
-    output wire [      31:0] rsp_row_addr,
-    output wire [      15:0] rsp_state_row,
 
     // PARAMETERS
     output wire             launch,
@@ -61,6 +58,7 @@ module ldm_opt_entries #(
     output reg  [ ENT_W-1:0] comp_ptr,
     output wire              comp_read,
     output wire              comp_rd_err,
+    output wire              comp_row_err,  // the row read failed, not only the state word
     output wire [SPAN_W-1:0] comp_span,
     output wire [      15:0] comp_row,
     output wire [      31:0] comp_addr,
@@ -105,6 +103,7 @@ module ldm_opt_entries #(
   reg     [  NENT-1:0] ent_row_done;
   reg     [  NENT-1:0] ent_state_done;
   reg     [  NENT-1:0] ent_rd_err;
+  reg     [  NENT-1:0] ent_row_err;
   reg     [  NENT-1:0] ent_launched;
   reg     [  NENT-1:0] ent_param_done;
   reg     [  NENT-1:0] ent_decided;
@@ -161,6 +160,7 @@ module ldm_opt_entries #(
       !ent_decided[comp_ptr] && (ent_row_done[comp_ptr] || !ent_read[comp_ptr]);
   assign comp_read = ent_read[comp_ptr];
   assign comp_rd_err = ent_rd_err[comp_ptr];
+  assign comp_row_err = ent_row_err[comp_ptr];
   assign comp_span = ent_span[comp_ptr];
   assign comp_row = ent_row[comp_ptr];
   assign comp_addr = ent_addr[comp_ptr];
@@ -169,9 +169,6 @@ module ldm_opt_entries #(
   assign comp_state = span_new_state[comp_span];
 
   assign rsp_row_span = ent_span[rsp_row_ptr];
-  assign rsp_row_row = ent_row[rsp_row_ptr];
-  assign rsp_row_addr = ent_addr[rsp_row_ptr];
-  assign rsp_state_row = ent_row[rsp_state_ptr];
   assign row_ack_row = ent_row[row_ack_ent];
   assign row_ack_addr = ent_addr[row_ack_ent];
   assign state_ack_row = ent_row[state_ack_ent];
@@ -223,6 +220,7 @@ module ldm_opt_entries #(
       ent_row_done    <= {NENT{1'b0}};
       ent_state_done  <= {NENT{1'b0}};
       ent_rd_err      <= {NENT{1'b0}};
+      ent_row_err     <= {NENT{1'b0}};
       ent_launched    <= {NENT{1'b0}};
       ent_param_done  <= {NENT{1'b0}};
       ent_decided     <= {NENT{1'b0}};
@@ -256,6 +254,7 @@ module ldm_opt_entries #(
         ent_row_done[alloc_ptr]    <= 1'b0;
         ent_state_done[alloc_ptr]  <= 1'b0;
         ent_rd_err[alloc_ptr]      <= 1'b0;
+        ent_row_err[alloc_ptr]     <= 1'b0;
         ent_launched[alloc_ptr]    <= 1'b0;
         ent_param_done[alloc_ptr]  <= 1'b0;
         ent_decided[alloc_ptr]     <= 1'b0;
@@ -271,7 +270,10 @@ module ldm_opt_entries #(
       if (sq_valid) ent_grad_done[sq_ent] <= 1'b1;
       if (row_rsp_end) begin
         ent_row_done[rsp_row_ptr] <= 1'b1;
-        if (row_rsp_bad) ent_rd_err[rsp_row_ptr] <= 1'b1;
+        if (row_rsp_bad) begin
+          ent_rd_err[rsp_row_ptr]  <= 1'b1;
+          ent_row_err[rsp_row_ptr] <= 1'b1;
+        end
         rsp_row_ptr <= rsp_row_ptr + ENT_ONE;
       end
       if (state_rsp_end) begin
