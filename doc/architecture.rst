@@ -274,7 +274,7 @@ latency and 40 and then 4 cycles of read latency, and measures:
 ========= ========= ================== ============== ================== ==============
 Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
 ========= ========= ================== ============== ================== ==============
-8         SGD       7.4                28%            2.5                83%
+8         SGD       6.5                32%            2.5                83%
 8         Adagrad   12.4               25%            6.6                47%
 128       SGD       36.1               89%            34.4               94%
 128       Adagrad   40.1               83%            38.0               88%
@@ -282,9 +282,9 @@ Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy
 
 Behind 40 cycles the read engine, not the optimizer, sets the dim-8 rate.
 Every burst holds a reorder slot for a round trip of about 44 cycles, and a
-dim-8 row is one burst, plus one more for an Adagrad state word. UPDATE keeps
-the state word client active for SGD too, so one of the eight slots is held
-back for it and seven carry rows. Behind 4 cycles an SGD row at dim 8 takes
+dim-8 row is one burst, plus one more for an Adagrad state word. With SGD
+the state word client is not active, so all eight slots carry rows and no
+slot is held back for it. Behind 4 cycles an SGD row at dim 8 takes
 2.5 cycles with the read channel 83% busy, which is the bus limit once the
 descriptor and status traffic is counted. An Adagrad row costs more, because
 the write engine forms the next row only after it has taken the state word,

@@ -38,6 +38,7 @@ module ldm_cmd_chk #(
     input wire job_go,
     input wire [3:0] job_op,
     input wire [511:0] job_desc,
+    input wire [511:0] job_tdesc,
     input wire job_abort,
     input wire job_stop,
     input wire [NRC-1:0] job_rd_active,
@@ -52,6 +53,7 @@ module ldm_cmd_chk #(
 );
 
   `include "ldm_defs.vh"
+  `include "ldm_desc.vh"
 
 
   // Properties run from the second clock edge after a reset has been seen.
@@ -95,8 +97,14 @@ module ldm_cmd_chk #(
   end
 
   localparam [NRC-1:0] SELECT_CLIENTS = (1 << LDM_RC_CUR) | (1 << LDM_RC_SNAP) | (1 << LDM_RC_RES);
-  localparam [NRC-1:0] UPDATE_CLIENTS = (1 << LDM_RC_OROW) | (1 << LDM_RC_OSTATE);
-  localparam [NRC-1:0] BACKWARD_CLIENTS = UPDATE_CLIENTS | (1 << LDM_RC_BAG) | (1 << LDM_RC_GRAD);
+  localparam [NRC-1:0] ROW_CLIENTS = (1 << LDM_RC_OROW);
+  localparam [NRC-1:0] STATE_CLIENTS = (1 << LDM_RC_OSTATE);
+  localparam [NRC-1:0] LIST_CLIENTS = (1 << LDM_RC_BAG) | (1 << LDM_RC_GRAD);
+
+  // The state word client is active only under Adagrad
+  wire job_adagrad = (job_tdesc[LDM_TD_SHAPE*32+LDM_TD_OPT_LSB+:LDM_TD_OPT_W] == LDM_OPT_ADAGRAD);
+  wire [NRC-1:0] update_clients = ROW_CLIENTS | (job_adagrad ? STATE_CLIENTS : {NRC{1'b0}});
+  wire [NRC-1:0] backward_clients = update_clients | LIST_CLIENTS;
 
   // READ CLIENT
   a_rc_req_hold :
@@ -188,10 +196,10 @@ module ldm_cmd_chk #(
       job_go && (job_op == LDM_OP_SELECT_PACK) |-> job_rd_active == SELECT_CLIENTS);
   a_backward_clients :
   assert property (@(posedge clk) disable iff (!past_valid)
-      job_go && (job_op == LDM_OP_BACKWARD) |-> job_rd_active == BACKWARD_CLIENTS);
+      job_go && (job_op == LDM_OP_BACKWARD) |-> job_rd_active == backward_clients);
   a_update_clients :
   assert property (@(posedge clk) disable iff (!past_valid)
-      job_go && (job_op == LDM_OP_UPDATE) |-> job_rd_active == UPDATE_CLIENTS);
+      job_go && (job_op == LDM_OP_UPDATE) |-> job_rd_active == update_clients);
   a_active_in_job :
   assert property (@(posedge clk) disable iff (!past_valid) (job_rd_active != 0) |-> job_open || job_go);
 

@@ -269,6 +269,11 @@ module ldm_cmd #(
   wire fe_training = (fe_op == LDM_OP_BACKWARD) || (fe_op == LDM_OP_UPDATE);
   wire [2:0] fe_table = fe_ctrl[LDM_CTRL_TABLE_LSB+:LDM_CTRL_TABLE_W];
 
+  // An SGD job reads no state word, and an active client that never issues
+  // would hold back a reorder slot for the whole job.
+  wire fe_adagrad = (fe_tdesc[LDM_TD_SHAPE*32+LDM_TD_OPT_LSB+:LDM_TD_OPT_W] == LDM_OPT_ADAGRAD);
+  wire [NRC-1:0] fe_state_client = fe_adagrad ? (ONE_CLIENT << LDM_RC_OSTATE) : {NRC{1'b0}};
+
   // The slot buffer's owner can change in the job before, so this last check
   // runs at the start, not with the fetch's own checks.
   wire fe_mismatch = (fe_code == LDM_ST_OK) && fe_training && dd_table_valid &&
@@ -668,10 +673,10 @@ module ldm_cmd #(
             state <= J_RUN;
           end else if (fe_op == LDM_OP_BACKWARD) begin
             job_rd_active <= (ONE_CLIENT << LDM_RC_BAG) | (ONE_CLIENT << LDM_RC_GRAD) |
-                (ONE_CLIENT << LDM_RC_OROW) | (ONE_CLIENT << LDM_RC_OSTATE);
+                (ONE_CLIENT << LDM_RC_OROW) | fe_state_client;
             state <= J_RUN;
           end else if (fe_op == LDM_OP_UPDATE) begin
-            job_rd_active <= (ONE_CLIENT << LDM_RC_OROW) | (ONE_CLIENT << LDM_RC_OSTATE);
+            job_rd_active <= (ONE_CLIENT << LDM_RC_OROW) | fe_state_client;
             state <= J_RUN;
           end else begin
             job_rd_active <= (ONE_CLIENT << LDM_RC_BAG) | (ONE_CLIENT << LDM_RC_ROW);
