@@ -218,6 +218,14 @@ acknowledged, because the stop that follows the report makes the write
 engine drop the write-backs it has not issued. A write error or any other
 stop ends the decisions at once.
 
+The read error that is reported is captured when the decision reaches its
+row, not when the response arrives. Row and state word responses come back
+on separate clients, so a later row's read error can arrive first, and only
+the decision sees the rows in entry order. An entry records whether its row
+read failed, so the report can name the row client or the state word client.
+A write error of a row ahead of the failing one always arrives before the
+failing row leaves its entry, so it is reported first.
+
 Rows move through the unit as a pipeline, with every stage working on a
 different row:
 
@@ -266,7 +274,7 @@ latency and 40 and then 4 cycles of read latency, and measures:
 ========= ========= ================== ============== ================== ==============
 Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
 ========= ========= ================== ============== ================== ==============
-8         SGD       7.4                28%            2.5                83%
+8         SGD       6.5                32%            2.5                83%
 8         Adagrad   12.4               25%            6.6                47%
 128       SGD       36.1               89%            34.4               94%
 128       Adagrad   40.1               83%            38.0               88%
@@ -274,9 +282,9 @@ Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy
 
 Behind 40 cycles the read engine, not the optimizer, sets the dim-8 rate.
 Every burst holds a reorder slot for a round trip of about 44 cycles, and a
-dim-8 row is one burst, plus one more for an Adagrad state word. UPDATE keeps
-the state word client active for SGD too, so one of the eight slots is held
-back for it and seven carry rows. Behind 4 cycles an SGD row at dim 8 takes
+dim-8 row is one burst, plus one more for an Adagrad state word. With SGD
+the state word client is not active, so all eight slots carry rows and no
+slot is held back for it. Behind 4 cycles an SGD row at dim 8 takes
 2.5 cycles with the read channel 83% busy, which is the bus limit once the
 descriptor and status traffic is counted. An Adagrad row costs more, because
 the write engine forms the next row only after it has taken the state word,
@@ -585,8 +593,8 @@ is open while the unit is busy or while a job that uses it is live:
 
 The command processor's ``st_live`` is high from the cycle of ``job_go``
 (or from the start of a job that failed its checks) until the job's
-completion, and ``st_op`` gives its opcode. ``st_live`` is low while a
-descriptor is fetched, because ``st_op`` still names the job before. A
+completion, and ``st_op`` gives its opcode. While a descriptor is fetched
+``st_live`` is low and ``st_op`` is zero, as STATUS[11:8] shows. A
 unit's inputs, ``job_go``, the abort, the stop and the end of the job all
 arrive while its job is live, so the unit sees every one of them. After the
 job the unit's own busy flag keeps its clock until it is idle.
@@ -597,8 +605,15 @@ select is low.
 
 The Q-channel answers a request with a denial while a job runs, a descriptor
 is pending, a burst is outstanding, the slot buffer holds gradients, the ring
-is halted or an enabled interrupt is pending, and accepts otherwise. All
-other state is in memory, so the domain can then be switched off.
+is halted, the gradient stream is being flushed (``st_flush``) or an enabled
+interrupt is pending, and accepts otherwise. All other state is in memory,
+so the domain can then be switched off.
+
+The flush flag counts as busy because nothing in memory records it. A
+software resume clears the halt but not the flag, and a power-off in that
+window would hand the failed job's remaining gradient beats to the next
+BACKWARD. The flag is only ever set in LB, but ``ldm_pwr`` takes it in both
+builds, so the rule needs no parameter.
 
 On-chip memories
 ----------------
@@ -768,6 +783,12 @@ that holds no slot, so every client of the running job can always make
 progress (the generalization of the held-back last slot). ``LDM_RC_CMD`` is
 never in ``job_rd_active``, because descriptor prefetch may wait for the end
 of the job.
+
+BACKWARD and UPDATE name the optimizer's state word client
+(``LDM_RC_OSTATE``) in ``job_rd_active`` only when the table's optimizer is
+Adagrad. An SGD row reads no state word, and a client that never issues
+would keep one slot back for the whole job, leaving seven of the eight IDs
+to rows.
 
 A client's bursts go out on the memory port in its request order, and a burst
 that waits on a hazard entry holds back the client's later bursts. The
