@@ -1,0 +1,306 @@
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <vector>
+
+#include "train_jobs.h"
+
+namespace {
+
+using Answer = qch::Controller::Answer;
+
+const char* answer_name(Answer answer) {
+  return answer == Answer::kAccepted ? "accept" : answer == Answer::kDenied ? "deny" : "none";
+}
+
+Answer wait_answer(Bench& bench) {
+  bench.wait_until([&] { return bench.q.answer() != Answer::kNone; }, 40, "Q-channel answer");
+  return bench.q.answer();
+}
+
+void release_q(Bench& bench) {
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 40, "Q-channel return to run");
+}
+
+// Every cycle: while QACCEPTn is low the bus stays idle.
+void watch_stop(Bench& bench, uint32_t* transfers) {
+  bench.cycle_hook = [&bench, transfers] {
+    if (!bench.qacceptn() && bench.bus_active() && (*transfers)++ < 4)
+      bench.fail("bus transfer while the Q-channel request is accepted");
+  };
+}
+
+// A doorbell that the bench starts itself, with the model told of the write.
+void start_doorbell(Bench& bench, uint32_t jobs) {
+  uint32_t value = (bench.producer() + jobs) & 0xFFFF;
+  bench.model.reg_write(ldm::kRegCmdProd, value, 0xF, false);
+  bench.start_reg_write(ldm::kRegCmdProd, value);
+}
+
+// After an accept: no job starts and nothing moves on the bus.
+void hold_stopped(Bench& bench, size_t statuses, const char* what) {
+  for (int i = 0; i < 200; i++) {
+    bench.check(!bench.qacceptn(), "%s: QACCEPTn rose with QREQn low", what);
+    bench.tick();
+  }
+  bench.check(bench.status_count() == statuses, "%s: a job ran after the accept", what);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusQstop) != 0, "%s: STATUS 0x%08x without QSTOP after the accept", what, status);
+  bench.check((status & ldm::kStatusBusy) == 0, "%s: STATUS 0x%08x BUSY after the accept", what, status);
+}
+
+// POWER-OFF AND POWER-ON
+// The domain is reset with memory kept while the request is accepted. The
+// accept stopped the engine, so the model loses no job with the reset.
+// Software then points CMD_BASE at the first entry not consumed, copies the
+// pending entries behind it in order and rings the doorbell for them.
+void power_cycle(Bench& bench, uint32_t irq_enable) {
+  bench.sync_model();
+  uint32_t next = bench.model.regs.cmd_cons;
+  uint32_t pending = (bench.model.regs.cmd_prod - next) & 0xFFFF;
+  uint32_t size = bench.model.regs.cmd_size;
+  uint32_t base = bench.model.entry_address(next);
+  std::vector<std::array<uint32_t, 16>> entries(pending);
+  for (uint32_t j = 0; j < pending; j++)
+    for (uint32_t i = 0; i < 16; i++) entries[j][i] = bench.peek32(bench.model.entry_address(next + j) + 4 * i);
+
+  bench.model.regs.enable = false;
+  bench.assert_reset();
+  bench.tick(6);
+  bench.release_reset();
+  bench.tick(2);
+  bench.reg_expect(ldm::kRegCmdCons, 0, "CMD_CONS after power-on");
+  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after power-on");
+
+  bench.configure(base, size, kTdescBase, irq_enable);
+  for (uint32_t j = 0; j < pending; j++) write_descriptor(bench, j, entries[j].data());
+  if (pending) bench.doorbell(pending);
+}
+
+Table short_table(Bench& bench) {
+  Table table = make_table(0, 16, 200);
+  write_table(bench, table);
+  for (uint32_t row = 0; row < table.rows; row++)
+    for (uint32_t e = 0; e < table.dim; e++)
+      bench.poke16(table.base + row * table.stride + 2 * e, static_cast<uint16_t>(bench.rng()));
+  return table;
+}
+
+Gather short_gather(Bench& bench, const Table& table, uint32_t slot) {
+  Gather gather = gather_slot(slot);
+  random_bags(bench, gather, 3, 1, 8, table.rows, 0);
+  write_lists(bench, gather);
+  return gather;
+}
+
+// A BACKWARD and UPDATE on an Adagrad table after power-on, checked against
+// the model.
+void train_after_resume(Bench& bench, const char* what) {
+  TrainTable table = train_table(bench.rng, 3, 16, 128, 1);
+  write_train_table(bench, table);
+  fill_train_table(bench, table);
+  Gather lists = gather_slot(9);
+  lists.table = table.number;
+  lists.pool = ldm::kPoolMean;
+  random_bags(bench, lists, 4, 1, 10, table.rows, 0);
+  write_lists(bench, lists);
+  write_gradients(bench, lists, table.dim);
+  uint32_t index = bench.producer();
+  write_backward(bench, index, lists, bench.rng());
+  write_update(bench, index + 1, table.number, bench.rng());
+  run_jobs(bench, 2);
+  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
+  compare_images(bench, what);
+}
+
+}  // namespace
+
+// BURSTS IN FLIGHT
+// QREQn falls at points spread over a GATHER behind slow memory, from its
+// first bursts to after its status block. The engine must deny while a burst
+// is outstanding, and an accept must find the bus idle and the job complete.
+// After each accept the domain is switched off and on, and the ring goes on.
+LDM_TEST(q_inflight_resume, 436) {
+  bench.configure(kRingBase, 4, kTdescBase, 0);
+  bench.ahb.set_waits(50, 6);
+  uint32_t transfers = 0;
+  watch_stop(bench, &transfers);
+  Table table = short_table(bench);
+  Gather gather = short_gather(bench, table, 0);
+
+  // Cycles from the doorbell to the status block
+  write_gather(bench, bench.producer(), gather);
+  size_t before = bench.status_count();
+  bench.doorbell(1);
+  uint64_t rung = bench.cycle();
+  bench.wait_until([&] { return bench.status_count() > before; }, 100000, "status block");
+  uint64_t span = bench.status_writes().back().cycle - rung;
+  bench.wait_jobs(before + 1);
+  bench.tick(40);
+
+  uint32_t accepts = 0;
+  uint32_t denied_in_flight = 0;
+  for (uint32_t step = 0; step < 12; step++) {
+    write_gather(bench, bench.producer(), short_gather(bench, table, step % 4));
+    size_t statuses = bench.status_count();
+    bench.doorbell(1);
+    uint64_t request_at = bench.cycle() + span * (step + 1) / 9 + step % 3;
+    while (bench.cycle() < request_at) bench.tick();
+    bool in_flight = bench.bus_active();
+    bench.q.request();
+    bench.tick();
+    Answer answer = wait_answer(bench);
+    std::printf("step %u, %s: %s\n", step, in_flight ? "burst in flight" : "bus idle", answer_name(answer));
+    char what[48];
+    std::snprintf(what, sizeof what, "step %u", step);
+    if (answer == Answer::kAccepted) {
+      accepts++;
+      bench.check(!bench.bus_active(), "%s: accepted with a transfer on the bus", what);
+      bench.check(bench.status_count() > statuses, "%s: accepted before the job's status block", what);
+      hold_stopped(bench, statuses + 1, what);
+      power_cycle(bench, 0);
+      release_q(bench);
+      write_gather(bench, bench.producer(), short_gather(bench, table, 5));
+      run_jobs(bench, 1);
+      bench.check(last_code(bench) == ldm::kOk, "%s: GATHER after power-on: status 0x%08x", what, last_word(bench, 3));
+    } else {
+      if (in_flight) denied_in_flight++;
+      release_q(bench);
+      bench.wait_jobs(statuses + 1);
+    }
+    bench.tick(40);
+  }
+  bench.check(accepts > 0, "no request was accepted after the job");
+  bench.check(denied_in_flight > 0, "no request met a burst in flight");
+  bench.cycle_hook = nullptr;
+  train_after_resume(bench, "training after the last power-on");
+  bench.finish();
+}
+
+// DOORBELL RACE
+// QREQn falls in each cycle from 4 before to 4 after the completion of the
+// doorbell's write. On an accept the doorbell is pending while stopped, the
+// domain is switched off and on, and software rings the pending entry again.
+LDM_TEST(q_doorbell_race_resume, 437) {
+  bench.configure(kRingBase, 4, kTdescBase, 0);
+  uint32_t transfers = 0;
+  watch_stop(bench, &transfers);
+  Table table = short_table(bench);
+  Gather gather = short_gather(bench, table, 0);
+
+  // Write latency of CMD_PROD on an idle engine
+  write_gather(bench, bench.producer(), gather);
+  uint64_t begin = bench.cycle();
+  start_doorbell(bench, 1);
+  bench.wait_until([&] { return bench.apb.done(); }, 100, "doorbell write");
+  uint64_t latency = bench.cycle() - begin;
+  bench.wait_jobs(bench.status_count() + 1);
+  bench.tick(40);
+
+  uint32_t accepts = 0;
+  for (int offset = -4; offset <= 4; offset++) {
+    write_gather(bench, bench.producer(), short_gather(bench, table, (offset + 4) % 4));
+    size_t statuses = bench.status_count();
+    uint64_t write_at = bench.cycle() + 8;
+    uint64_t request_at = write_at + latency + offset;
+    bool written = false;
+    while (!written || bench.cycle() < request_at + 1) {
+      if (bench.cycle() == request_at) bench.q.request();
+      if (bench.cycle() == write_at) start_doorbell(bench, 1);
+      bench.tick();
+      if (bench.apb.done() && bench.cycle() > write_at) written = true;
+    }
+    bench.check(!bench.apb.result().slverr, "offset %d: doorbell write refused", offset);
+    Answer answer = wait_answer(bench);
+    std::printf("doorbell offset %+d: %s\n", offset, answer_name(answer));
+    char what[48];
+    std::snprintf(what, sizeof what, "offset %d", offset);
+    if (answer == Answer::kAccepted) {
+      accepts++;
+      hold_stopped(bench, statuses, what);
+      bench.check(bench.qactive(), "%s: QACTIVE low with a doorbell pending while stopped", what);
+      power_cycle(bench, 0);
+      release_q(bench);
+    } else {
+      release_q(bench);
+    }
+    bench.wait_jobs(statuses + 1);
+    bench.check(last_code(bench) == ldm::kOk, "%s: status 0x%08x", what, last_word(bench, 3));
+    bench.tick(40);
+  }
+  bench.check(accepts > 0, "no offset was accepted, so the power-off with a doorbell pending was not met");
+  bench.cycle_hook = nullptr;
+  train_after_resume(bench, "training after the last power-on");
+  bench.finish();
+}
+
+// STATUS WRITE RACE
+// QREQn falls in each cycle from 4 before to 4 after the last data phase of a
+// job's status block, with the interrupt disabled. An accept must follow the
+// status block, and after the power-off and power-on the next entries run.
+LDM_TEST(q_status_race_resume, 438) {
+  bench.configure(kRingBase, 4, kTdescBase, 0);
+  uint32_t transfers = 0;
+  watch_stop(bench, &transfers);
+  Table table = short_table(bench);
+  Gather gather = short_gather(bench, table, 0);
+
+  // Cycles from the doorbell's completion to the status block's last data phase
+  write_gather(bench, bench.producer(), gather);
+  size_t before = bench.status_count();
+  bench.doorbell(1);
+  uint64_t rung = bench.cycle();
+  bench.wait_until([&] { return bench.status_count() > before; }, 100000, "status block");
+  uint64_t span = bench.status_writes().back().cycle - rung;
+  bench.wait_jobs(before + 1);
+  bench.tick(40);
+
+  uint32_t accepts = 0;
+  std::vector<bool> seen(9, false);
+  for (int offset = -4; offset <= 4; offset++) {
+    write_gather(bench, bench.producer(), gather);
+    size_t statuses = bench.status_count();
+    bench.doorbell(1);
+    uint64_t request_at = bench.cycle() + span + offset;
+    while (bench.cycle() < request_at) bench.tick();
+    bench.q.request();
+    bench.tick();
+    Answer answer = wait_answer(bench);
+    bool completed = bench.status_count() > statuses;
+    bench.wait_until([&] { return bench.status_count() > statuses; }, 100000, "status block");
+    int64_t actual = static_cast<int64_t>(request_at) - static_cast<int64_t>(bench.status_writes().back().cycle);
+    if (actual >= -4 && actual <= 4) seen[actual + 4] = true;
+    std::printf("status offset %+" PRId64 ": %s\n", actual, answer_name(answer));
+    char what[48];
+    std::snprintf(what, sizeof what, "offset %" PRId64, actual);
+    if (answer == Answer::kAccepted) {
+      accepts++;
+      bench.check(completed, "%s: accepted before the status block was written", what);
+      hold_stopped(bench, statuses + 1, what);
+      bench.wait_jobs(statuses + 1);
+
+      // Two entries rung while stopped run after the power-on
+      write_gather(bench, bench.producer(), short_gather(bench, table, 1));
+      write_gather(bench, bench.producer() + 1, short_gather(bench, table, 2));
+      bench.doorbell(2);
+      bench.tick(20);
+      bench.check(bench.status_count() == statuses + 1, "%s: a job ran while stopped", what);
+      power_cycle(bench, 0);
+      release_q(bench);
+      bench.wait_jobs(statuses + 3);
+      bench.check(last_code(bench) == ldm::kOk, "%s: second job after power-on: status 0x%08x", what,
+                  last_word(bench, 3));
+    } else {
+      release_q(bench);
+      bench.wait_jobs(statuses + 1);
+    }
+    bench.tick(40);
+  }
+  for (int offset = -4; offset <= 4; offset++)
+    bench.check(seen[offset + 4], "offset %+d from the status block was not met", offset);
+  bench.check(accepts > 0, "no offset was accepted after the job");
+  bench.cycle_hook = nullptr;
+  train_after_resume(bench, "training after the last power-on");
+  bench.finish();
+}
