@@ -1,0 +1,351 @@
+#include <cstdio>
+#include <map>
+#include <vector>
+
+#include "scenario.h"
+
+namespace {
+
+using Answer = qch::Controller::Answer;
+
+Answer ask(Bench& bench) {
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != Answer::kNone; }, 40, "Q-channel answer");
+  return bench.q.answer();
+}
+
+void release_q(Bench& bench) {
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 40, "Q-channel return to run");
+}
+
+Gather lists_in(uint32_t slot, const Table& table, uint32_t pool) {
+  Gather lists = gather_slot(slot);
+  lists.table = table.number;
+  lists.pool = pool;
+  return lists;
+}
+
+// STATUS SAMPLES
+struct Sample {
+  uint64_t begin;
+  uint64_t end;
+  uint32_t value;
+};
+
+struct Window {
+  uint64_t low;
+  uint64_t high;
+};
+
+// Checks every STATUS read that lies wholly inside the window. Returns the
+// number of reads checked.
+uint32_t check_window(Bench& bench, const std::vector<Sample>& samples, const Window& window, uint32_t opcode,
+                      bool busy, const char* what) {
+  uint32_t checked = 0;
+  uint32_t reported = 0;
+  for (const Sample& sample : samples) {
+    if (sample.begin < window.low + 2 || sample.end + 2 > window.high) continue;
+    checked++;
+    uint32_t seen = (sample.value >> 8) & 0xF;
+    bool seen_busy = (sample.value & ldm::kStatusBusy) != 0;
+    if ((seen != opcode || seen_busy != busy) && reported++ < 3)
+      bench.fail("%s: STATUS 0x%08x read in cycles %llu to %llu, expected opcode %u with BUSY %d", what, sample.value,
+                 static_cast<unsigned long long>(sample.begin), static_cast<unsigned long long>(sample.end), opcode,
+                 busy);
+  }
+  return checked;
+}
+
+uint64_t first_request(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+  for (const axi::Request& request : bench.requests)
+    if (!request.write && request.cycle > since && request.addr >= low && request.addr < high) return request.cycle;
+  return 0;
+}
+
+uint64_t last_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until) {
+  uint64_t last = 0;
+  for (const Bench::ReadSeen& read : bench.reads)
+    if (read.cycle > since && read.cycle < until && read.addr >= low && read.addr < high) last = read.cycle;
+  return last;
+}
+
+uint64_t first_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+  for (const Bench::ReadSeen& read : bench.reads)
+    if (read.cycle > since && read.error && read.addr + 8 > low && read.addr < high) return read.cycle;
+  return 0;
+}
+
+// Rows of the table written since the last clear. Every beat also goes to
+// the model.
+struct RowWrites {
+  std::map<uint32_t, bool> rows;
+
+  void watch(Bench& bench, const Table& table) {
+    bench.write_hook = [this, &bench, table](const axi::WriteBeat& beat) {
+      for (uint32_t i = 0; i < 8; i++) {
+        if (!((beat.strb >> i) & 1)) continue;
+        uint32_t byte = beat.addr + i;
+        bool failed = beat.resp != axi::kOkay;
+        bench.model.observe_write(byte, 1, failed);
+        if (byte < table.base || byte >= table.base + table.rows * table.stride) continue;
+        uint32_t row = (byte - table.base) / table.stride;
+        rows[row] = rows[row] || failed;
+      }
+    };
+  }
+};
+
+// BACKWARD over rows 0 to count - 1, which at dim 16 take way 0 of their own
+// set, so UPDATE visits them in row order.
+void fill_slots(Bench& bench, const Table& table, uint32_t count) {
+  std::vector<std::vector<uint32_t>> bags(1);
+  for (uint32_t row = 0; row < count; row++) {
+    if (bags.back().size() == 16) bags.emplace_back();
+    bags.back().push_back(row);
+  }
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
+  bags_of_rows(bench, lists, bags);
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, lists);
+  send_gradients(bench, index, lists, table.dim);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+}
+
+}  // namespace
+
+// QUIESCENCE DURING THE GRADIENT STREAM FLUSH
+// A BACKWARD fails on an index of bag 0, so it applies nothing and sets
+// STATUS.FLUSH. Once the error is cleared and the ring resumed, FLUSH alone
+// keeps the engine busy: a request is denied with QACTIVE high. After
+// CTRL.FLUSH_END a request is accepted, the domain is switched off and on, and
+// a BACKWARD with fresh gradients runs against the model and takes exactly
+// its own packets.
+LDM_TEST(qch_flush_deny, 851) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 10);
+  Table table = train_table(bench, 0, 16, 200, 1);
+  fill_train(bench, table);
+  Gather bad = lists_in(0, table, ldm::kPoolSum);
+  random_bags(bench, bad, 6, 1, 8, table.rows, 0);
+  bad.idx[bad.offs[0]] = table.rows + 1;
+  write_lists(bench, bad);
+  uint32_t index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, bad);
+  send_gradients(bench, index, bad, table.dim);
+  run_jobs(bench, 1);
+  expect_failure(bench, ldm::kIndexRange, "index error in bag 0");
+  bench.check(last_word(bench, 1) == 0, "index error: COUNT %u, expected 0", last_word(bench, 1));
+
+  // FLUSH alone
+  bench.sync_model();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.resume();
+  bench.tick(10);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == ldm::kStatusFlush, "STATUS 0x%08x after RESUME, expected FLUSH alone", status);
+  bench.check(bench.qactive(), "QACTIVE low while STATUS.FLUSH is set");
+  bench.check(ask(bench) == Answer::kDenied, "a request while STATUS.FLUSH is set was not denied");
+  for (int i = 0; i < 60; i++) {
+    bench.tick();
+    if (!bench.qdeny() || !bench.qactive()) {
+      bench.fail("QDENY %d QACTIVE %d with QREQn low during the flush", bench.qdeny(), bench.qactive());
+      break;
+    }
+  }
+  release_q(bench);
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusFlush) != 0, "STATUS 0x%08x: FLUSH lost after the denied request", status);
+
+  // After FLUSH_END
+  end_flush(bench);
+  bench.tick(10);
+  bench.check(!bench.qactive(), "QACTIVE high after CTRL.FLUSH_END with the engine idle");
+  bench.check(ask(bench) == Answer::kAccepted, "a request after CTRL.FLUSH_END was not accepted");
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == ldm::kStatusQstop, "STATUS 0x%08x while stopped, expected QSTOP alone", status);
+  compare_images(bench, "before the power-off");
+
+  // Power-off and power-on with memory kept
+  bench.sync_model();
+  bench.model.regs.enable = false;
+  bench.assert_reset();
+  bench.tick(6);
+  bench.release_reset();
+  bench.tick(2);
+  release_q(bench);
+  standard_setup(bench, 4);
+
+  Gather good = lists_in(1, table, ldm::kPoolMean);
+  random_bags(bench, good, 6, 1, 10, table.rows, 0);
+  write_lists(bench, good);
+  index = bench.model.regs.cmd_prod;
+  write_backward(bench, index, good, 41);
+  send_gradients(bench, index, good, table.dim);
+  write_update(bench, index + 1, table.number, 42);
+  run_jobs(bench, 2);
+  bench.check(bench.status_writes()[bench.status_count() - 2].words[3] == 0x80000200u,
+              "BACKWARD after power-on: status 0x%08x", bench.status_writes()[bench.status_count() - 2].words[3]);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE after power-on: status 0x%08x", last_word(bench, 3));
+  bench.check(bench.source.idle(), "%zu gradient packets were not taken", bench.source.queued());
+  compare_images(bench, "after power-on");
+  bench.finish();
+}
+
+// OPCODE IN STATUS WHILE THE NEXT DESCRIPTOR IS FETCHED
+// Slow memory stretches every descriptor read. STATUS is read back to back
+// over a GATHER, the idle time after it and a FENCE rung later, and then over
+// a GATHER and a FENCE rung together. While a descriptor is fetched STATUS
+// shows BUSY with opcode zero, while a job runs it shows that job's opcode,
+// and when idle it shows zero.
+LDM_TEST(status_opcode_fetch, 852) {
+  standard_setup(bench, 4);
+  bench.axi.timing.read_latency = 90;
+  bench.axi.timing.read_jitter = 30;
+  Table table = make_table(0, 16, 200);
+  write_table(bench, table);
+  fill_random(bench, table);
+
+  std::vector<Sample> samples;
+  auto sample = [&] {
+    uint64_t begin = bench.cycle();
+    uint32_t value = bench.reg_read(ldm::kRegStatus);
+    samples.push_back({begin, bench.cycle(), value});
+  };
+
+  uint32_t fetch_checked = 0;
+  for (int together = 0; together < 2; together++) {
+    samples.clear();
+    bench.poke32(kFenceWord, 0);
+    Gather gather = lists_in(together, table, ldm::kPoolSum);
+    random_bags(bench, gather, 4, 4, 12, table.rows, 0);
+    write_lists(bench, gather);
+    uint32_t first = bench.model.regs.cmd_prod;
+    uint32_t fence_index = first + 1;
+    uint32_t fence_entry = bench.model.entry_address(fence_index);
+    Fence fence;
+    fence.value = 0x5A;
+    fence.interval = 40;
+    write_gather(bench, first, gather);
+    write_fence(bench, fence_index, fence);
+
+    // GATHER, alone or with the FENCE behind it
+    size_t before = bench.status_count();
+    uint64_t rung = bench.cycle();
+    bench.doorbell(together ? 2 : 1);
+    while (bench.status_count() == before) sample();
+    uint64_t gather_done = bench.status_writes().back().cycle;
+    uint64_t fence_rung = 0;
+    if (!together) {
+      for (int i = 0; i < 12; i++) sample();
+      bench.wait_jobs(before + 1);
+      fence_rung = bench.cycle();
+      bench.doorbell(1);
+    }
+
+    // FENCE: wait for a few polls, then let it match
+    uint64_t since = together ? gather_done : fence_rung;
+    while (first_request(bench, kFenceWord, kFenceWord + 4, since) == 0) {
+      sample();
+      if (bench.cycle() - since > 100000) throw TestAbort("no FENCE poll within 100000 cycles");
+    }
+    for (int i = 0; i < 40; i++) sample();
+    uint64_t matched = bench.cycle();
+    bench.poke32(kFenceWord, fence.value);
+    bench.note_fence_change();
+    while (bench.status_count() == before + 1) sample();
+    bench.wait_jobs(before + 2);
+    bench.check(last_code(bench) == ldm::kOk, "FENCE status 0x%08x", last_word(bench, 3));
+
+    // Windows read off the bus
+    const char* pass = together ? "jobs rung together" : "FENCE rung after the GATHER";
+    uint64_t list_read = first_request(bench, kOffsetsBase, kOffsetsBase + 0x1000, rung);
+    check_window(bench, samples, {list_read, gather_done - 2}, ldm::kOpGather, true, pass);
+    if (!together) check_window(bench, samples, {gather_done + 6, fence_rung}, 0, false, pass);
+    uint64_t poll = first_request(bench, kFenceWord, kFenceWord + 4, since);
+    uint64_t fetch_begin = first_request(bench, fence_entry, fence_entry + 64, since);
+    uint64_t fetch_end = last_beat(bench, fence_entry, fence_entry + 64, since, poll);
+    uint32_t checked = 0;
+    if (fetch_begin && fetch_end > fetch_begin)
+      checked = check_window(bench, samples, {fetch_begin, fetch_end}, 0, true, pass);
+    std::printf("%s: %u STATUS reads in the FENCE descriptor fetch (cycles %llu to %llu)\n", pass, checked,
+                static_cast<unsigned long long>(fetch_begin), static_cast<unsigned long long>(fetch_end));
+    fetch_checked += checked;
+    uint32_t waiting = check_window(bench, samples, {poll, matched}, ldm::kOpFence, true, pass);
+    bench.check(waiting > 0, "%s: no STATUS read during the FENCE wait", pass);
+    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  }
+  bench.check(fetch_checked >= 3, "only %u STATUS reads fell inside a descriptor fetch", fetch_checked);
+  bench.finish();
+}
+
+// TWO READ ERRORS IN ONE UPDATE
+// An Adagrad UPDATE over rows 0 to 39 in row order meets a failing state word
+// read on an even row A and a failing row read on a later row B. Whichever
+// error returns first, the job reports row A with its state word client and
+// address, and exactly rows 0 to A - 1 are written back and freed. Reordering
+// memory with jitter lets row B's error return first, and the test requires
+// that this happens in some of the cases.
+LDM_TEST(update_two_read_errors, 853) {
+  standard_setup(bench, 4);
+  Table table = train_table(bench, 1, 16, 64, 1);
+  fill_train(bench, table);
+  RowWrites writes;
+  writes.watch(bench, table);
+  struct Case {
+    uint32_t earlier;
+    uint32_t later;
+    int latency;
+  };
+  const Case cases[] = {{2, 3, 40},  {4, 5, 40},   {6, 8, 60},   {10, 11, 20}, {12, 13, 60}, {14, 16, 40},
+                        {20, 21, 80}, {22, 23, 40}, {26, 27, 60}, {28, 30, 20}, {32, 33, 80}, {34, 35, 40}};
+  const uint32_t rows = 40;
+  uint32_t later_first = 0;
+  for (const Case& c : cases) {
+    busy_system(bench, c.latency);
+    fill_slots(bench, table, rows);
+    writes.rows.clear();
+    bench.inject_read_error(table.state_address(c.earlier), 4);
+    bench.inject_read_error(table.row_address(c.later), 2);
+    uint64_t since = bench.cycle();
+    write_update(bench, bench.model.regs.cmd_prod, table.number, 0x700 + c.earlier);
+    run_jobs(bench, 1);
+
+    char what[64];
+    std::snprintf(what, sizeof what, "state of row %u, row %u", c.earlier, c.later);
+    expect_failure(bench, ldm::kReadError, what);
+    bench.check(last_word(bench, 0) == c.earlier && last_word(bench, 1) == c.earlier,
+                "%s: ITEM %u COUNT %u, expected both %u", what, last_word(bench, 0), last_word(bench, 1), c.earlier);
+    uint32_t tag = bench.reg_read(ldm::kRegErrTag);
+    uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
+    bench.check(tag == (0x85000000u | c.earlier), "%s: ERR_TAG 0x%08x, expected 0x%08x", what, tag,
+                0x85000000u | c.earlier);
+    bench.check(addr == table.state_address(c.earlier), "%s: ERR_ADDR 0x%08x, expected 0x%08x", what, addr,
+                table.state_address(c.earlier));
+    for (uint32_t row = 0; row < rows; row++) {
+      bool written = writes.rows.count(row) != 0;
+      bench.check(written == (row < c.earlier), "%s: row %u %s", what, row,
+                  written ? "written back" : "not written back");
+    }
+    uint64_t state_error = first_error(bench, table.state_address(c.earlier), table.state_address(c.earlier) + 4, since);
+    uint64_t row_error = first_error(bench, table.row_address(c.later), table.row_address(c.later) + 2 * table.dim, since);
+    bool raced = row_error != 0 && (state_error == 0 || row_error < state_error);
+    if (raced) later_first++;
+    std::printf("%s: state error at %llu, row error at %llu%s\n", what, static_cast<unsigned long long>(state_error),
+                static_cast<unsigned long long>(row_error), raced ? ", row B first" : "");
+    compare_images(bench, what);
+
+    clear_and_resume(bench);
+    write_update(bench, bench.model.regs.cmd_prod, table.number, 0x800 + c.earlier);
+    run_jobs(bench, 1);
+    bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == rows - c.earlier,
+                "%s: UPDATE after the errors: status 0x%08x COUNT %u", what, last_word(bench, 3), last_word(bench, 1));
+    compare_images(bench, "after the second UPDATE");
+  }
+  std::printf("row B's error returned first in %u of %zu cases\n", later_first, sizeof cases / sizeof cases[0]);
+  bench.check(later_first > 0, "row B's error never returned before row A's state word error");
+  bench.write_hook = nullptr;
+  bench.finish();
+}
