@@ -146,7 +146,7 @@ STATUS           [2]     QSTOP: the Q-channel is in its stopped state
 STATUS           [3]     FENCE: a FENCE is waiting on its memory word
 STATUS           [4]     SLOTS: the slot buffer holds gradients
 STATUS           [5]     FLUSH: the gradient stream is being flushed (LB)
-STATUS           [11:8]  opcode of the running job, zero when idle
+STATUS           [11:8]  opcode of the running job, zero while none runs
 IRQ_STATUS       [0]     DONE: a job with the IRQ flag completed without error
 IRQ_STATUS       [1]     ERROR: a job failed
 IRQ_ENABLE       [1:0]   enables of the two bits above
@@ -175,6 +175,15 @@ ERR_COUNT        [15:0]  write requests of that job that failed
 ``irq_done`` is ``IRQ_STATUS.DONE & IRQ_ENABLE[0]`` and ``irq_error`` is
 ``IRQ_STATUS.ERROR & IRQ_ENABLE[1]``, both from flops. A bit set by the
 engine in the cycle software clears it stays set.
+
+A job runs, for STATUS[11:8], from the clock edge at which it starts, once
+its descriptor and table descriptor have been read and checked, until the
+edge at which CMD_CONS advances past it. The field then holds the opcode
+field of the job's status block, also for a job that failed its checks. At
+every other time it reads zero. This includes the fetch of a descriptor,
+while STATUS.BUSY is already 1. A job that starts from a descriptor read
+ahead of time shows its opcode from the edge at which CMD_CONS advances past
+the job before it.
 
 CMD_BASE, CMD_SIZE, TDESC_BASE and the UPQ configuration registers (all but
 UPQ_CONS) can be written only while STATUS.BUSY is 0 and either CTRL.ENABLE
@@ -692,6 +701,7 @@ writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. An LB BACKWARD that
 starts while STATUS.FLUSH is set fails with STREAM_ERROR (ITEM zero, ERR_TAG
 bits [31:24] zero) and reads nothing. This is its last check, after
 TABLE_MISMATCH. In LQ, STATUS.FLUSH stays low and CTRL.FLUSH_END has no effect.
+The Q-channel denies quiescence while STATUS.FLUSH is set (see Quiescence).
 
 BACKWARD
 --------
@@ -793,7 +803,10 @@ gradient packet of bag b malformed (LB)     STREAM_ERROR   b     0x00
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
-ERR_ADDR holds the start address of the failing request, as in GATHER.
+ERR_ADDR holds the start address of the failing request, as in GATHER. When
+reads or write-backs of several victims fail, the report follows the rule of
+UPDATE, with the victims in the order of the lookups that evict them in place
+of the slot order.
 
 Deduplication
 -------------
@@ -884,6 +897,25 @@ unless a write error stops the job first, and is freed when acknowledged
 without error. No row from the failing one on is written back. So the failing
 row's slot and every valid slot above it stay occupied, and COUNT is the
 number of slots below it that were freed. The failing row takes no LFSR step.
+
+Reads of several rows can fail in one job. Row reads and state word reads
+are separate clients, so their errors can arrive in any order, for example a
+later row's read before an earlier row's state word read. The write-backs
+then stop at the failing row in the lowest slot, and that row is reported,
+whatever the order in which the errors arrived:
+
+- The code is READ_ERROR and ITEM is its row number r.
+- ERR_TAG[27:24] is 4 when its row read failed, also when its state word
+  read failed as well, and 5 when only its state word read failed.
+- ERR_ADDR is the start address of that read, ``BASE + r * STRIDE`` for the
+  row and ``STATE + r * 4`` for the state word.
+- The read errors of rows in higher slots are not reported. ERR_COUNT counts
+  failed write requests only, so no read error changes it.
+
+A failed write-back always belongs to a row in a lower slot than the first
+failing read, because no row from that one on is written back. The job then
+reports WRITE_ERROR for the first write request that failed, as in the table
+below, and none of its read errors.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -1112,8 +1144,15 @@ The chip's power controller uses the AMBA Q-channel. ``QREQn`` passes a
 two-flop synchronizer. The engine is busy when any of these holds: a job is
 running, CMD_CONS differs from CMD_PROD, a burst is outstanding on the bus,
 the pooled-vector port holds a beat (LB), the slot buffer holds gradients,
-the ring is halted, or an enabled interrupt status bit is set. ``QACTIVE`` is
-high exactly while the engine is busy.
+the ring is halted, STATUS.FLUSH is set, or an enabled interrupt status bit is
+set. ``QACTIVE`` is high exactly while the engine is busy.
+
+STATUS.FLUSH is held only in the engine, so a power-off while it is set would
+lose it, and the next BACKWARD would take the rest of the failed job's
+gradient packets as its own. A request is therefore denied, and ``QACTIVE``
+stays high, from the end of the failed BACKWARD until software writes
+CTRL.FLUSH_END, also after CTRL.RESUME has released the ring. In LQ
+STATUS.FLUSH is never set, and the rule has no effect.
 
 When ``QREQn`` falls the engine answers once: with ``QDENY`` high if it is
 busy, or with ``QACCEPTn`` low if it is not. A denial holds ``QDENY`` until
