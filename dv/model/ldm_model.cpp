@@ -1080,9 +1080,11 @@ void Model::train_outcome(const train::Table& table, const train::Outcome& out, 
     expect.err_addr_high = out.addr & ~3u;
   } else if (out.tag == train::kTagReadGradient) {
     expect.err_addr_high = out.addr + 4 * table.dim - 4;
-  } else if (out.tag == train::kTagReadRow || out.tag == train::kTagWriteRow) {
+  } else if (out.tag == train::kTagWriteRow) {
     expect.err_addr_high = out.addr + 2 * table.dim - 2;
   }
+  // A failed optimizer read reports the start of the reported row's read,
+  // BASE + r * STRIDE or STATE + r * 4, whichever of its requests failed.
   if (out.code == kWriteError) expect.err_count = 1;
 
   for (const train::WriteBack& wb : out.writebacks) {

@@ -418,6 +418,7 @@ bool Trainer::write_back(SparseMem& mem, const Table& table, uint32_t slot, bool
   };
 
   // READ
+  // A row whose row read and state word read both fail reports the row client.
   if (fault(row_addr, row_bytes, false)) return fail(kReadError, kTagReadRow, row_addr);
   if (table.adagrad() && fault(state_addr, 4, false)) return fail(kReadError, kTagReadState, state_addr);
   wb.before.resize(table.dim);
@@ -564,6 +565,10 @@ Outcome Trainer::update(SparseMem& mem, const uint32_t* desc, const uint32_t* td
   Table table = table_from_descriptor(tdesc, lb);
   Lfsr lfsr(desc[8]);
   slots.clear_pointers();
+
+  // Rows go in slot order and the first failing one ends the job, so of
+  // several read errors the one in the lowest slot is reported, whatever the
+  // order in which the bus returned them.
   for (uint32_t slot : slots.occupied()) {
     if (out.count >= abort_row) {
       out.code = kAborted;
