@@ -138,6 +138,9 @@ First review
        LB ``qch_flush_deny`` (a request after a resume without
        CTRL.FLUSH_END, then after it). Formal task ``qchannel_lb``
        (``make formal``).
+       Power-off and power-on after an accept, with the ring resumed, on both
+       builds: ``q_inflight_resume``, ``q_doorbell_race_resume`` and
+       ``q_status_race_resume``, and LB ``q_flush_resume``.
    * - R11
      - 256 rows of 64 elements at 32 bits need 64 KB, and of 128 elements
        128 KB, against a 32 KB slot buffer.
@@ -248,6 +251,9 @@ Second review
        boundary, then the flush and the continued job). LB slot
        bench ``abort_silent_stream`` (the stream stops in mid-job, an abort
        ends the job at a bag boundary with ABORTED).
+       LB ``qch_flush_deny`` and ``q_flush_resume`` (quiescence denied while
+       STATUS.FLUSH is set, then a BACKWARD with fresh gradients after the
+       power-off).
    * - S5
      - Two SELECT_PACK jobs of one round cover two regions of a large table.
        Their packets share (table, round, sequence), so a receiver drops the

@@ -85,6 +85,8 @@ Field checks and their order ``err_bad_field`` ``err_bad_table``        ``c_stat
 Status block and ERR         ``err_bus_status`` ``err_bus_random``      ``c_wr_err_status``
 registers                                                               ``c_wr_barrier_status``
 Empty jobs of every kind     ``unsupported_ops`` ``q_deny_pending``     ``c_job_fence_nowait``
+STATUS opcode, zero while a  ``status_opcode_fetch``                    none
+descriptor is fetched
 ============================ ========================================== =============================
 
 Jobs
@@ -137,6 +139,9 @@ error, ERR_COUNT, word 14)   ``spec_err_count_writebacks``
                              ``spec_select_word14``
                              ``bus_error_opt_row``
                              ``bus_error_opt_state``
+Two read errors in one       ``update_two_read_errors``                 ``c_rd_err_ostate``
+UPDATE, the lowest slot
+reported
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -163,6 +168,9 @@ Q-channel accept and deny    ``q_accept_idle`` ``q_deny_bursts``        ``c_q_ac
 Q-channel around a doorbell  ``q_doorbell_race`` ``q_status_race``      ``c_q_accept``
 and a job's last status
 write
+Power-off and power-on after ``q_inflight_resume``                      ``c_q_accept``
+an accept, ring resumed      ``q_doorbell_race_resume``
+                             ``q_status_race_resume``
 Clock gate per job           ``gate_per_job``                           none
 Idle power                   ``idle_power``                             none
 Gather bandwidth             ``bw_lq``                                  none
@@ -188,6 +196,7 @@ write-back, the job fails with     ``slot:eviction_write_error``                
 that row reported                  ``slot:flush_write_error``
 Quiescence request with bursts in  ``q_deny_bursts``                            ``c_q_deny_bursts``
 flight
+                                   ``q_inflight_resume``
 ================================== ============================================ ============================
 
 Status codes
@@ -669,6 +678,27 @@ gradients from the stream, UPDATE and SELECT_PACK. Every round is compared
 bit for bit with the model, and every SELECT_PACK also goes through the NumPy
 check. The last run passed all 200 rounds, and the NumPy check found no
 difference in their 200 SELECT_PACK jobs.
+
+LB quiescence and status
+------------------------
+
+These LB tests run on the LB top level (``make test-lb``) and are compared
+with the reference model. Each quiescence test switches the domain off and on
+after an accept and runs further jobs from the ring.
+
+=================================== ==============================================
+Feature                             LB tests
+=================================== ==============================================
+Quiescence with bursts in flight    ``q_inflight_resume``
+Quiescence around a doorbell and a  ``q_doorbell_race_resume``
+job's last status write             ``q_status_race_resume``
+Quiescence denied while             ``qch_flush_deny`` ``q_flush_resume``
+STATUS.FLUSH is set
+STATUS opcode, zero while a         ``status_opcode_fetch``
+descriptor is fetched
+Two read errors in one UPDATE, the  ``update_two_read_errors``
+lowest slot reported
+=================================== ==============================================
 
 Gaps
 ----
