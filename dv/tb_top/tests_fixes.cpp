@@ -168,6 +168,8 @@ LDM_TEST(status_opcode_fetch, 441) {
     uint32_t checked = 0;
     if (fetch_begin && fetch_end > fetch_begin)
       checked = check_window(bench, samples, {fetch_begin, fetch_end}, 0, true, pass);
+    // A FENCE read ahead of time runs from the edge at which CMD_CONS passes the GATHER
+    if (together && !fetch_begin) check_window(bench, samples, {gather_done + 10, poll}, ldm::kOpFence, true, pass);
     std::printf("%s: %u STATUS reads in the FENCE descriptor fetch (cycles %llu to %llu)\n", pass, checked,
                 static_cast<unsigned long long>(fetch_begin), static_cast<unsigned long long>(fetch_end));
     fetch_checked += checked;
