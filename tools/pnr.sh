@@ -3,13 +3,14 @@
 # the equivalence of the routed netlist with the unit's RTL.
 set -euo pipefail
 
-if [ $# -ne 3 ]; then
-  echo "usage: $0 synth|layout|check|eq|all UNIT OUT_DIR" >&2
+if [ $# -ne 4 ]; then
+  echo "usage: $0 synth|layout|check|eq|all lq|lb UNIT OUT_DIR" >&2
   exit 2
 fi
 step=$1
-unit=$2
-out=$3
+build=$2
+unit=$3
+out=$4
 
 for var in PDK_ROOT FLOW_HOME; do
   if [ -z "${!var:-}" ]; then
@@ -22,8 +23,22 @@ for tool in gatesyn laypnr eqcheck; do
 done
 
 root=$(pwd -P)
-list=rtl/ldm_lq_syn.f
+list=rtl/ldm_${build}_syn.f
 sdc=syn/pnr/unit.sdc
+table=syn/pnr/units.txt
+[ -f "$list" ] || { echo "pnr: no synthesis list $list for build '$build'" >&2; exit 1; }
+
+# The unit's parameters are those that the build's top gives it, from the table.
+if ! awk -v build="$build" -v unit="$unit" '$1 == build && $2 == unit { found = 1 } END { exit !found }' "$table"; then
+  echo "pnr: $unit is not a unit of build $build in $table" >&2
+  exit 1
+fi
+params=$(awk -v build="$build" -v unit="$unit" \
+  '$1 == build && $2 == unit { for (i = 3; i <= NF; i++) printf "%s%s", (i > 3 ? " " : ""), $i }' "$table")
+param_flags=()
+for setting in $params; do
+  param_flags+=(-G "$setting")
+done
 config=$root/syn/pnr/config.mk
 libs_ref=$PDK_ROOT/ihp-sg13g2/libs.ref
 std_lib=$libs_ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -39,7 +54,7 @@ logs=$flow/logs/ihp-sg13g2/$unit/base
 run_synth() {
   rm -rf "$out/synth"
   mkdir -p "$out/synth"
-  SYNTH_STAGES=$out/synth/stages tools/synth.sh "$out/synth" "$unit" "$list" "$sdc" "$libs_ref"
+  SYNTH_STAGES=$out/synth/stages SYNTH_PARAMS="$params" tools/synth.sh "$out/synth" "$unit" "$list" "$sdc" "$libs_ref"
 }
 
 # LAYOUT
@@ -97,7 +112,7 @@ run_eq() {
   done
 
   # RTL AGAINST SYNTHESIS
-  gatesyn ref --top "$unit" "${ref_libs[@]}" --ignore-assertions \
+  gatesyn ref --top "$unit" "${param_flags[@]}" "${ref_libs[@]}" --ignore-assertions \
     -o "$eq/rtl/in/ref.v" --findings "$eq/rtl/in/ref.findings" -f "$list" \
     >"$eq/rtl/ref.log" 2>&1 || { cat "$eq/rtl/ref.log" >&2; exit 1; }
   cp "$netlist" "$eq/rtl/in/synth.v"
@@ -165,7 +180,9 @@ case $step in
     run_layout
     (run_check) | tee "$out/check.txt" || status=1
     (run_eq) || status=1
-    echo "$unit: run time $(( ($(date +%s) - start) / 60 )) min" | tee -a "$out/check.txt"
+    echo "$unit: parameters ${params:-none}" | tee -a "$out/check.txt"
+    elapsed=$(( $(date +%s) - start ))
+    echo "$unit: run time $(( elapsed / 60 )) min $(( elapsed % 60 )) s" | tee -a "$out/check.txt"
     exit "$status"
     ;;
   *)

@@ -42,6 +42,13 @@ set options [list -top $::env(SYNTH_TOP) -ignore_assertions]
 foreach dir $includes {
   lappend options -include $dir
 }
+
+# A unit laid out alone takes the parameters that its build's top gives it.
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach setting $::env(SYNTH_PARAMS) {
+    lappend options -parameter $setting
+  }
+}
 read_rtl {*}$options {*}$sources
 link_design $::env(SYNTH_TOP)
 read_sdc $::env(SYNTH_SDC)

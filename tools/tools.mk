@@ -84,24 +84,54 @@ SYNTH_SOURCES := $(filter %.v %.vh,$(shell cat $(LQ_SYN_F) 2>/dev/null)) $(wildc
 $(SYNTH_NETLIST): $(LQ_SYN_F) $(SYNTH_SOURCES) $(SDC) tools/synth.sh tools/synth.tcl
 	@$(MAKE) --no-print-directory synth
 
-# LAYOUT
-# make pnr lays out every unit in PNR_UNITS in turn, or UNIT alone. Each unit is
-# synthesized, routed by laypnr under OpenROAD-flow-scripts, checked against
-# its reports and proved equal to its RTL. FLOW_HOME holds the flow.
-PNR_DIR := $(BUILD)/pnr
+# The same for the netlist of make synth-lb
+LB_SYNTH_NETLIST := $(LB_SYNTH_DIR)/$(LB_TOP).v
+LB_SYNTH_SOURCES := $(filter %.v %.vh,$(shell cat $(LB_SYN_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
 
-.PHONY: pnr pnr-eq
+$(LB_SYNTH_NETLIST): $(LB_SYN_F) $(LB_SYNTH_SOURCES) $(LB_SDC) tools/synth.sh tools/synth.tcl
+	@$(MAKE) --no-print-directory synth-lb
+
+# LAYOUT
+# make pnr lays out every unit of the builds in BUILD_NAME (both by default)
+# that the unit table lists, or UNIT alone. Each unit is synthesized at its
+# build's parameters, routed by laypnr under OpenROAD-flow-scripts, checked
+# against its reports and proved equal to its RTL. FLOW_HOME holds the flow.
+# LQ units land in $(PNR_DIR)/UNIT and LB units in $(PNR_DIR)/lb/UNIT.
+PNR_DIR    := $(BUILD)/pnr
+BUILD_NAME ?= lq lb
+
+pnr_out = case $$build in lq) dir=$(PNR_DIR)/$$unit;; lb) dir=$(PNR_DIR)/lb/$$unit;; \
+  *) echo "pnr: unknown build '$$build'"; exit 1;; esac
+
+.PHONY: pnr pnr-lq pnr-lb pnr-eq
 pnr:
 	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@failed=""; \
-	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  mkdir -p $(PNR_DIR)/$$unit; \
-	  tools/pnr.sh all $$unit $(PNR_DIR)/$$unit || failed="$$failed $$unit"; \
+	@test -f "$(PNR_TABLE)" || { echo "pnr: no unit table $(PNR_TABLE)"; exit 1; }
+	@failed=""; ran=0; \
+	for build in $(BUILD_NAME); do \
+	  units=$$(awk -v build=$$build -v unit="$(UNIT)" \
+	    '$$1 == build && (unit == "" || $$2 == unit) { print $$2 }' $(PNR_TABLE)); \
+	  for unit in $$units; do \
+	    $(pnr_out); \
+	    mkdir -p $$dir; ran=$$((ran + 1)); \
+	    tools/pnr.sh all $$build $$unit $$dir || failed="$$failed $$build/$$unit"; \
+	  done; \
 	done; \
+	if [ $$ran -eq 0 ]; then echo "pnr: no unit $(UNIT) in the builds $(BUILD_NAME)"; exit 1; fi; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	echo "pnr: every unit passed"
+	echo "pnr: every unit passed ($$ran)"
+
+pnr-lq pnr-lb:
+	@$(MAKE) --no-print-directory pnr BUILD_NAME=$(@:pnr-%=%)
 
 pnr-eq:
 	@test -n "$(UNIT)" || { echo "pnr-eq: name the unit with UNIT="; exit 1; }
-	tools/pnr.sh eq $(UNIT) $(PNR_DIR)/$(UNIT)
+	@status=0; ran=0; \
+	for build in $(BUILD_NAME); do \
+	  unit=$(UNIT); $(pnr_out); \
+	  [ -d $$dir/flow ] || continue; ran=$$((ran + 1)); \
+	  tools/pnr.sh eq $$build $$unit $$dir || status=1; \
+	done; \
+	if [ $$ran -eq 0 ]; then echo "pnr-eq: no layout of $(UNIT) in the builds $(BUILD_NAME)"; exit 1; fi; \
+	exit $$status
