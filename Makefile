@@ -29,12 +29,12 @@ SDC    := syn/ldm_lq.sdc
 LB_SDC := syn/ldm_lb.sdc
 
 # LAYOUT UNITS
-# The LQ netlist is far past the size at which the layout runs whole, so every
-# unit of the LQ top is laid out alone (syn/pnr/README.rst).
-PNR_UNITS := ldm_apb_slv ldm_ahb_mst ldm_pwr ldm_regs ldm_cmd ldm_idx ldm_pool \
-             ldm_gacc ldm_opt ldm_dfb ldm_topk ldm_pkt ldm_upq ldm_gather ldm_wr
+# Both netlists are far past the size at which the layout runs whole, so every
+# unit of each top is laid out alone, at the parameters that the table gives
+# (syn/pnr/README.rst).
+PNR_TABLE := syn/pnr/units.txt
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls pnr pnr-eq mutants coverage formal clean
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls gls-lb pnr pnr-lq pnr-lb pnr-eq mutants coverage formal clean
 
 all: lint elab test
 
@@ -48,7 +48,9 @@ help:
 	@echo "make synth-lb synthesis of $(LB_TOP) with timing report (not in CI)"
 	@echo "make synth-fp32  synthesis of each binary32 unit, the LB pooling lane and optimizer units alone (not in CI)"
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
-	@echo "make pnr      layout and equivalence of each unit, or UNIT=name alone (not in CI)"
+	@echo "make gls-lb   the same on the synthesized LB netlist (not in CI)"
+	@echo "make pnr      layout and equivalence of each unit of both builds, or UNIT=name alone (not in CI)"
+	@echo "make pnr-lq, pnr-lb      the same for the units of one build (BUILD_NAME=lq or lb)"
 	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"
 	@echo "make opt-rate UPDATE cycles per row at dims 8 and 128, LQ then LB"
 	@echo "make bw-lq, bw-lb        GATHER bus occupancy of each build"

@@ -1,4 +1,4 @@
-# Layout of one unit of the LQ build in OpenROAD-flow-scripts. The unit's name
+# Layout of one unit of either build in OpenROAD-flow-scripts. The unit's name
 # and its synthesized netlist come from the environment.
 
 ifeq ($(strip $(PNR_UNIT)),)

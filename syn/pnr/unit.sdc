@@ -1,4 +1,4 @@
-# One unit of the LQ build, 64 MHz on clk, SG13G2.
+# One unit of the LQ or LB build, 64 MHz on clk, SG13G2.
 
 set period 15.625
 create_clock -name clk -period $period [get_ports clk]
@@ -30,6 +30,14 @@ set_output_delay -clock clk -min -0.30 $data_out
 set ahb_in [get_ports -quiet {hrdata* hready hresp}]
 if {[llength $ahb_in] > 0} {
   set_input_delay -clock clk -max [expr {0.60 * $period}] $ahb_in
+}
+
+# The LB adapters take the AXI4, AXI4-Lite and AXI4-Stream inputs of the LB
+# top, where a partner may drive ready, valid and the response from logic
+# behind its own flops, so they keep the LB top's budget as well.
+set lb_bus_in [get_ports -quiet -filter "direction == input" {m_axi_* s_axil_* s_axis_* m_axis_*}]
+if {[llength $lb_bus_in] > 0} {
+  set_input_delay -clock clk -max [expr {0.60 * $period}] $lb_bus_in
 }
 
 # RESET
