@@ -50,3 +50,53 @@ gls-x: $(GLS_MODELS) $(SYNTH_NETLIST)
 	  else echo "gls: $${line:-FAIL xstart, no result line}, exit status $$status (see $(GLS_DIR)/logs/xstart.log)"; exit 1; fi
 
 gls: gls-round gls-x
+
+# LB BUILD
+# The same two runs on the netlist of make synth-lb, with the LB harness
+GLS_LB_DIR    := $(BUILD)/gls_lb
+GLS_LB_OBJ    := $(GLS_LB_DIR)/obj
+GLS_LB_BIN    := $(GLS_LB_OBJ)/Vtb_lb_gls
+GLS_LB_ROUNDS ?= 3
+GLS_LB_MODELS := $(GLS_LB_DIR)/models.f
+
+.PHONY: gls-lb gls-lb-round gls-lb-x
+
+$(GLS_LB_MODELS): $(LB_SYNTH_NETLIST)
+	@test -n "$(PDK_ROOT)" || { echo "gls-lb: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(@D)
+	@rm -f $@.tmp
+	@for file in $(GLS_CELLS) $(GLS_SRAM)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	    $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	    $$(grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(LB_SYNTH_NETLIST) | sort -u | sed 's|.*|$(GLS_SRAM)/&.v|'); do \
+	  test -f $$file || { echo "gls-lb: no simulation model $$file"; exit 1; }; \
+	  echo $$file >> $@.tmp; \
+	done
+	@mv $@.tmp $@
+
+$(GLS_LB_BIN): $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST) dv/gls/tb_lb_gls.sv $(LB_CPP) $(LB_HDR)
+	@mkdir -p $(GLS_LB_OBJ)
+	$(LB_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_lb_gls \
+	  --prefix Vtb_lb -Mdir $(GLS_LB_OBJ) -o Vtb_lb_gls -CFLAGS "$(LB_CFLAGS)" -LDFLAGS "-lz" \
+	  +define+FUNCTIONAL -f $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST) dv/gls/tb_lb_gls.sv $(abspath $(LB_CPP)) \
+	  > $(GLS_LB_OBJ)/build.log 2>&1 || (tail -40 $(GLS_LB_OBJ)/build.log; exit 1)
+
+# Seeded rounds of GATHER, BACKWARD with gradients from the stream, UPDATE and SELECT_PACK
+gls-lb-round: $(GLS_LB_BIN)
+	@mkdir -p $(GLS_LB_DIR)/logs
+	@LDM_ROUNDS=$(GLS_LB_ROUNDS) $(GLS_LB_BIN) +test=rounds_short_lb > $(GLS_LB_DIR)/logs/rounds_short_lb.log 2>&1; status=$$?; \
+	  grep -h -E '^round ' $(GLS_LB_DIR)/logs/rounds_short_lb.log; \
+	  line=$$(grep -h -E '^(PASS|FAIL) ' $(GLS_LB_DIR)/logs/rounds_short_lb.log | tail -1); \
+	  if [ $$status -eq 0 ] && [ "$${line%% *}" = PASS ]; then echo "gls-lb: $$line"; \
+	  else echo "gls-lb: FAIL rounds_short_lb, exit status $$status (see $(GLS_LB_DIR)/logs/rounds_short_lb.log)"; exit 1; fi
+
+# Four-state start from unknown state, every flop and RAM word unknown
+gls-lb-x: $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST)
+	@mkdir -p $(GLS_LB_DIR)/logs
+	@$(call sim_4state,tb_lb_xstart,+define+FUNCTIONAL -f $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST) dv/gls/tb_lb_xstart.sv) \
+	  > $(GLS_LB_DIR)/logs/xstart.log 2>&1; status=$$?; \
+	  grep -h -E '^(ERROR|Error|%Error)' $(GLS_LB_DIR)/logs/xstart.log | head -10; \
+	  line=$$(grep -h -E '^(PASS|FAIL) xstart' $(GLS_LB_DIR)/logs/xstart.log | tail -1); \
+	  if [ $$status -eq 0 ] && [ "$${line%% *}" = PASS ]; then echo "gls-lb: $$line"; \
+	  else echo "gls-lb: $${line:-FAIL xstart, no result line}, exit status $$status (see $(GLS_LB_DIR)/logs/xstart.log)"; exit 1; fi
+
+gls-lb: gls-lb-round gls-lb-x
