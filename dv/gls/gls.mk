@@ -56,7 +56,7 @@ gls: gls-round gls-x
 GLS_LB_DIR    := $(BUILD)/gls_lb
 GLS_LB_OBJ    := $(GLS_LB_DIR)/obj
 GLS_LB_BIN    := $(GLS_LB_OBJ)/Vtb_lb_gls
-GLS_LB_ROUNDS ?= 3
+GLS_LB_ROUNDS ?= 6
 GLS_LB_MODELS := $(GLS_LB_DIR)/models.f
 
 .PHONY: gls-lb gls-lb-round gls-lb-x
