@@ -22,6 +22,15 @@ sim_4state = poppy sim -nospecify $(2) --top $(1)
 # is told apart from a failing run.
 elab_4state = poppy elab -nospecify $(2) --top $(1)
 
+# TRACE_OPTS adds waveform output to a build of SIM_VERILATE. The netlist names
+# most of its nets with a leading underscore, which are not traced otherwise.
+TRACE_OPTS := --trace --trace-underscore
+
+# POWER
+# power_run runs the power script $(1), which holds OpenSTA's commands, in the
+# layout tool, with its log in $(2).
+power_run = tools/power.sh $(1) $(2)
+
 # ELABORATION
 ELAB_DIR := $(BUILD)/elab
 
