@@ -49,6 +49,7 @@ help:
 	@echo "make synth-fp32  synthesis of each binary32 unit, the LB pooling lane and optimizer units alone (not in CI)"
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
 	@echo "make gls-lb   the same on the synthesized LB netlist (not in CI)"
+	@echo "make power-lb idle and gather-heavy power of the synthesized LB netlist, and their ratio (not in CI)"
 	@echo "make pnr      layout and equivalence of each unit of both builds, or UNIT=name alone (not in CI)"
 	@echo "make pnr-lq, pnr-lb      the same for the units of one build (BUILD_NAME=lq or lb)"
 	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"

@@ -165,6 +165,7 @@ and a job's last status
 write
 Clock gate per job           ``gate_per_job``                           none
 Idle power                   ``idle_power``                             none
+Idle power of the LB netlist ``power_windows_lb`` (``make power-lb``)   none
 Gather bandwidth             ``bw_lq``                                  none
 ============================ ========================================== =============================
 

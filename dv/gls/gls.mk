@@ -100,3 +100,46 @@ gls-lb-x: $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST)
 	  else echo "gls-lb: $${line:-FAIL xstart, no result line}, exit status $$status (see $(GLS_LB_DIR)/logs/xstart.log)"; exit 1; fi
 
 gls-lb: gls-lb-round gls-lb-x
+
+# POWER OF THE LB NETLIST
+# The LB netlist with waveforms of two windows of power_windows_lb, one while
+# a GATHER keeps the R channel busy and one of the idle engine, each priced at
+# the typical corner from the standard-cell and macro Liberty files.
+POWER_LB_DIR    := $(BUILD)/power_lb
+POWER_LB_OBJ    := $(POWER_LB_DIR)/obj
+POWER_LB_BIN    := $(POWER_LB_OBJ)/Vtb_lb_gls
+POWER_CORNER    := typ_1p20V_25C
+POWER_PERIOD_NS := 15.625
+POWER_TARGET    := 3
+POWER_SCOPE     := tb/tb_lb_gls/u_dut
+POWER_LB_LIBS    = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_$(POWER_CORNER).lib \
+                   $(shell grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(LB_SYNTH_NETLIST) 2>/dev/null | sort -u | \
+                     sed 's|.*|$(SG13G2)/sg13g2_sram/lib/&_$(POWER_CORNER).lib|')
+
+.PHONY: power-lb
+
+$(POWER_LB_BIN): $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST) dv/gls/tb_lb_gls.sv $(LB_CPP) $(LB_HDR)
+	@mkdir -p $(POWER_LB_OBJ)
+	$(LB_SIM) --cc --exe --build $(SIM_OPTS) $(TRACE_OPTS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_lb_gls \
+	  --prefix Vtb_lb -Mdir $(POWER_LB_OBJ) -o Vtb_lb_gls -CFLAGS "$(LB_CFLAGS)" -LDFLAGS "-lz" \
+	  +define+FUNCTIONAL -f $(GLS_LB_MODELS) $(LB_SYNTH_NETLIST) dv/gls/tb_lb_gls.sv $(abspath $(LB_CPP)) \
+	  > $(POWER_LB_OBJ)/build.log 2>&1 || (tail -40 $(POWER_LB_OBJ)/build.log; exit 1)
+
+power-lb: $(POWER_LB_BIN)
+	@rm -rf $(POWER_LB_DIR)/gather $(POWER_LB_DIR)/idle $(POWER_LB_DIR)/*.vcd $(POWER_LB_DIR)/*_breakdown.txt
+	@mkdir -p $(POWER_LB_DIR)/gather $(POWER_LB_DIR)/idle
+	@for lib in $(POWER_LB_LIBS); do test -f $$lib || { echo "power-lb: no Liberty file $$lib"; exit 1; }; done
+	@LDM_POWER_GATHER_VCD=$(abspath $(POWER_LB_DIR))/gather.vcd LDM_POWER_IDLE_VCD=$(abspath $(POWER_LB_DIR))/idle.vcd \
+	  $(POWER_LB_BIN) +test=power_windows_lb > $(POWER_LB_DIR)/windows.log 2>&1; status=$$?; \
+	  grep -h -E '^(power window|  )' $(POWER_LB_DIR)/windows.log; \
+	  line=$$(grep -h -E '^(PASS|FAIL) ' $(POWER_LB_DIR)/windows.log | tail -1); \
+	  if [ $$status -ne 0 ] || [ "$${line%% *}" != PASS ]; then \
+	    echo "power-lb: $${line:-FAIL power_windows_lb, no result line}, exit status $$status (see $(POWER_LB_DIR)/windows.log)"; exit 1; fi
+	@for window in gather idle; do \
+	  POWER_LIBS="$(POWER_LB_LIBS)" POWER_NETLIST=$(LB_SYNTH_NETLIST) POWER_TOP=$(LB_TOP) POWER_SDC=$(LB_SDC) \
+	  POWER_SCOPE=$(POWER_SCOPE) POWER_VCD=$(abspath $(POWER_LB_DIR))/$$window.vcd POWER_OUT=$(POWER_LB_DIR)/$$window \
+	    $(call power_run,dv/gls/power.tcl,$(POWER_LB_DIR)/$$window/power.log) || exit 1; \
+	done
+	@$(PYTHON) dv/gls/power_check.py $(POWER_LB_DIR)/windows.log $(POWER_PERIOD_NS) $(POWER_TARGET) \
+	  $(POWER_LB_DIR)/gather $(abspath $(POWER_LB_DIR))/gather.vcd $(POWER_LB_DIR)/idle \
+	  $(abspath $(POWER_LB_DIR))/idle.vcd $(POWER_LB_DIR)

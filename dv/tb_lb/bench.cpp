@@ -1,6 +1,7 @@
 #include "bench.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -153,10 +154,10 @@ void Bench::sample_and_clock() {
   d.QREQn = rst_n_ ? q.qreqn() : 1;
   d.rst_n = rst_n_;
   d.clk = 0;
-  context_->timeInc(5);
+  context_->timeInc(half_period());
   d.eval();
 #if VM_TRACE
-  if (trace_) trace_->dump(context_->time());
+  if (trace_ && trace_->isOpen()) trace_->dump(context_->time());
 #endif
 
   // Pins seen before the edge
@@ -219,10 +220,10 @@ void Bench::sample_and_clock() {
 
   // Rising edge
   d.clk = 1;
-  context_->timeInc(5);
+  context_->timeInc(half_period());
   d.eval();
 #if VM_TRACE
-  if (trace_) trace_->dump(context_->time());
+  if (trace_ && trace_->isOpen()) trace_->dump(context_->time());
 #endif
   axi.clock(master, rst_n_);
   axil.clock(rst_n_, regs);
@@ -240,6 +241,58 @@ void Bench::tick(int count) {
     if (context_->gotFinish()) throw TestAbort("the simulation finished early (assertion or $finish)");
     if (cycle_ > cycle_limit_) throw TestAbort("watchdog: cycle limit " + std::to_string(cycle_limit_) + " reached");
   }
+}
+
+// A period that is no whole number of time steps is kept exact on average:
+// each edge falls on the step nearest to its exact time.
+void Bench::set_clock_period(double seconds) {
+  period_steps_ = seconds / std::pow(10.0, context_->timeprecision());
+  edge_time_ = static_cast<double>(context_->time());
+}
+
+uint64_t Bench::half_period() {
+  if (period_steps_ <= 0) return 5;
+  edge_time_ += period_steps_ / 2;
+  uint64_t edge = static_cast<uint64_t>(std::llround(edge_time_));
+  uint64_t now = context_->time();
+  return edge > now ? edge - now : 1;
+}
+
+double Bench::time_seconds() const {
+  return static_cast<double>(context_->time()) * std::pow(10.0, context_->timeprecision());
+}
+
+// WAVEFORMS
+// The first dump stamps the current time, so the file spans exactly the
+// cycles that follow.
+bool Bench::start_trace(const std::string& path) {
+#if VM_TRACE
+  if (trace_ && trace_->isOpen()) {
+    fail("a waveform is already open when %s is started", path.c_str());
+    return false;
+  }
+  if (!trace_) {
+    context_->traceEverOn(true);
+    trace_ = new VerilatedVcdC;
+    dut_->trace(trace_, 99);
+  }
+  trace_->open(path.c_str());
+  if (!trace_->isOpen()) {
+    fail("cannot write the waveform %s", path.c_str());
+    return false;
+  }
+  trace_->dump(context_->time());
+  return true;
+#else
+  fail("the build has no tracing, so %s cannot be written", path.c_str());
+  return false;
+#endif
+}
+
+void Bench::stop_trace() {
+#if VM_TRACE
+  if (trace_ && trace_->isOpen()) trace_->close();
+#endif
 }
 
 void Bench::wait_until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what) {

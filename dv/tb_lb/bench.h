@@ -72,6 +72,15 @@ class Bench {
   void tick(int count = 1);
   void wait_until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what);
   void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
+  // Simulated time per cycle from now on, so that a waveform carries the real clock period.
+  void set_clock_period(double seconds);
+
+  // WAVEFORMS
+  // A waveform of the cycles from now until stop_trace, in a file of its own.
+  // Fails when the build has no tracing.
+  bool start_trace(const std::string& path);
+  void stop_trace();
+  double time_seconds() const;
 
   // RESET
   // Drives rst_n low for the given cycles with the bus models reset alongside.
@@ -153,6 +162,7 @@ class Bench {
 
  private:
   void sample_and_clock();
+  uint64_t half_period();
   void on_write_beat(const axi::WriteBeat& beat);
   void update_source();
   void dump_training(size_t job);
@@ -172,6 +182,8 @@ class Bench {
   bool bus_stray_reported_ = false;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = 3000000;
+  double period_steps_ = 0;  // time steps per cycle once set_clock_period is called
+  double edge_time_ = 0;     // exact time of the last clock edge, in time steps
 
   std::vector<StatusWrite> status_writes_;
   StatusWrite pending_status_;
