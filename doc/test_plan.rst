@@ -173,6 +173,7 @@ an accept, ring resumed      ``q_doorbell_race_resume``
                              ``q_status_race_resume``
 Clock gate per job           ``gate_per_job``                           none
 Idle power                   ``idle_power``                             none
+Idle power of the LB netlist ``power_windows_lb`` (``make power-lb``)   none
 Gather bandwidth             ``bw_lq``                                  none
 ============================ ========================================== =============================
 
