@@ -6,6 +6,9 @@
 
 // The counters live in the model, so they are written from its final blocks,
 // before the harness deletes it. Without LDM_COV_FILE nothing is written.
+// The points are dropped after each write because a bench that builds one
+// model after another on the default context would otherwise write the
+// counters of a deleted model again.
 extern "C" void ldm_cov_write() {
   static int written = 0;
   const char* path = std::getenv("LDM_COV_FILE");
@@ -15,4 +18,5 @@ extern "C" void ldm_cov_write() {
   if (written) name += "." + std::to_string(written);
   written++;
   Verilated::threadContextp()->coveragep()->write(name);
+  Verilated::threadContextp()->coveragep()->clear();
 }
