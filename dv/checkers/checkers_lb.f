@@ -32,3 +32,18 @@ dv/checkers/ldm_skid_buffer_chk.sv
 dv/checkers/ldm_topk_chk.sv
 dv/checkers/ldm_upq_chk.sv
 dv/checkers/ldm_wr_chk.sv
+
+// COVER POINTS OF THE TEST PLAN
+dv/checkers/cover/ldm_axi_mst_cov.sv
+dv/checkers/cover/ldm_axis_in_cov.sv
+dv/checkers/cover/ldm_axis_out_cov.sv
+dv/checkers/cover/ldm_bf16_round_cov.sv
+dv/checkers/cover/ldm_fp32_add_cov.sv
+dv/checkers/cover/ldm_fp32_mul_cov.sv
+dv/checkers/cover/ldm_gather_cov.sv
+dv/checkers/cover/ldm_idx_dedup_cov.sv
+dv/checkers/cover/ldm_lb_top_cov.sv
+dv/checkers/cover/ldm_opt_param_f32_cov.sv
+dv/checkers/cover/ldm_opt_rsqrt_f32_cov.sv
+dv/checkers/cover/ldm_pkt_quant_bf16_cov.sv
+dv/checkers/cover/ldm_topk_cov.sv
