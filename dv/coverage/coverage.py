@@ -54,12 +54,13 @@ def load_exclusions(path):
 
 
 # TEST PLAN
-# The plan's cover points are the first column of every simple table whose
-# header starts with "Cover point", and its exclusions the rows of the table
-# whose header starts with "Excluded point". Every line of such a table must
-# parse. Names in double backquotes in a "Tests" column are tests, bare for the
-# top-level bench and prefixed with the bench (gather:, topk:, pkt:, slot:)
-# otherwise.
+# The plan's cover points of a build are the first column of every simple
+# table whose header starts with "Cover point" (LQ) or "LB cover point" (LB),
+# and its exclusions the rows of the table whose header starts with "Excluded
+# point" or "LB excluded point". Every line of such a table must parse. Names
+# in double backquotes in a "Tests" column are tests, bare for the top-level
+# benches and prefixed with the bench (gather:, topk:, pkt:, slot:, fp32:,
+# optf32:) otherwise.
 PLAN_CHECKERS = "dv/checkers/cover/"
 BORDER = re.compile(r"^=+( +=+)+ *$")
 POINT = re.compile(r"^``(c_[a-z0-9_]+)``$")
@@ -98,7 +99,7 @@ def read_tables(path):
         yield first + 1, titles, rows
 
 
-def load_plan(path):
+def load_plan(path, prefix):
     points = {}
     exclusions = {}
     tests = []
@@ -112,14 +113,14 @@ def load_plan(path):
             for number, cells in rows:
                 for name in TEST.findall(cells[test_column]):
                     tests.append((number, name))
-        if kind not in ("Cover point", "Excluded point"):
+        if kind not in (prefix + "Cover point", prefix + "Excluded point"):
             continue
         current = None
         for number, cells in rows:
             if not cells[0]:
                 if current is None:
                     problems.append(f"{path}:{number}: a continuation line without a point")
-                elif kind == "Excluded point":
+                elif kind == prefix + "Excluded point":
                     exclusions[current] += " " + " ".join(c for c in cells[1:] if c)
                 continue
             match = POINT.match(cells[0])
@@ -128,7 +129,7 @@ def load_plan(path):
                 current = None
                 continue
             current = match.group(1)
-            if kind == "Cover point":
+            if kind == prefix + "Cover point":
                 if current in points:
                     problems.append(f"{path}:{number}: cover point {current} is listed twice")
                 points[current] = number
@@ -140,8 +141,13 @@ def load_plan(path):
         if name not in points:
             problems.append(f"{path}: exclusion of {name}, which is not a cover point of the plan")
     if not points:
-        problems.append(f"{path}: no cover point table")
+        problems.append(f"{path}: no {prefix}cover point table")
     return points, exclusions, tests, problems
+
+
+# The top-level benches of both builds name their tests bare, and a unit
+# bench's label up to its first underscore is its prefix (gather_b8, topk_lb).
+TOP_LABELS = ("top", "lb")
 
 
 def known_tests(path):
@@ -152,13 +158,13 @@ def known_tests(path):
             if len(fields) < 3:
                 continue
             label = fields[0].split("_")[0]
-            names.add(fields[2] if label == "top" else f"{label}:{fields[2]}")
+            names.add(fields[2] if label in TOP_LABELS else f"{label}:{fields[2]}")
     return names
 
 
 def unit_of(path):
     parts = path.split("/")
-    if parts[1] in ("wrap", "lq"):
+    if parts[1] in ("wrap", "lq", "lb"):
         return parts[1]
     stem = os.path.splitext(parts[-1])[0]
     return stem.split("_")[1] if stem.startswith("ldm_") else stem
@@ -181,6 +187,9 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="folder of the data files of passing tests")
+    parser.add_argument("--build", required=True, help="name of the build in the verdict line (lq, lb)")
+    parser.add_argument("--labels", required=True, help="bench labels of the build's runs, separated by blanks")
+    parser.add_argument("--plan-prefix", default="", help="prefix of the build's cover point tables in the plan")
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True)
@@ -191,9 +200,16 @@ def main():
     args = parser.parse_args()
 
     # MERGE
-    inputs = sorted(glob.glob(os.path.join(args.data, "*.dat*")))
+    # A data file is LABEL.TEST.dat, with a suffix for a second final block.
+    labels = args.labels.split()
+    inputs = sorted(path for path in glob.glob(os.path.join(args.data, "*.dat*"))
+                    if os.path.basename(path).split(".")[0] in labels)
     if not inputs:
-        sys.exit(f"coverage: no data files in {args.data}")
+        sys.exit(f"coverage {args.build}: no data files of {' '.join(labels)} in {args.data}")
+    missing = [label for label in labels
+               if not any(os.path.basename(path).split(".")[0] == label for path in inputs)]
+    if missing:
+        sys.exit(f"coverage {args.build}: no passing run of {' '.join(missing)}")
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
     subprocess.run([args.merge_tool, "--write", merged] + inputs, check=True)
@@ -298,6 +314,7 @@ def main():
     with open(os.path.join(args.out, "files.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
 
+    print(f"{args.build} build, {len(inputs)} data files of {' '.join(labels)}")
     print(f"{'unit':10} {'lines':>21} {'branches':>21}")
     total = [0, 0, 0, 0]
     for name in sorted(units):
@@ -329,13 +346,13 @@ def main():
     print(f"per-file figures and gaps: {os.path.join(args.out, 'files.txt')}")
 
     # COVER POINTS OF THE PLAN
-    plan_points, plan_exclusions, plan_tests, problems = load_plan(args.plan)
+    plan_points, plan_exclusions, plan_tests, problems = load_plan(args.plan, args.plan_prefix)
     tests = known_tests(args.jobs)
     for number, name in plan_tests:
         if name not in tests:
             problems.append(f"{args.plan}:{number}: test {name} is not listed by any bench")
     for name in sorted(plan_files - set(plan_points)):
-        problems.append(f"cover point {name} of {PLAN_CHECKERS} is not in the test plan")
+        problems.append(f"cover point {name} of {PLAN_CHECKERS} is not in the {args.plan_prefix}cover point tables")
     plan_report = []
     hit = missed = excluded = 0
     for name in sorted(plan_points, key=plan_points.get):
@@ -357,14 +374,14 @@ def main():
     with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
         handle.write("\n".join(plan_report) + "\n")
     for problem in problems:
-        print(f"coverage: {problem}")
-    print(f"cover points of the plan: {hit} hit, {excluded} excluded, {missed} missed, "
+        print(f"coverage {args.build}: {problem}")
+    print(f"cover points of the plan ({args.build}): {hit} hit, {excluded} excluded, {missed} missed, "
           f"{len(plan_points) - hit - excluded - missed} absent of {len(plan_points)}")
     print(f"cover point states: {os.path.join(args.out, 'cover_points.txt')}")
 
     line_pct = percent(total[0], total[1])
     arm_pct = percent(total[2], total[3])
-    print(f"coverage: lines {line_pct:.1f}% branches {arm_pct:.1f}% (target {args.target:g}%)")
+    print(f"coverage {args.build}: lines {line_pct:.1f}% branches {arm_pct:.1f}% (target {args.target:g}%)")
     return 0 if line_pct >= args.target and arm_pct >= args.target and not problems else 1
 
 

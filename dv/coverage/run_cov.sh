@@ -1,5 +1,7 @@
 #!/bin/sh
-# Usage: run_cov.sh DATA_DIR PARALLEL LABEL:BINARY[:ARGS] ...
+# Usage: run_cov.sh DATA_DIR PARALLEL LABEL[=NAME]:BINARY[:ARG[:ARG...]] ...
+# LABEL=NAME runs the binary once as the test NAME, for a bench that runs all
+# its groups in one process and lists none.
 set -u
 data=$1
 parallel=$2
@@ -16,9 +18,17 @@ for entry in "$@"; do
   rest=${entry#*:}
   binary=${rest%%:*}
   args=
-  [ "$rest" = "$binary" ] || args=${rest#*:}
-  tests=$("$binary" +list) || { echo "coverage: cannot list the tests of $binary"; exit 1; }
-  [ -n "$tests" ] || { echo "coverage: $binary lists no tests"; exit 1; }
+  [ "$rest" = "$binary" ] || args=$(echo "${rest#*:}" | tr ':' ' ')
+  case $label in
+    *=*)
+      tests=${label#*=}
+      label=${label%%=*}
+      ;;
+    *)
+      tests=$("$binary" +list) || { echo "coverage: cannot list the tests of $binary"; exit 1; }
+      [ -n "$tests" ] || { echo "coverage: $binary lists no tests"; exit 1; }
+      ;;
+  esac
   # xargs -L joins a line that ends in a blank to the next one
   for name in $tests; do echo "$label $binary $name${args:+ $args}" >> "$jobs"; done
 done
