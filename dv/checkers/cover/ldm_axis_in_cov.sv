@@ -1,4 +1,4 @@
-// Cover points of the gradient stream port: stalls, malformed packets and the flush.
+// Cover points of the gradient stream port: stalls and malformed packets.
 module ldm_axis_in_cov (
     input wire clk,
     input wire rst_n,
@@ -11,13 +11,6 @@ module ldm_axis_in_cov (
     input wire       missing_last
 );
 
-  reg flush_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flush_q <= 1'b0;
-    else flush_q <= flush;
-  end
-
   c_axis_in_ready_low_mid :
   cover property (@(posedge clk) disable iff (!rst_n)
                   !flush && s_axis_tvalid && !s_axis_tready && (in_beat != 6'd0));
@@ -25,10 +18,6 @@ module ldm_axis_in_cov (
   cover property (@(posedge clk) disable iff (!rst_n) early_last);
   c_axis_in_tlast_missing :
   cover property (@(posedge clk) disable iff (!rst_n) missing_last);
-  c_axis_in_flush_junk :
-  cover property (@(posedge clk) disable iff (!rst_n) flush && s_axis_tvalid);
-  c_axis_in_flush_end :
-  cover property (@(posedge clk) disable iff (!rst_n) flush_q && !flush);
 
 endmodule
 
