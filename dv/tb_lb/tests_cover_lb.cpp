@@ -30,8 +30,8 @@ void run_backward_update(Bench& bench, const Table& table, Gather& lists, const 
 // ONE ROW BACK AFTER ITS EVICTION
 // Row A fills a bag 32 times, then every new row of its set is followed by A
 // again. Whichever way the pointer evicts, A is looked up right after it left,
-// while its write-back may still be outstanding.
-LDM_TEST(cover_evicted_row_back_lb, 901) {
+// while its write-back is still outstanding.
+LDM_TEST(cover_row_back_after_eviction_lb, 901) {
   standard_setup(bench, 4);
   observe_writes(bench);
   busy_system(bench, 20);
