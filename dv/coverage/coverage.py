@@ -100,6 +100,8 @@ def read_tables(path):
 
 
 def load_plan(path, prefix):
+    points_title = (prefix + "Cover point").lower()
+    exclusions_title = (prefix + "Excluded point").lower()
     points = {}
     exclusions = {}
     tests = []
@@ -107,20 +109,21 @@ def load_plan(path, prefix):
     if not os.path.isfile(path):
         return points, exclusions, tests, [f"{path}: the test plan is missing"]
     for where, titles, rows in read_tables(path):
-        kind = titles[0] if titles else ""
+        # Compared without case, so "LB cover point" heads the LB tables
+        kind = titles[0].lower() if titles else ""
         test_column = titles.index("Tests") if "Tests" in titles else None
         if test_column is not None:
             for number, cells in rows:
                 for name in TEST.findall(cells[test_column]):
                     tests.append((number, name))
-        if kind not in (prefix + "Cover point", prefix + "Excluded point"):
+        if kind not in (points_title, exclusions_title):
             continue
         current = None
         for number, cells in rows:
             if not cells[0]:
                 if current is None:
                     problems.append(f"{path}:{number}: a continuation line without a point")
-                elif kind == prefix + "Excluded point":
+                elif kind == exclusions_title:
                     exclusions[current] += " " + " ".join(c for c in cells[1:] if c)
                 continue
             match = POINT.match(cells[0])
@@ -129,7 +132,7 @@ def load_plan(path, prefix):
                 current = None
                 continue
             current = match.group(1)
-            if kind == prefix + "Cover point":
+            if kind == points_title:
                 if current in points:
                     problems.append(f"{path}:{number}: cover point {current} is listed twice")
                 points[current] = number
