@@ -8,7 +8,7 @@ covers the LQ build. The LB build has its own top-level tests
 both streams, with every row write-back of BACKWARD and UPDATE recomputed
 with SoftFloat. It also has unit testbenches of the binary32 units
 (``make test-fp32``) and of the LB optimizer arithmetic
-(``make test-optf32``), but no cover points yet.
+(``make test-optf32``). Its cover points are listed under LB cover points.
 
 Testbenches
 -----------
@@ -41,15 +41,18 @@ expected values from the model's LB arithmetic. They run the same tests, and
 ``pkt:scale_clamp`` takes its scales to the LB limits of -24 and 15.
 
 In the tables below a bare test name is a top-level test. A unit-bench test
-carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``).
+carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``,
+``fp32:``, ``optf32:``). The binary32 benches run all their vector groups in
+one process, which the coverage run names ``vectors``.
 
 Coverage
 --------
 
-``make coverage`` builds every bench again with line and user coverage and
-runs every test. It fails when lines or branches of the RTL fall below 90%,
-and it fails when a cover point of this plan is not hit, unless the table
-Excluded cover points gives it a reason. The cover points are
+``make coverage`` builds every bench of both builds again with line and user
+coverage and runs every test. It fails when lines or branches of the RTL of
+either build fall below 90%, and it fails when a cover point of this plan is
+not hit in its build, unless the table Excluded cover points (LQ) or LB
+excluded points (LB) gives it a reason. The cover points are
 ``cover property`` statements in the checkers of ``dv/checkers/cover``, bound
 to the unit that sees the event. The run reads this document itself. It
 fails on a line of a cover point table that it cannot parse, on a point
@@ -579,14 +582,169 @@ run.
 ==================================== ==============================================================================================
 Excluded point                       Reason
 ==================================== ==============================================================================================
-``c_status_stream_error``            STREAM_ERROR belongs to the LB gradient stream. The LQ build never writes it, and the LB build
-                                     has no testbench yet.
+``c_status_stream_error``            STREAM_ERROR belongs to the LB gradient stream. The LQ build never writes it, and the LB
+                                     checkers do not bind this point.
 ``c_status_unsupported``             Every opcode of the specification is implemented in LQ, so the code cannot be written on this
                                      build.
 ``c_wr_barrier_status_wait``         The command processor issues the status block only once the write engine is idle, so this
                                      barrier never finds another write in the hazard table. The barrier is kept for the LB build,
                                      and the point shows it if that order changes.
 ==================================== ==============================================================================================
+
+LB cover points
+---------------
+
+These points are counted over the LB benches only: the LB top level
+(``tb_lb``), the 8-byte read engine bench, the LB builds of the selection,
+packetizer and slot benches, and the two binary32 benches. The checkers are
+bound from ``dv/checkers/checkers_lb.f``, and those of the binary32 units
+also from ``dv/checkers/checkers_fp32.f`` for their own benches. A point
+bound to a unit counts every instance of it, so the adder points sum the
+pooling, accumulator, optimizer, delta and quantizer lanes.
+
+AXI4 master
+~~~~~~~~~~~
+
+Bound to ``ldm_axi_mst``, on the AXI4 side of its register slices. A burst
+is in flight from its address handshake to its last R beat or its B
+response.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_axi_r_interleave_all_ids``       with all eight read IDs in flight, an R beat ``select_lb_bus_error`` ``qchannel_deny``
+                                     of another ID interrupts an open burst and   ``select_lb_payload``
+                                     passes an older burst
+``c_axi_r_out_of_order``             an R beat passes a burst whose address went  ``gather_mean`` ``select_lb_bus_error``
+                                     out earlier
+``c_axi_r_slverr_middle``            SLVERR on an R beat that is neither the      ``err_read_slverr`` ``select_lb_bus_error``
+                                     first nor the last of its burst
+``c_axi_r_decerr_middle``            DECERR on an R beat that is neither the      ``err_read_decerr`` ``select_lb_bus_error``
+                                     first nor the last of its burst
+``c_axi_b_slverr``                   a B response with SLVERR                     ``err_status_write`` ``select_lb_bus_error``
+``c_axi_b_decerr``                   a B response with DECERR                     ``err_status_write`` ``train_state_errors_lb``
+``c_axi_b_out_of_order``             a B response passes an older write burst of  ``select_lb_payload`` ``select_lb_bus_error``
+                                     another ID
+``c_axi_ar_split_4k``                a read burst of less than 16 beats ends on a ``gather_align`` ``bw_lb_misaligned``
+                                     4 KB boundary and the next one starts there
+``c_axi_aw_split_4k``                a write burst of less than 16 beats ends on  ``train_modes_sgd_lb`` ``train_random_lb``
+                                     a 4 KB boundary and the next one starts      ``select_lb_payload``
+                                     there
+==================================== ============================================ ================================================
+
+Streams and abort
+~~~~~~~~~~~~~~~~~
+
+Bound to ``ldm_axis_in`` (gradients), ``ldm_axis_out`` (pooled vectors) and
+``ldm_lb_top``. The gradient port drops beats under the flush while its clock
+gate is closed, so the two flush points sample on the clock of the top level.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_axis_in_ready_low_mid``          S_AXIS_TVALID high and S_AXIS_TREADY low in  ``train_stream_error_lb`` ``slot:abort_mid_job``
+                                     the middle of a packet                       ``slot:stream_tlast_early``
+``c_axis_in_tlast_early``            TLAST before the last beat of a packet       ``train_stream_error_lb`` ``slot:stream_tlast_early``
+``c_axis_in_tlast_missing``          no TLAST on the last beat of a packet        ``train_stream_error_lb``
+                                                                                  ``slot:stream_tlast_missing``
+``c_lb_flush_junk``                  a beat offered while STATUS.FLUSH is set     ``cover_flush_junk_lb`` ``train_stream_error_lb``
+``c_lb_flush_end``                   STATUS.FLUSH falls on CTRL.FLUSH_END         ``cover_flush_junk_lb`` ``train_stream_error_lb``
+``c_axis_out_ready_low_long``        M_AXIS_TVALID high with M_AXIS_TREADY low    ``stream_stall_hold`` ``stream_cut_abort``
+                                     for 64 cycles                                ``random_mix_stall``
+``c_lb_abort_receiver_stopped``      the abort reaches the units while the        ``stream_cut_abort`` ``stream_stall_hold``
+                                     pooled-vector receiver holds TREADY low on a
+                                     valid beat
+==================================== ============================================ ================================================
+
+Binary32 and bfloat16 arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bound to ``ldm_fp32_add``, ``ldm_fp32_mul`` and ``ldm_bf16_round``. A tie is
+a result whose bits below the kept ones are exactly one half of its last
+place.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_fp32_add_subnormal_in``          an adder operand is subnormal                ``fp32:vectors`` ``gather_special``
+``c_fp32_add_subnormal_out``         the adder returns a subnormal                ``fp32:vectors`` ``select_lb_invariants``
+``c_fp32_add_overflow``              a finite sum overflows to infinity           ``fp32:vectors`` ``gather_special``
+``c_fp32_add_nan_in``                an adder operand is a NaN                    ``fp32:vectors`` ``gather_special_mean``
+``c_fp32_add_inf_in``                an adder operand is an infinity              ``fp32:vectors`` ``gather_special_mean``
+``c_fp32_add_tie_even``              a sum on a tie is rounded to even            ``fp32:vectors`` ``gather_weighted``
+``c_fp32_mul_subnormal_in``          a multiplier operand is subnormal            ``fp32:vectors`` ``gather_special_weighted``
+``c_fp32_mul_subnormal_out``         the multiplier returns a subnormal           ``fp32:vectors`` ``train_special_lb``
+``c_fp32_mul_overflow``              a finite product overflows to infinity       ``fp32:vectors`` ``gather_special_weighted``
+``c_fp32_mul_nan_in``                a multiplier operand is a NaN                ``fp32:vectors`` ``train_special_lb``
+``c_fp32_mul_inf_in``                a multiplier operand is an infinity          ``fp32:vectors`` ``train_special_lb``
+``c_fp32_mul_tie_even``              a product on a tie is rounded to even        ``fp32:vectors`` ``train_modes_sgd_lb``
+``c_bf16_tie``                       a binary32 value on a bfloat16 tie           ``fp32:vectors`` ``update_rate_lb``
+``c_bf16_carry_exponent``            bfloat16 rounding carries out of the         ``fp32:vectors`` ``train_modes_sgd_lb``
+                                     fraction into the exponent
+==================================== ============================================ ================================================
+
+Optimizer and quantizer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Bound to ``ldm_opt_param_f32``, ``ldm_opt_rsqrt_f32`` and
+``ldm_pkt_quant_bf16``. A finite input to the inverse square root takes seed
+entries 16 to 63 of the shared table.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_opt_adagrad_zero_state``         an Adagrad row starts from a state word of   ``optf32:vectors`` ``train_special_lb``
+                                     zero
+``c_opt_rsqrt_table_first``          a finite inverse square root takes seed      ``optf32:vectors`` ``train_random_lb``
+                                     entry 16
+``c_opt_rsqrt_table_last``           a finite inverse square root takes seed      ``optf32:vectors`` ``train_repeat_evict_lb``
+                                     entry 63
+``c_pkt_scale_exp_min``              an INT8 value is quantized with the scale    ``select_lb_special`` ``pkt:scale_clamp``
+                                     exponent -24
+``c_pkt_scale_exp_max``              an INT8 value is quantized with the scale    ``select_lb_special`` ``pkt:scale_clamp``
+                                     exponent 15                                  ``select_lb_invariants``
+==================================== ============================================ ================================================
+
+Shared units under the LB parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of the read engine, the deduplicator and the selector that the
+LQ build uses are also bound in the LB build. Their events are described
+under Cover points above. In the LB build the selector's keys are binary32
+magnitudes of the delta, so ``c_topk_bin_holds_all`` is reached with every
+bfloat16 row equal.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_gather_slots_all``               as in the LQ build                           ``gather:reservation`` ``select_lb_bus_error``
+``c_gather_reserve_hold``            as in the LQ build                           ``gather:soak`` ``gather_mean``
+``c_gather_out_of_order``            as in the LQ build                           ``gather:boundary`` ``gather_mean``
+``c_gather_hazard_hold``             as in the LQ build                           ``gather:hazard_directed`` ``update_rate_lb``
+``c_dedup_hit``                      as in the LQ build                           ``train_repeat_evict_lb`` ``slot:sum_d128``
+``c_dedup_row_32_in_bag``            as in the LQ build                           ``train_repeat_evict_lb``
+                                                                                  ``cover_row_back_after_eviction_lb``
+                                                                                  ``slot:repeat32_d8``
+``c_dedup_full_set``                 as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
+``c_dedup_evict``                    as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
+``c_dedup_evict_sets64``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d8``
+``c_dedup_evict_sets32``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d64``
+``c_dedup_evict_sets16``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:sum_d128``
+``c_dedup_victim_wait``              as in the LQ build                           ``train_repeat_evict_lb`` ``slot:weighted_d128``
+``c_dedup_victim_set_wanted``        as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
+``c_dedup_victim_row_wanted``        as in the LQ build                           ``cover_row_back_after_eviction_lb``
+                                                                                  ``train_repeat_evict_lb`` ``slot:weighted_d128``
+``c_dedup_evicted_row_back``         as in the LQ build                           ``train_random_lb``
+``c_topk_passes_1``                  as in the LQ build                           ``select_lb_k_above`` ``topk:single_element``
+``c_topk_passes_2``                  as in the LQ build                           ``select_lb_invariants``
+                                                                                  ``topk:alternating_two_bins``
+``c_topk_passes_3``                  as in the LQ build                           ``select_lb_basic``
+                                                                                  ``topk:alternating_three_bins``
+``c_topk_passes_4``                  as in the LQ build                           ``select_lb_equal`` ``topk:alternating_low_byte``
+``c_topk_bin_holds_all``             as in the LQ build                           ``select_lb_equal`` ``topk:equal_n8``
+``c_topk_k_zero``                    as in the LQ build                           ``select_lb_k0`` ``topk:k_zero``
+``c_topk_k_above_nonzero``           as in the LQ build                           ``select_lb_k_above`` ``topk:k_above_nonzero``
+==================================== ============================================ ================================================
 
 LB SELECT_PACK
 --------------
@@ -675,8 +833,6 @@ Gaps
 
 These features of the specification have no test yet:
 
-- The LB tests have no cover points, and the LB RTL is not in the line and
-  branch coverage.
 - An abort that meets the job's own failure in the same cycle. The ordering
   rule says the failure that came first is reported, and no test places the
   two together.
