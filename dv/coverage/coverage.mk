@@ -21,6 +21,8 @@ COV_TOPK_BIN   := $(COV_DIR)/topk/obj/Vtb_topk
 COV_PKT_BIN    := $(COV_DIR)/pkt/obj/Vtb_pkt
 COV_SLOT_BIN   := $(COV_DIR)/slot/obj/Vtb_slot
 
+# The LB top level builds through its own target with LB_OBJ and LB_SIM set,
+# so only the binary's name is repeated here.
 COV_LB_OBJ      := $(COV_DIR)/lb/obj
 COV_LB_BIN      := $(COV_LB_OBJ)/Vtb_lb
 COV_TOPK_LB_BIN := $(COV_DIR)/topk_lb/obj/Vtb_topk
@@ -111,7 +113,7 @@ cov-build-slot:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_SLOT_BIN) SLOT_TB_DIR=$(COV_DIR)/slot SIM_VERILATE='$(call cov_sim,tb_slot)'
 
 cov-build-lb:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_LB_BIN) LB_OBJ=$(COV_LB_OBJ) LB_SIM='$(call cov_sim,tb_lb)'
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) lb-build LB_OBJ=$(COV_LB_OBJ) LB_SIM='$(call cov_sim,tb_lb)'
 
 cov-build-topk-lb:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_TOPK_LB_BIN) TOPK_LB_DIR=$(COV_DIR)/topk_lb SIM_VERILATE='$(call cov_sim,tb_topk)'
