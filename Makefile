@@ -52,6 +52,7 @@ help:
 	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"
 	@echo "make opt-rate UPDATE cycles per row at dims 8 and 128, LQ then LB"
 	@echo "make bw-lq, bw-lb        GATHER bus occupancy of each build"
+	@echo "make stream-rate-lb      BACKWARD gradient stream rate and its stalls (LB)"
 	@echo "make cost-lq, cost-lb    SELECT_PACK cost sweep, N from 1 to 2^20 (not in CI)"
 	@echo "make rounds, rounds-lb   200 seeded rounds of every job (not in CI)"
 	@echo "make regions-lq          two SELECT_PACK regions of 2^20 elements (not in CI)"

@@ -730,6 +730,9 @@ bool Bench::qacceptn() const { return dut_->QACCEPTn; }
 bool Bench::irq_done() const { return dut_->irq_done; }
 bool Bench::irq_error() const { return dut_->irq_error; }
 bool Bench::rbeat() const { return dut_->M_AXI_RVALID && dut_->M_AXI_RREADY; }
+bool Bench::gradient_offered() const { return dut_->S_AXIS_TVALID; }
+bool Bench::gradient_taken() const { return dut_->S_AXIS_TVALID && dut_->S_AXIS_TREADY; }
+uint32_t Bench::slot_issue() const { return dut_->gacc_issue_tap; }
 
 // CHECKS
 void Bench::check(bool condition, const char* pattern, ...) {

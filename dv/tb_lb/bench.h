@@ -129,6 +129,9 @@ class Bench {
   bool irq_done() const;
   bool irq_error() const;
   bool rbeat() const;  // an R handshake this cycle
+  bool gradient_offered() const;  // S_AXIS_TVALID
+  bool gradient_taken() const;    // S_AXIS_TVALID and S_AXIS_TREADY
+  uint32_t slot_issue() const;    // gacc_issue_tap: wait for gradient, interlock hold, issue
   std::vector<ReadSeen> reads;
   size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const {
     size_t count = 0;

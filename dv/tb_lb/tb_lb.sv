@@ -73,7 +73,8 @@ module tb_lb (
     output logic         QDENY,
     output logic         QACTIVE,
     output logic [ 12:0] core_gate_en,      // unit clock gate enables
-    output logic         core_sram_sel_any  // any SRAM select
+    output logic         core_sram_sel_any,  // any SRAM select
+    output logic [  2:0] gacc_issue_tap     // wait for gradient, interlock hold, issue
 );
 
   ldm_lb_top u_dut (
@@ -154,5 +155,15 @@ module tb_lb (
   // POWER TAPS
   assign core_gate_en      = u_dut.u_core.core_gate_en;
   assign core_sram_sel_any = u_dut.u_core.core_sram_sel_any;
+
+  // SLOT PIPELINE TAPS
+  wire gacc_head = u_dut.u_core.g_train.u_gacc.active && u_dut.u_core.g_train.u_gacc.op_valid &&
+      !u_dut.u_core.g_train.u_gacc.end_issued && !u_dut.u_core.g_train.u_gacc.op_end;
+  assign gacc_issue_tap = {
+    gacc_head && !u_dut.u_core.g_train.u_gacc.op_readout && u_dut.u_core.g_train.u_gacc.slot_clear &&
+        !u_dut.u_core.g_train.u_gacc.grad_ready,
+    gacc_head && !u_dut.u_core.g_train.u_gacc.slot_clear,
+    u_dut.u_core.g_train.u_gacc.issue_slot
+  };
 
 endmodule

@@ -15,7 +15,7 @@ LB_DUMP     := $(LB_DIR)/pool
 LB_SELECT_DUMP := $(LB_DIR)/select
 LB_TRAIN    := $(LB_DIR)/train
 
-.PHONY: test-lb bw-lb opt-rate-lb cost-lb rounds-lb lb-build lb-trace
+.PHONY: test-lb bw-lb opt-rate-lb stream-rate-lb cost-lb rounds-lb lb-build lb-trace
 
 lb-build: $(LB_BIN)
 
@@ -99,6 +99,15 @@ opt-rate-lb: $(LB_BIN)
 	  grep -h '^LB UPDATE cycles per row' $(LB_DIR)/logs/update_rate_lb.log || \
 	    { echo "update_rate_lb: not measured (see $(LB_DIR)/logs/update_rate_lb.log)"; status=1; }; \
 	  tail -1 $(LB_DIR)/logs/update_rate_lb.log; exit $$status
+
+# BACKWARD gradient stream rate on 32-lookup bags of 64-element rows, with
+# every stall attributed to the slot pipeline
+stream-rate-lb: $(LB_BIN)
+	@mkdir -p $(LB_DIR)/logs
+	@$(LB_BIN) +test=stream_rate_lb > $(LB_DIR)/logs/stream_rate_lb.log 2>&1; status=$$?; \
+	  grep -h -A1 '^LB gradient stream: [0-9]' $(LB_DIR)/logs/stream_rate_lb.log || \
+	    { echo "stream_rate_lb: not measured (see $(LB_DIR)/logs/stream_rate_lb.log)"; status=1; }; \
+	  tail -1 $(LB_DIR)/logs/stream_rate_lb.log; exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)
 lb-trace:
