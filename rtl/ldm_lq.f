@@ -14,6 +14,7 @@ rtl/wrap/sim/ldm_macro_1p_512x32.v
 rtl/wrap/sim/ldm_macro_2p_1024x32.v
 rtl/wrap/sim/ldm_macro_2p_256x32.v
 rtl/wrap/sim/ldm_macro_2p_512x32.v
+rtl/wrap/sim/ldm_macro_2p_64x32.v
 
 // CORE
 rtl/core/ldm_cmd.v

@@ -10,6 +10,7 @@ dv/checkers/ldm_fp32_add_chk.sv
 dv/checkers/ldm_fp32_mul_chk.sv
 dv/checkers/ldm_gacc_chk.sv
 dv/checkers/ldm_gacc_lane_f32_chk.sv
+dv/checkers/ldm_gacc_stream_chk.sv
 dv/checkers/ldm_gather_chk.sv
 dv/checkers/ldm_idx_chk.sv
 dv/checkers/ldm_idx_dedup_chk.sv

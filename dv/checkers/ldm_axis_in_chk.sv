@@ -1,4 +1,4 @@
-// Bound checker for the gradient stream port: what it takes, its buffers and the bags it hands on.
+// Bound checker for the gradient stream port: what it takes and the beats it hands on.
 module ldm_axis_in_chk (
     input wire         clk,
     input wire         rst_n,
@@ -7,21 +7,20 @@ module ldm_axis_in_chk (
     input wire         s_axis_tvalid,
     input wire         s_axis_tready,
     input wire         take,
-    input wire         want,
-    input wire         bag_in,
-    input wire         bag_out,
-    input wire         in_buf,
-    input wire         rd_buf,
-    input wire [  1:0] full,
+    input wire         owed,
+    input wire         malformed,
     input wire         failed,
     input wire         stream_err,
-    input wire         out_full,
+    input wire         slice_valid,
+    input wire         slice_ready,
+    input wire [ 15:0] in_bag,
+    input wire [ 15:0] bags,
+    input wire         in_busy,
     input wire         grad_valid,
     input wire         grad_ready,
     input wire [127:0] grad_data,
     input wire         grad_last,
-    input wire [ 15:0] grad_bag,
-    input wire [  1:0] rd_valid
+    input wire [ 15:0] grad_bag
 );
 
   reg past_valid;
@@ -35,11 +34,11 @@ module ldm_axis_in_chk (
   end
 
   // INTAKE
-  a_take_into_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !full[in_buf]);
+  a_ready_only_when_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> owed || flush);
 
-  a_ready_only_when_wanted :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> want || flush);
+  a_nothing_past_last_bag :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> in_bag != bags);
 
   a_nothing_after_failure :
   assert property (@(posedge clk) disable iff (!rst_n) failed |-> !take);
@@ -48,16 +47,23 @@ module ldm_axis_in_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid || job_go)
       stream_err |=> !stream_err);
 
-  // BUFFERS
-  a_read_full_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) bag_out |-> full[rd_buf]);
+  // REGISTER SLICE
+  // Every good beat taken enters the slice, and no malformed or flushed one does.
+  a_good_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !malformed |-> slice_valid && slice_ready);
 
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid[1] |-> !out_full);
+  a_malformed_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) malformed |-> !slice_valid);
+
+  a_flush_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !slice_valid);
+
+  a_busy_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_valid |-> in_busy);
 
   // OUTPUT
   a_grad_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid || job_go)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       grad_valid && !grad_ready |=> grad_valid && $stable(
       {grad_data, grad_last, grad_bag}
   ));

@@ -3,7 +3,9 @@ module ldm_gacc_chk #(
     parameter integer LANES = 2,
     parameter integer ADD_STAGES = 1,
     parameter integer READ_STAGE = 4,  // issue to slot read
-    parameter integer LAT = 8  // issue to write and read-out word
+    parameter integer LAT = 8,  // issue to write and read-out word
+    parameter integer GBUF = 4,  // bags in the gradient buffer
+    parameter integer GSW = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,20 +40,20 @@ module ldm_gacc_chk #(
     input wire                ro_flush,
     input wire                ro_end,
 
-    input wire       issue,
-    input wire       issue_contrib,
-    input wire       op_end,
-    input wire       op_readout,
-    input wire [7:0] op_slot,
-    input wire       group_first,
-    input wire       group_last,
-    input wire [3:0] buf_filled,
-    input wire [1:0] use_ptr,
-    input wire       ro_push,
-    input wire       ro_in_ready,
-    input wire       end_issued,
-    input wire       fetch_drain,
-    input wire       bwd_active,
+    input wire            issue,
+    input wire            issue_contrib,
+    input wire            op_end,
+    input wire            op_readout,
+    input wire [     7:0] op_slot,
+    input wire            group_first,
+    input wire            group_last,
+    input wire [GBUF-1:0] buf_filled,
+    input wire [ GSW-1:0] use_ptr,
+    input wire            ro_push,
+    input wire            ro_in_ready,
+    input wire            end_issued,
+    input wire            fetch_drain,
+    input wire            bwd_active,
 
     input wire gacc_done
 );
@@ -247,5 +249,7 @@ bind ldm_gacc ldm_gacc_chk #(
     .LANES     (LANES),
     .ADD_STAGES(ADD_STAGES),
     .READ_STAGE(READ_STAGE),
-    .LAT       (LAT)
+    .LAT       (LAT),
+    .GBUF      (GBUF),
+    .GSW       (GSW)
 ) u_ldm_gacc_chk (.*);

@@ -109,7 +109,6 @@ module tb_slot #(
   wire [        15:0] gs_err_bag;
   wire                gs_busy;
   wire                gs_done;
-  wire                gs_ram_sel;
 
   // UNUSED STATUS
   wire [         2:0] dd_table;
@@ -273,8 +272,7 @@ module tb_slot #(
           .stream_err    (gs_err),
           .stream_err_bag(gs_err_bag),
           .in_busy       (gs_busy),
-          .in_done       (gs_done),
-          .ram_sel       (gs_ram_sel)
+          .in_done       (gs_done)
       );
     end else begin : g_memory
       assign s_axis_tready = 1'b0;
@@ -286,7 +284,6 @@ module tb_slot #(
       assign gs_err_bag    = 16'd0;
       assign gs_busy       = 1'b0;
       assign gs_done       = 1'b0;
-      assign gs_ram_sel    = 1'b0;
     end
   endgenerate
 

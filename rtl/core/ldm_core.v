@@ -82,7 +82,6 @@ module ldm_core #(
     input  wire [        15:0] gs_err_bag,
     input  wire                gs_busy,
     input  wire                gs_done,
-    input  wire                gs_ram_sel,
     output wire                clk_gs,
 
     // INTERRUPTS
@@ -374,7 +373,7 @@ module ldm_core #(
   wire                    core_sram_sel_any;
 
   assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel | dfb_ram_sel |
-      topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel | gs_ram_sel;
+      topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel;
 
   // UNUSED REPORT FIELDS
   // The accumulator fails only with READ_ERROR, and the slot status gives

@@ -102,8 +102,10 @@ module ldm_gacc #(
   localparam integer BANKW = (NBANK > 1) ? $clog2(NBANK) : 1;
   localparam integer GROUPS = LDM_MAX_DIM / LANES;
   localparam integer GGW = $clog2(GROUPS);
-  localparam integer GBUF = 4;
-  localparam integer GSW = 2;
+  // LQ keeps four bags to cover the read latency of its gradient fetch. The
+  // LB stream needs only the bag being applied and the next one.
+  localparam integer GBUF = (ELEM_FMT == LDM_FMT_INT16) ? 4 : 2;  // bags held
+  localparam integer GSW = (ELEM_FMT == LDM_FMT_INT16) ? 2 : 1;
   localparam integer SLOTW = 8;
   localparam integer GPOSW = 13 - LANEW;  // lane group address in the slot buffer
 

@@ -1,8 +1,8 @@
-// LB gradient source: whole bags from the gradient stream port into a buffer of four bags.
+// LB gradient source: whole bags from the gradient stream port into the bag buffer.
 module ldm_gacc_stream #(
     parameter integer LANES = 4,
-    parameter integer GBUF  = 4,  // bags held
-    parameter integer GSW   = 2,
+    parameter integer GBUF  = 2,  // bags held
+    parameter integer GSW   = 1,
     parameter integer GGW   = 5   // group index bits of one bag
 ) (
     input wire clk,

@@ -157,7 +157,6 @@ module ldm_lb_top (
   wire [         15:0] gs_err_bag;
   wire                 gs_busy;
   wire                 gs_done;
-  wire                 gs_ram_sel;
 
   wire                 axi_busy;
   wire                 clk_bus;
@@ -278,7 +277,6 @@ module ldm_lb_top (
       .gs_err_bag  (gs_err_bag),
       .gs_busy     (gs_busy),
       .gs_done     (gs_done),
-      .gs_ram_sel  (gs_ram_sel),
       .clk_gs      (clk_gs),
       .irq_done    (irq_done),
       .irq_error   (irq_error),
@@ -398,8 +396,7 @@ module ldm_lb_top (
       .stream_err    (gs_err),
       .stream_err_bag(gs_err_bag),
       .in_busy       (gs_busy),
-      .in_done       (gs_done),
-      .ram_sel       (gs_ram_sel)
+      .in_done       (gs_done)
   );
 
 endmodule

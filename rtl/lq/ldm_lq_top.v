@@ -189,7 +189,6 @@ module ldm_lq_top (
       .gs_err_bag  (16'd0),
       .gs_busy     (1'b0),
       .gs_done     (1'b0),
-      .gs_ram_sel  (1'b0),
       .clk_gs      (),
       .irq_done    (irq_done),
       .irq_error   (irq_error),

@@ -19,7 +19,7 @@ module ldm_ram_2p #(
   localparam integer AW = $clog2(DEPTH);
   localparam integer FLOP_MAX_BITS = 4096;
   localparam integer MACRO_W = 32;
-  localparam integer MACRO_D = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : 1024;
+  localparam integer MACRO_D = (DEPTH <= 64) ? 64 : (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : 1024;
   localparam integer MACRO_AW = $clog2(MACRO_D);
   localparam integer NCOL = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam integer NBANK = (DEPTH + MACRO_D - 1) / MACRO_D;
@@ -94,7 +94,17 @@ module ldm_ram_2p #(
         end
 
         for (col = 0; col < NCOL; col = col + 1) begin : g_col
-          if (MACRO_D == 256) begin : g_256
+          if (MACRO_D == 64) begin : g_64
+            ldm_macro_2p_64x32 u_macro (
+                .clk    (clk),
+                .wr_en  (bank_wr_en),
+                .wr_addr(bank_wr_addr),
+                .wr_data(wr_data_pad[col*MACRO_W+:MACRO_W]),
+                .rd_en  (bank_rd_en),
+                .rd_addr(bank_rd_addr),
+                .rd_data(bank_dout[bank][col*MACRO_W+:MACRO_W])
+            );
+          end else if (MACRO_D == 256) begin : g_256
             ldm_macro_2p_256x32 u_macro (
                 .clk    (clk),
                 .wr_en  (bank_wr_en),
