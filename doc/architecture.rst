@@ -55,7 +55,7 @@ Power controller                ``ldm_pwr``                       clock gates, i
 Register block                  ``ldm_regs``                      register map, doorbell, interrupt status
 LQ bus adapters                 ``ldm_apb_slv``, ``ldm_ahb_mst``  protocol conversion only
 LB bus adapters                 ``ldm_axil_slv``, ``ldm_axi_mst`` protocol conversion only
-LB stream adapters              ``ldm_axis_out``, ``ldm_axis_in`` stream packets, gradient buffer, flush
+LB stream adapters              ``ldm_axis_out``, ``ldm_axis_in`` stream packets, packet checks, flush
 =============================== ================================= ====================================================
 
 A unit that a job does not use keeps its clock gate closed for that job.
@@ -515,21 +515,24 @@ port, and a packet whose last beat had reached it is delivered whole and
 counted.
 
 ``ldm_axis_in`` sits in the top level on the accumulator's clock. It holds
-two bags of gradient in a 64 x 128 two-port RAM, checks TLAST against
-``ceil(dim / 4)`` and hands whole bags to the core, beat by beat with the
-bag number. It keeps dim and B from the job's start, takes beats only for
-bags below B and only into a free buffer, and while ``flush``
-(STATUS.FLUSH) is high it takes and drops every beat, which needs no clock.
-A malformed packet pulses ``stream_err`` with its bag, and the adapter takes
-nothing more of that job. The command processor turns the pulse into
-STREAM_ERROR with ITEM = b and stops the job.
+no gradient of its own. It checks TLAST against ``ceil(dim / 4)`` and passes
+each beat with its bag number and last flag through a two-entry register
+slice (``ldm_skid_buffer``) to the core, so ``S_AXIS_TREADY`` comes from the
+slice's flops and the job state, and the core sees a valid from a flop. It
+keeps dim and B from the job's start, takes beats only for bags below B and
+only while the slice has room, and while ``flush`` (STATUS.FLUSH) is high it
+takes and drops every beat, which needs no clock. A malformed packet pulses
+``stream_err`` with its bag, and the adapter takes nothing more of that job.
+The malformed beat itself is not passed on, so its bag never closes in the
+core. The command processor turns the pulse into STREAM_ERROR with ITEM = b
+and stops the job.
 
 In the core, ``ldm_gacc_stream`` takes the place of the memory fetch of LQ
-and fills the accumulator's bag buffer of four bags (128 x 128). It matches
-the packets against the gradient requests of the deduplicator, which name
-only bags with a lookup to apply. A packet of the oldest waiting bag is
-kept, and a packet of an earlier bag (an empty bag, or a bag continued past
-its last lookup) is dropped. Once no request can follow, every further
+and fills the accumulator's bag buffer, the only copy of the gradients on
+chip. It matches the packets against the gradient requests of the
+deduplicator, which name only bags with a lookup to apply. A packet of the
+oldest waiting bag is kept, and a packet of an earlier bag (an empty bag, or
+a bag continued past its last lookup) is dropped. Once no request can follow, every further
 packet is dropped until the adapter has taken bag B - 1. The accumulator
 ends a BACKWARD only when the adapter holds and owes nothing, so every
 packet of a successful job has been taken. A failed or aborted BACKWARD
@@ -546,8 +549,8 @@ Signal         Direction Meaning
                          and ``gs_bags``
 ``gs_stop``    core out  the BACKWARD failed or is aborted, take no beat
 ``gs_flush``   core out  STATUS.FLUSH
-``gs_valid``   core in   a beat of a whole bag, with ``gs_last`` and
-                         ``gs_bag``
+``gs_valid``   core in   a beat of a well-formed packet, with ``gs_last``
+                         and ``gs_bag``
 ``gs_ready``   core out  the accumulator takes the beat, from a flop
 ``gs_err``     core in   a malformed packet of bag ``gs_err_bag``, a pulse
 ``gs_busy``    core in   the adapter holds or owes beats of the job, which
@@ -555,6 +558,56 @@ Signal         Direction Meaning
 ``gs_done``    core in   the adapter has taken the packet of bag B - 1
 ``clk_gs``     core out  the accumulator's gated clock
 ============== ========= ===================================================
+
+LB bag buffer
+~~~~~~~~~~~~~
+
+The LB bag buffer holds two bags of up to 128 binary32 elements, 64 words of
+128 bits in four SG13G2 two-port 64 x 32 macros, all of whose bits are used
+at dim 128. One bag is the one the lanes are applying, and the other is the
+next one, which streams in meanwhile. One bag would not do, because the
+deduplicator releases a bag's lookups only once its whole gradient has
+arrived, so the lanes would wait for every packet. A third bag would buy
+nothing. At 32 lookups of 64 elements a bag takes 512 issue cycles (32
+lookups of 16 lane groups) and arrives in 16 beats, so the next bag is in
+the buffer long before the current one is released.
+
+The request for bag b + 1 reaches the accumulator soon after bag b has
+arrived, because its first lookup then enters the deduplicator's lookup
+queue. The accumulator is ready for the beats of bag b + 2 three cycles
+after the last lane group of bag b issues (release, request, registered
+ready), and bag b + 2 streams in while bag b + 1 is applied. The stream
+port keeps no bag of its own, so a beat offered while both bags are taken
+waits at the port.
+
+LQ keeps four bags in ``ldm_gacc_fetch``, because there the buffer also
+covers the read latency of the gradient fetch.
+
+We define the stream rate through the stalls of the port. A cycle in which
+``S_AXIS_TVALID`` is high and ``S_AXIS_TREADY`` low, outside a flush, is a
+stall. A stall is one that the slot pipeline needs when, in that cycle, the
+accumulator issues a lane group (it runs at its own rate of one group per
+cycle), the slot interlock holds its next operation, or it has issued nothing
+yet in the job because the bag list is still being read. Every other stall
+loses stream rate. ``make stream-rate-lb`` runs one BACKWARD of 24 bags of 32
+lookups of 64-element rows with the accelerator offering a beat in every
+cycle, from a row pool that never evicts, with about one lookup in eight
+repeating the row before it. It fails on any stall that the slot pipeline
+does not need, and on any cycle between the accumulator's first and last
+issue in which it neither issues nor is held, since with a beat on offer in
+every cycle the stream must never starve it.
+
+============================================ =======
+Figure (``make stream-rate-lb``)             Value
+============================================ =======
+Gradient beats offered and taken             384
+Cycles from the doorbell to the status block 12,925
+Stalls while the accumulator issues          10,928
+Stalls held by the slot interlock            447
+Stalls before the first issue                106
+Other stalls                                 0
+Idle issue cycles after the first issue      0
+============================================ =======
 
 Errors and abort
 ----------------
@@ -614,12 +667,13 @@ Optimizer gradient     512 x 32 (4 to 8 or 32 rows)     ``ldm_opt``
 Optimizer row values   256 x 32 (LQ), 128 x 64 (LB)     ``ldm_opt``
 Histogram              256 x 21 per bank                ``ldm_topk``
 Packet buffers         2 x 512 x (20 + 32)              ``ldm_pkt``
-Gradient buffer (LB)   2 bags x 128 x 32                ``ldm_axis_in``
-Bag buffer (LB)        4 bags x 128 x 32                ``ldm_gacc``
+Bag buffer (LB)        2 bags x 128 x 32                ``ldm_gacc``
 ====================== ================================ ============
 
 Every memory sits behind ``ldm_ram_1p`` or ``ldm_ram_2p``. Arrays above 4,096
-bits map to SG13G2 SRAM macros, and smaller ones to flops.
+bits map to SG13G2 SRAM macros, and smaller ones to flops. The macros are 32
+bits wide, and the wrapper takes the shallowest depth that holds the array:
+256, 512 or 1024 words, and also 64 words for a two-port array.
 
 Timing
 ------
