@@ -13,6 +13,7 @@ module ldm_axis_in_chk (
     input wire         stream_err,
     input wire         slice_valid,
     input wire         slice_ready,
+    input wire         slice_last,
     input wire [ 15:0] in_bag,
     input wire [ 15:0] bags,
     input wire         in_busy,
@@ -48,12 +49,13 @@ module ldm_axis_in_chk (
       stream_err |=> !stream_err);
 
   // REGISTER SLICE
-  // Every good beat taken enters the slice, and no malformed or flushed one does.
-  a_good_beat_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) take && !malformed |-> slice_valid && slice_ready);
+  // Every beat taken enters the slice and no flushed one does. A malformed
+  // beat never closes its bag.
+  a_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> slice_valid && slice_ready);
 
-  a_malformed_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) malformed |-> !slice_valid);
+  a_malformed_open :
+  assert property (@(posedge clk) disable iff (!rst_n) malformed |-> !slice_last);
 
   a_flush_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !slice_valid);

@@ -93,9 +93,11 @@ module ldm_axis_in (
   end
 
   // REGISTER SLICE
-  // A malformed beat is not passed on, so its bag never closes in the
-  // accumulator and none of its gradient is applied.
-  wire slice_valid = s_axis_tvalid && owed && !flush && !early_last && !missing_last;
+  // A malformed beat is passed on without its last flag, so its bag never
+  // closes in the accumulator and none of its gradient is applied. TLAST
+  // then reaches only the slice data, not its load enables.
+  wire slice_valid = s_axis_tvalid && owed && !flush;
+  wire slice_last = s_axis_tlast && in_last_beat;
   wire [SLICE_W-1:0] slice_out;
 
   ldm_skid_buffer #(
@@ -105,7 +107,7 @@ module ldm_axis_in (
       .rst_n    (rst_n),
       .in_valid (slice_valid),
       .in_ready (slice_ready),
-      .in_data  ({in_last_beat, in_bag, s_axis_tdata}),
+      .in_data  ({slice_last, in_bag, s_axis_tdata}),
       .out_valid(grad_valid),
       .out_ready(grad_ready),
       .out_data (slice_out)
