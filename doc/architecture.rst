@@ -523,9 +523,9 @@ keeps dim and B from the job's start, takes beats only for bags below B and
 only while the slice has room, and while ``flush`` (STATUS.FLUSH) is high it
 takes and drops every beat, which needs no clock. A malformed packet pulses
 ``stream_err`` with its bag, and the adapter takes nothing more of that job.
-The malformed beat itself is not passed on, so its bag never closes in the
-core. The command processor turns the pulse into STREAM_ERROR with ITEM = b
-and stops the job.
+The malformed beat is passed on without its last flag, so its bag never
+closes in the core, and TLAST reaches only the slice's data. The command
+processor turns the pulse into STREAM_ERROR with ITEM = b and stops the job.
 
 In the core, ``ldm_gacc_stream`` takes the place of the memory fetch of LQ
 and fills the accumulator's bag buffer, the only copy of the gradients on
