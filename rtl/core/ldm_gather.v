@@ -3,7 +3,9 @@ module ldm_gather #(
     parameter integer NRC         = 9,
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
-    parameter integer NHAZ        = 8
+    parameter integer NHAZ        = 8,
+    parameter integer NSLOT       = 8,   // reorder slots
+    parameter integer BURST_BEATS = 16   // longest burst
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,12 +52,13 @@ module ldm_gather #(
   localparam integer BOFF = $clog2(BUS_BYTES);
   localparam integer OFFW = BOFF - 1;
   localparam integer WORDW = 32 - BOFF;
-  localparam integer NSLOT = 8;
-  localparam integer SLOTW = 3;
-  localparam integer BEATS = 16;
+  localparam integer IDW = 3;
+  localparam integer SLOTW = (NSLOT > 1) ? $clog2(NSLOT) : 1;
+  localparam integer ORDER_DEPTH = 1 << SLOTW;  // a queue place per slot index
   localparam integer BEATW = 4;
+  localparam integer ROB_BEATW = $clog2(BURST_BEATS);
   localparam integer CLIW = (NRC > 1) ? $clog2(NRC) : 1;
-  localparam integer ROB_DEPTH = NSLOT * BEATS;
+  localparam integer ROB_DEPTH = NSLOT * BURST_BEATS;
   localparam integer CNTW = ((CLIW > SLOTW) ? CLIW : SLOTW) + 1;
 
   // CLIENT SIDE SIGNALS
@@ -108,7 +111,7 @@ module ldm_gather #(
   reg                    slot_flush   [0:NSLOT-1];
 
   // PER-CLIENT BURST ORDER
-  reg  [NSLOT*SLOTW-1:0] order_list   [  0:NRC-1];
+  reg  [ORDER_DEPTH*SLOTW-1:0] order_list[0:NRC-1];
   reg  [      SLOTW-1:0] order_wp     [  0:NRC-1];
   reg  [      SLOTW-1:0] order_rp     [  0:NRC-1];
   reg  [        SLOTW:0] order_count  [  0:NRC-1];
@@ -122,6 +125,7 @@ module ldm_gather #(
       ldm_gather_req #(
           .BUS_BYTES  (BUS_BYTES),
           .BURST_BOUND(BURST_BOUND),
+          .BURST_BEATS(BURST_BEATS),
           .OFFW       (OFFW),
           .WORDW      (WORDW)
       ) u_req (
@@ -309,18 +313,29 @@ module ldm_gather #(
     end
   end
 
+  wire [IDW-1:0] free_id;
+
+  generate
+    if (SLOTW < IDW) begin : g_id_pad
+      assign free_id = {{(IDW - SLOTW) {1'b0}}, free_slot};
+    end else begin : g_id_full
+      assign free_id = free_slot;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (issue_fire) begin
-      mem_ar_id   <= free_slot;
+      mem_ar_id   <= free_id;
       mem_ar_addr <= {issue_word, {BOFF{1'b0}}};
       mem_ar_len  <= issue_len;
     end
   end
 
   // BEAT WRITE
-  wire                   beat_in = mem_r_valid && mem_r_ready;
-  wire [      BEATW-1:0] beat_index = slot_rcvd[mem_r_id][BEATW-1:0];
-  wire [SLOTW+BEATW-1:0] rob_wr_addr = {mem_r_id, beat_index};
+  wire                       beat_in = mem_r_valid && mem_r_ready;
+  wire [          SLOTW-1:0] beat_slot = mem_r_id[SLOTW-1:0];
+  wire [          BEATW-1:0] beat_index = slot_rcvd[beat_slot][BEATW-1:0];
+  wire [SLOTW+ROB_BEATW-1:0] rob_wr_addr = {beat_slot, beat_index[ROB_BEATW-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) mem_r_ready <= 1'b0;
@@ -371,7 +386,7 @@ module ldm_gather #(
   reg                    sched_last;
   reg                    sched_flush;
   reg                    sched_err;
-  wire [SLOTW+BEATW-1:0] rob_rd_addr = {sched_slot, sched_beat};
+  wire [SLOTW+ROB_BEATW-1:0] rob_rd_addr = {sched_slot, sched_beat[ROB_BEATW-1:0]};
 
   always @(*) begin : b_sched_fields
     integer k;
@@ -456,7 +471,7 @@ module ldm_gather #(
       localparam [SLOTW-1:0] ID = slot;
       wire alloc = issue_fire && (free_slot == ID);
       wire retire = sched_fire && sched_end && (sched_slot == ID);
-      wire arrive = beat_in && (mem_r_id == ID);
+      wire arrive = beat_in && (beat_slot == ID);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -2,6 +2,7 @@
 module ldm_gather_req #(
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
+    parameter integer BURST_BEATS = 16,   // longest burst
     parameter integer OFFW        = $clog2(BUS_BYTES) - 1,
     parameter integer WORDW       = 32 - $clog2(BUS_BYTES)
 ) (
@@ -34,7 +35,8 @@ module ldm_gather_req #(
   localparam integer BOFF = $clog2(BUS_BYTES);
   localparam integer BEATW = 7;  // beats of one request, up to 65
   localparam integer BOUNDW = $clog2(BURST_BOUND / BUS_BYTES);
-  localparam [4:0] MAX_BEATS = 5'd16;
+  localparam integer LOWW = $clog2(BURST_BEATS);  // word within a burst-sized block
+  localparam [4:0] MAX_BEATS = BURST_BEATS[4:0];
   localparam integer SPANW = BOFF + BEATW;
   localparam [1:0] DEPTH = 2'd2;
 
@@ -147,8 +149,9 @@ module ldm_gather_req #(
       entry_word[0][WORDW-1:BOUNDW];
   wire [WORDW-1:0] burst_word = started ? {cur_page, cur_low} : entry_word[0];
   wire [BEATW-1:0] burst_rem = started ? cur_rem : entry_beats[0];
-  wire near_bound = &burst_word[BOUNDW-1:4];
-  wire [4:0] bound_beats = near_bound ? (5'd16 - {1'b0, burst_word[3:0]}) : MAX_BEATS;
+  wire near_bound = &burst_word[BOUNDW-1:LOWW];
+  wire [4:0] bound_beats = near_bound ? (MAX_BEATS - {{(5 - LOWW) {1'b0}}, burst_word[LOWW-1:0]}) :
+      MAX_BEATS;
   wire [4:0] beats = (burst_rem < {2'b00, bound_beats}) ? burst_rem[4:0] : bound_beats;
 
   assign cand_valid = (count != 2'd0);
