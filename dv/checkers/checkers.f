@@ -3,6 +3,7 @@ dv/checkers/ldm_ahb_mst_chk.sv
 dv/checkers/ldm_apb_slv_chk.sv
 dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_dfb_chk.sv
+dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_gacc_chk.sv
 dv/checkers/ldm_gacc_lane_iso_chk.sv
 dv/checkers/ldm_formal_mirror_chk.sv

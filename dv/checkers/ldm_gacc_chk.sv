@@ -53,7 +53,17 @@ module ldm_gacc_chk #(
     input wire       fetch_drain,
     input wire       bwd_active,
 
-    input wire gacc_done
+    input wire gacc_done,
+
+    // JOB GEOMETRY
+    input wire                                active,
+    input wire                                end_out,
+    input wire [                         7:0] cfg_dim,
+    input wire [                         2:0] cfg_shift,
+    input wire [$clog2(128 / LANES)-1:0] cfg_groups_m1,
+    input wire [$clog2(128 / LANES)-1:0] grp,
+    input wire [              ADD_STAGES+1:1] lock_valid,
+    input wire [                       LAT:1] x_valid
 );
 
   // The unit's clock is gated and stops during reset, so samples taken before
@@ -144,6 +154,28 @@ module ldm_gacc_chk #(
                    issue_contrib |-> buf_filled[use_ptr]);
   a_ro_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ro_push |-> ro_in_ready);
+
+  // JOB GEOMETRY
+  // A running job keeps the slot size and group count of its row size. The
+  // pipeline is empty once the end entry has been read out and between jobs.
+  // The slot proofs use both as induction invariants.
+  localparam integer LANEW = $clog2(LANES);
+  localparam integer GGW = $clog2(128 / LANES);
+
+  wire [6:0] dim_m1 = cfg_dim[6:0] - 7'd1;
+  wire [2:0] dim_shift = ((cfg_dim <= 8'd8) ? 3'd3 : (cfg_dim <= 8'd16) ? 3'd4 :
+      (cfg_dim <= 8'd32) ? 3'd5 : (cfg_dim <= 8'd64) ? 3'd6 : 3'd7) - LANEW[2:0];
+
+  a_job_geometry :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      active |-> cfg_dim >= 8'd8 && cfg_dim <= 8'd128 && cfg_shift == dim_shift &&
+      cfg_groups_m1 == dim_m1[LANEW+:GGW] && grp <= cfg_groups_m1);
+  a_drained_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      active && end_out |-> end_issued && x_valid == '0 && lock_valid == '0);
+  a_idle_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      !active |-> x_valid == '0 && lock_valid == '0);
 
   // WORK CONSERVATION
   // Every contribution taken is written once, every read-out taken leaves
