@@ -102,6 +102,65 @@ def prove(root, work, row, files, include, reduced=False):
     return "equivalent"
 
 
+def sby_files(config):
+    """Lists the names in the [files] section of an sby file."""
+    names, inside = [], False
+    with open(config) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("["):
+                inside = line == "[files]"
+            elif inside and line:
+                names.append(line)
+    return names
+
+
+def prove_miter(root, work, row, files, include, miter_dir):
+    """Proves the mutated unit equal to the original with the unit's miter, which holds the
+    environment's rules as assumptions, and returns the verdict."""
+    folder = os.path.join(work, row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    original = os.path.join(root, row["file"])
+    top = top_module(original)
+    config = os.path.join(root, miter_dir, f"{top}_miter.sby")
+    harness = os.path.join(root, miter_dir, f"{top}_miter.sv")
+    if not os.path.exists(config) or not os.path.exists(harness):
+        return f"not proved (no miter for {top})"
+    mutated = os.path.join(folder, os.path.basename(row["file"]))
+    shutil.copy(original, mutated)
+    problem = apply_row(folder, dict(row, file=os.path.basename(row["file"])))
+    if problem:
+        return problem
+    with open(mutated) as handle:
+        text = handle.read()
+    os.remove(mutated)
+    text = re.sub(rf"^(\s*module\s+){top}\b", rf"\g<1>{top}_mutant", text, count=1, flags=re.MULTILINE)
+    with open(os.path.join(folder, f"{top}_mutant.v"), "w") as handle:
+        handle.write(text)
+    sources = {os.path.basename(name): name for name in files}
+    sources.update({name: os.path.join(include, name) for name in os.listdir(include)})
+    sources[os.path.basename(harness)] = harness
+    for name in sby_files(config):
+        if name == f"{top}_mutant.v":
+            continue
+        if name not in sources:
+            return f"not proved (no source for {name})"
+        shutil.copy(sources[name], os.path.join(folder, name))
+    shutil.copy(config, folder)
+    log = os.path.join(folder, "sby.log")
+    try:
+        result = subprocess.run(["sby", "-f", "-d", "proof", os.path.basename(config)], cwd=folder,
+                                capture_output=True, text=True, timeout=TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    with open(log, "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if not os.path.exists(os.path.join(folder, "proof", "PASS")):
+        return f"not proved (exit {result.returncode}, log {log})"
+    return "equivalent"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -111,6 +170,8 @@ def main():
                         help="file lists, comma separated; a row takes the first that holds its file")
     parser.add_argument("--include", default="rtl/include")
     parser.add_argument("--reduced", default="", help="rows proved on the unit's own logic, comma separated")
+    parser.add_argument("--miter", default="", help="rows proved by the unit's miter, comma separated")
+    parser.add_argument("--miter-dir", default="dv/mutants/miter")
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
 
@@ -125,6 +186,8 @@ def main():
             files = next((names for names in lists if os.path.join(root, row["file"]) in names), None)
             if files is None:
                 verdict = "not proved (no file list holds the row's file)"
+            elif row["id"] in args.miter.split(","):
+                verdict = prove_miter(root, work, row, files, include, args.miter_dir)
             else:
                 verdict = prove(root, work, row, files, include, row["id"] in args.reduced.split(","))
             verdicts.append(verdict)

@@ -23,8 +23,11 @@ mutants: fp32-vectors
 	    $(MUTANTS_KNOWN) $(MUTANTS_TABLE))
 
 # Equivalence proofs of the survivors that the settled list marks as proved.
-# A row proved on the reduced unit compares the unit's own logic only.
+# A row proved on the reduced unit compares the unit's own logic only. A row
+# proved by the unit's miter holds only under the rules that the miter assumes,
+# and a checker asserts each of them in simulation.
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv.py --table $(MUTANTS_TABLE) --work $(BUILD)/mutants-equiv \
 	  --reduced "$$(awk -F '\t' '$$2 ~ /^proved equivalent on the reduced unit/ {print $$1}' $(MUTANTS_SETTLED) | paste -sd,)" \
+	  --miter "$$(awk -F '\t' '$$2 ~ /^proved equivalent by the unit.s miter/ {print $$1}' $(MUTANTS_SETTLED) | paste -sd,)" \
 	  $$(awk -F '\t' '$$2 ~ /^proved equivalent/ {print $$1}' $(MUTANTS_SETTLED))
