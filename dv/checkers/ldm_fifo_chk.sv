@@ -16,6 +16,15 @@ module ldm_fifo_chk #(
     input wire [WIDTH-1:0] head_word  // storage word at the read pointer
 );
 
+  // The ready and valid flags are registered, so they agree with the count
+  // only from the first clock edge after reset.
+  reg past_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   // The read pointer plus the count, wrapped at the depth
   wire [31:0] rd_plus_count = 32'(rd_ptr) + 32'(count);
   wire [31:0] wr_expected = (rd_plus_count >= DEPTH) ? rd_plus_count - DEPTH : rd_plus_count;
@@ -25,7 +34,7 @@ module ldm_fifo_chk #(
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       out_valid == (count != '0) && in_ready == (count != CW'(DEPTH)));
   a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n) wr_ptr == PW'(wr_expected));
