@@ -55,8 +55,8 @@ First review
        contributions while an earlier read-modify-write of the slot is in
        flight.
      - Top-level ``train_repeat_evict`` at dims 8, 16, 32 and 128; slot bench
-       repeat and thrash tests; bounded formal check ``gacc interlock``
-       at depth 24 (``make formal``).
+       repeat and thrash tests; formal proofs ``gacc interlock`` and
+       ``interlock_lb`` over one job (``make formal``).
    * - R4
      - Keys alternating between bins 5 and 9. The histogram forwarded only
        from the adjacent increment, and with the registered macro output
@@ -216,8 +216,8 @@ Second review
        (Microarchitecture, Internal channels, Read client port).
      - Read-engine Murphi model, old and new rule; read-engine bench
        ``reservation``, ``reservation_join`` and
-       ``model_reservation_deadlock``; bounded formal check ``gather
-       slots``.
+       ``model_reservation_deadlock``; formal proof ``gather slots``
+       at 3 slots.
    * - S3
      - An LB packet whose largest value is 1e10 needs a scale of 2^27, and
        one of 1e-12 a scale of 2^-47. Neither is an FP16 power of two, and

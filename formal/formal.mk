@@ -7,8 +7,14 @@ FORMAL_MK := 1
 
 SBY ?= sby
 
+# Every task has a wall-clock limit in seconds. A task that reaches it leaves
+# no PASS file, so it fails like an undecided proof.
+FORMAL_TIMEOUT ?= 900
+FORMAL_SBY = timeout -k 20 $(FORMAL_TIMEOUT) $(SBY)
+
 FORMAL_DIR    := $(BUILD)/formal
-FORMAL_GATHER := ids hazard beats order slots words lb_ids lb_hazard lb_beats lb_order lb_slots lb_words
+FORMAL_GATHER := ids hazard beats count order slots words reach \
+  lb_ids lb_hazard lb_beats lb_count lb_order lb_slots lb_words lb_reach
 FORMAL_WR     := writes bursts
 FORMAL_QCH    := qchannel reach
 FORMAL_GACC   := interlock order interlock_lb order_lb
@@ -53,56 +59,63 @@ formal-runs: $(FORMAL_RESULTS)
 # PASS counts.
 $(FORMAL_DIR)/gather_%.result: $(GATHER_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/gather_$* ldm_gather.sby $* \
-	  >$(abspath $(FORMAL_DIR))/gather_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/gather_$* ldm_gather.sby $* \
+	  >$(abspath $(FORMAL_DIR))/gather_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/gather_$*.log
 	@test -f $(FORMAL_DIR)/gather_$*/PASS || { tail -n 20 $(FORMAL_DIR)/gather_$*.log; \
 	  echo "gather $*: FAIL"; exit 1; }
 	@echo "gather $*: PASS" >$@
 
 $(FORMAL_DIR)/wr_%.result: $(WR_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/wr_$* ldm_wr.sby $* \
-	  >$(abspath $(FORMAL_DIR))/wr_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/wr_$* ldm_wr.sby $* \
+	  >$(abspath $(FORMAL_DIR))/wr_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/wr_$*.log
 	@test -f $(FORMAL_DIR)/wr_$*/PASS || { tail -n 20 $(FORMAL_DIR)/wr_$*.log; \
 	  echo "wr $*: FAIL"; exit 1; }
 	@echo "wr $*: PASS" >$@
 
 $(FORMAL_DIR)/qchannel_%.result: $(QCH_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/qchannel_$* ldm_qchannel.sby $* \
-	  >$(abspath $(FORMAL_DIR))/qchannel_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/qchannel_$* ldm_qchannel.sby $* \
+	  >$(abspath $(FORMAL_DIR))/qchannel_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/qchannel_$*.log
 	@test -f $(FORMAL_DIR)/qchannel_$*/PASS || { tail -n 20 $(FORMAL_DIR)/qchannel_$*.log; \
 	  echo "qchannel $*: FAIL"; exit 1; }
 	@echo "qchannel $*: PASS" >$@
 
 $(FORMAL_DIR)/gacc_%.result: $(GACC_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/gacc_$* ldm_gacc.sby $* \
-	  >$(abspath $(FORMAL_DIR))/gacc_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/gacc_$* ldm_gacc.sby $* \
+	  >$(abspath $(FORMAL_DIR))/gacc_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/gacc_$*.log
 	@test -f $(FORMAL_DIR)/gacc_$*/PASS || { tail -n 20 $(FORMAL_DIR)/gacc_$*.log; \
 	  echo "gacc $*: FAIL"; exit 1; }
 	@echo "gacc $*: PASS" >$@
 
 $(FORMAL_DIR)/skid_%.result: $(SKID_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/skid_$* ldm_skid_buffer.sby $* \
-	  >$(abspath $(FORMAL_DIR))/skid_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/skid_$* ldm_skid_buffer.sby $* \
+	  >$(abspath $(FORMAL_DIR))/skid_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/skid_$*.log
 	@test -f $(FORMAL_DIR)/skid_$*/PASS || { tail -n 20 $(FORMAL_DIR)/skid_$*.log; \
 	  echo "skid $*: FAIL"; exit 1; }
 	@echo "skid $*: PASS" >$@
 
 $(FORMAL_DIR)/axis_out_%.result: $(AXIS_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/axis_out_$* ldm_axis_out.sby $* \
-	  >$(abspath $(FORMAL_DIR))/axis_out_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/axis_out_$* ldm_axis_out.sby $* \
+	  >$(abspath $(FORMAL_DIR))/axis_out_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/axis_out_$*.log
 	@test -f $(FORMAL_DIR)/axis_out_$*/PASS || { tail -n 20 $(FORMAL_DIR)/axis_out_$*.log; \
 	  echo "axis_out $*: FAIL"; exit 1; }
 	@echo "axis_out $*: PASS" >$@
 
 $(FORMAL_DIR)/axi_mst_%.result: $(AXI_FV_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/axi_mst_$* ldm_axi_mst.sby $* \
-	  >$(abspath $(FORMAL_DIR))/axi_mst_$*.log 2>&1 || true
+	cd formal && $(FORMAL_SBY) -f -d $(abspath $(FORMAL_DIR))/axi_mst_$* ldm_axi_mst.sby $* \
+	  >$(abspath $(FORMAL_DIR))/axi_mst_$*.log 2>&1 || \
+	  echo "exit $$? (124 is the time limit)" >>$(abspath $(FORMAL_DIR))/axi_mst_$*.log
 	@test -f $(FORMAL_DIR)/axi_mst_$*/PASS || { tail -n 20 $(FORMAL_DIR)/axi_mst_$*.log; \
 	  echo "axi_mst $*: FAIL"; exit 1; }
 	@echo "axi_mst $*: PASS" >$@

@@ -116,6 +116,64 @@ module ldm_gacc_fv #(
     if (so_wait_q) assume (so_valid && so_payload == so_payload_q);
   end
 
+`ifdef FV_ONE_JOB
+  // ONE JOB
+  // The proofs run one BACKWARD or UPDATE from reset, with any number of
+  // operations. The lock is cleared at a job start, so between jobs the
+  // interlock rests on the drained pipeline, which ldm_gacc_chk asserts in
+  // simulation.
+  localparam int LANEW = $clog2(LANES);
+
+  logic job_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_seen <= 1'b0;
+    else if (ldm_gacc.go) job_seen <= 1'b1;
+  end
+
+  always_comb if (ldm_gacc.go) assume (!job_seen);
+
+  // INDUCTION INVARIANTS
+  // Nothing moves before the job, and the job keeps the slot geometry of its
+  // row size (mirrored in ldm_gacc_chk).
+  wire [6:0] dim_m1 = cfg_dim[6:0] - 7'd1;
+  wire [2:0] dim_shift = ((cfg_dim <= 8'd8) ? 3'd3 : (cfg_dim <= 8'd16) ? 3'd4 :
+      (cfg_dim <= 8'd32) ? 3'd5 : (cfg_dim <= 8'd64) ? 3'd6 : 3'd7) - 3'(LANEW);
+
+  always_comb begin
+    if (checking) begin
+      if (!job_seen) begin
+        ap_inv_before_job : assert (!active && x_valid == '0 && ldm_gacc.lock_valid == '0);
+      end else begin
+        ap_inv_cfg_dim : assert (cfg_dim >= 8'd8 && cfg_dim <= 8'd128);
+        ap_inv_cfg_shift : assert (ldm_gacc.cfg_shift == dim_shift);
+        ap_inv_cfg_groups : assert (cfg_groups_m1 == dim_m1[LANEW+:GGW]);
+        ap_inv_group : assert (ldm_gacc.grp <= cfg_groups_m1);
+      end
+    end
+  end
+
+  // The operation queue's flags and head agree with its pointers and count
+  // (mirrored in ldm_fifo_chk).
+  localparam int SO_DEPTH = 4;
+
+  wire [2:0] queue_count = ldm_gacc.u_op_queue.count;
+  wire [1:0] queue_rd_ptr = ldm_gacc.u_op_queue.rd_ptr;
+
+  always_comb begin
+    if (checking) begin
+      ap_inv_op_queue : assert (queue_count <= 3'(SO_DEPTH) &&
+          ldm_gacc.u_op_queue.out_valid == (queue_count != 3'd0) &&
+          ldm_gacc.u_op_queue.in_ready == (queue_count != 3'(SO_DEPTH)) &&
+          ldm_gacc.u_op_queue.wr_ptr == queue_rd_ptr + queue_count[1:0]);
+      if (queue_count != 3'd0) begin
+        ap_inv_op_head : assert (ldm_gacc.u_op_queue.out_data ==
+            ldm_gacc.u_op_queue.storage[queue_rd_ptr]);
+      end
+    end
+  end
+`endif
+
 `ifdef FV_INTERLOCK
   // SLOT INTERLOCK
   // Two groups of different operations on one slot never sit together

@@ -3,7 +3,9 @@ module ldm_gather_fv #(
     parameter int NRC         = 3,
     parameter int BUS_BYTES   = 4,
     parameter int BURST_BOUND = 1024,
-    parameter int NHAZ        = 2
+    parameter int NHAZ        = 2,
+    parameter int NSLOT       = 3,
+    parameter int BURST_BEATS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,13 +38,13 @@ module ldm_gather_fv #(
     input logic [32-$clog2(BUS_BYTES)-1:0] issue_word,
     input logic [                     3:0] issue_len,
     input logic                            issue_last,
-    input logic [                     2:0] free_slot,
-    input logic [                     7:0] slot_busy,
+    input logic [(NSLOT > 1 ? $clog2(NSLOT) : 1)-1:0] free_slot,
+    input logic [                           NSLOT-1:0] slot_busy,
     input logic [                 NRC-1:0] lacking,
     input logic [                 NRC-1:0] slot_ok,
     input logic                            sched_fire,
     input logic [                 NRC-1:0] sched_grant,
-    input logic [                     2:0] sched_slot,
+    input logic [(NSLOT > 1 ? $clog2(NSLOT) : 1)-1:0] sched_slot,
     input logic [                     3:0] sched_beat,
     input logic                            sched_end,
     input logic                            beat_in,
@@ -53,32 +55,19 @@ module ldm_gather_fv #(
     input logic                                    op1_valid,
     input logic [ (NRC > 1 ? $clog2(NRC) : 1)-1:0] op1_client,
     input logic [                         NRC-1:0] cand_valid,
-    input logic [                             3:0] free_count,
     input logic [  NRC*(32-$clog2(BUS_BYTES))-1:0] cand_word,
     input logic [                         NRC-1:0] head_new,
     input logic [                         NRC-1:0] haz_hit,
     input logic [                         NRC-1:0] haz_hit_q,
     input logic [                        NHAZ-1:0] haz_seen,
-    input logic                                    haz_new,
-    input logic [                            31:0] rtl_slot_len,
-    input logic [                            39:0] rtl_slot_rcvd,
-    input logic [                      NRC*24-1:0] rtl_order_list,
-    input logic [                       NRC*3-1:0] rtl_order_wp,
-    input logic [                       NRC*3-1:0] rtl_order_rp,
-    input logic [                       NRC*4-1:0] rtl_order_count,
-    input logic [                       NRC*4-1:0] rtl_read_beat,
-    input logic [                       NRC*2-1:0] rtl_req_count,
-    input logic [                         NRC-1:0] rtl_req_ready,
-    input logic [                         NRC-1:0] rtl_req_started,
-    input logic [                       NRC*7-1:0] rtl_req_rem,
-    input logic [NRC*2*(32-$clog2(BUS_BYTES))-1:0] rtl_entry_word,
-    input logic [NRC*2*(32-$clog2(BUS_BYTES))-1:0] rtl_entry_end,
-    input logic [                     NRC*2*7-1:0] rtl_entry_beats
+    input logic                                    haz_new
 );
 
   localparam int BOFF = $clog2(BUS_BYTES);
   localparam int WORDW = 32 - BOFF;
-  localparam int NSLOT = 8;
+  localparam int SLOTW = (NSLOT > 1) ? $clog2(NSLOT) : 1;
+  localparam int ORDER_DEPTH = 1 << SLOTW;
+  localparam int CNTW = SLOTW + 1;
   localparam int CLIW = (NRC > 1) ? $clog2(NRC) : 1;
   localparam int BOUND_WORDS = BURST_BOUND / BUS_BYTES;
   localparam int BOUNDW = $clog2(BOUND_WORDS);
@@ -88,6 +77,48 @@ module ldm_gather_fv #(
     client_of = '0;
     for (int k = 0; k < NRC; k++) if (onehot[k]) client_of = client_of | CLIW'(k);
   endfunction
+
+  // DESIGN STATE
+  // Slot, queue and splitter registers, read by name for the invariants.
+  logic [               NSLOT*4-1:0] rtl_slot_len;
+  logic [               NSLOT*5-1:0] rtl_slot_rcvd;
+  logic [NRC*ORDER_DEPTH*SLOTW-1:0] rtl_order_list;
+  logic [             NRC*SLOTW-1:0] rtl_order_wp;
+  logic [             NRC*SLOTW-1:0] rtl_order_rp;
+  logic [              NRC*CNTW-1:0] rtl_order_count;
+  logic [                 NRC*4-1:0] rtl_read_beat;
+  logic [                 NRC*2-1:0] rtl_req_count;
+  logic [                   NRC-1:0] rtl_req_ready;
+  logic [                   NRC-1:0] rtl_req_started;
+  logic [                 NRC*7-1:0] rtl_req_rem;
+  logic [         NRC*2*WORDW-1:0] rtl_entry_word;
+  logic [         NRC*2*WORDW-1:0] rtl_entry_end;
+  logic [               NRC*2*7-1:0] rtl_entry_beats;
+  logic [                     6:0] free_count;
+
+  assign free_count = 7'(ldm_gather.free_count);
+
+  for (genvar s = 0; s < NSLOT; s++) begin : g_rtl_slot
+    assign rtl_slot_len[4*s+:4]  = ldm_gather.slot_len[s];
+    assign rtl_slot_rcvd[5*s+:5] = ldm_gather.slot_rcvd[s];
+  end
+
+  for (genvar k = 0; k < NRC; k++) begin : g_rtl_client
+    assign rtl_order_list[ORDER_DEPTH*SLOTW*k+:ORDER_DEPTH*SLOTW] = ldm_gather.order_list[k];
+    assign rtl_order_wp[SLOTW*k+:SLOTW] = ldm_gather.order_wp[k];
+    assign rtl_order_rp[SLOTW*k+:SLOTW] = ldm_gather.order_rp[k];
+    assign rtl_order_count[CNTW*k+:CNTW] = ldm_gather.order_count[k];
+    assign rtl_read_beat[4*k+:4] = ldm_gather.read_beat[k];
+    assign rtl_req_count[2*k+:2] = ldm_gather.g_client[k].u_req.count;
+    assign rtl_req_ready[k] = ldm_gather.g_client[k].u_req.req_ready;
+    assign rtl_req_started[k] = ldm_gather.g_client[k].u_req.started;
+    assign rtl_req_rem[7*k+:7] = ldm_gather.g_client[k].u_req.cur_rem;
+    for (genvar i = 0; i < 2; i++) begin : g_entry
+      assign rtl_entry_word[WORDW*(2*k+i)+:WORDW] = ldm_gather.g_client[k].u_req.entry_word[i];
+      assign rtl_entry_end[WORDW*(2*k+i)+:WORDW] = ldm_gather.g_client[k].u_req.entry_end[i];
+      assign rtl_entry_beats[7*(2*k+i)+:7] = ldm_gather.g_client[k].u_req.entry_beats[i];
+    end
+  end
 
   // RESET
   // The first cycle is in reset and the engine runs from the second on.
@@ -168,6 +199,8 @@ module ldm_gather_fv #(
   logic [      4:0] id_len  [NSLOT];
   wire ar_take = mem_ar_valid && mem_ar_ready;
   wire r_take = mem_r_valid && mem_r_ready;
+  wire [SLOTW-1:0] ar_slot = mem_ar_id[SLOTW-1:0];
+  wire [SLOTW-1:0] r_slot = mem_r_id[SLOTW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,13 +211,13 @@ module ldm_gather_fv #(
       end
     end else begin
       if (r_take) begin
-        id_beats[mem_r_id] <= id_beats[mem_r_id] + 5'd1;
-        if (mem_r_last) id_open[mem_r_id] <= 1'b0;
+        id_beats[r_slot] <= id_beats[r_slot] + 5'd1;
+        if (mem_r_last) id_open[r_slot] <= 1'b0;
       end
       if (ar_take) begin
-        id_open[mem_ar_id]  <= 1'b1;
-        id_beats[mem_ar_id] <= '0;
-        id_len[mem_ar_id]   <= {1'b0, mem_ar_len} + 5'd1;
+        id_open[ar_slot]  <= 1'b1;
+        id_beats[ar_slot] <= '0;
+        id_len[ar_slot]   <= {1'b0, mem_ar_len} + 5'd1;
       end
     end
   end
@@ -192,8 +225,8 @@ module ldm_gather_fv #(
   always_comb begin
     if (mem_r_valid) begin
       assume (mem_r_ready);
-      assume (id_open[mem_r_id]);
-      assume (mem_r_last == (id_beats[mem_r_id] + 5'd1 == id_len[mem_r_id]));
+      assume (32'(mem_r_id) < NSLOT && id_open[r_slot]);
+      assume (mem_r_last == (id_beats[r_slot] + 5'd1 == id_len[r_slot]));
     end
   end
 
@@ -232,7 +265,7 @@ module ldm_gather_fv #(
       op1_owner <= '0;
       op2_owner <= '0;
     end else begin
-      if (beat_in) slot_in[mem_r_id] <= slot_in[mem_r_id] + 5'd1;
+      if (beat_in) slot_in[r_slot] <= slot_in[r_slot] + 5'd1;
       if (sched_fire) slot_out[sched_slot] <= slot_out[sched_slot] + 5'd1;
       if (sched_fire && sched_end) seq_done[sched_client] <= seq_done[sched_client] + 4'd1;
       if (issue_fire) begin
@@ -244,7 +277,7 @@ module ldm_gather_fv #(
         seq_take[issue_client] <= seq_take[issue_client] + 4'd1;
       end
       for (int k = 0; k < NRC; k++) begin
-        pending[k] <= pending[k] + 8'(beat_in && (slot_owner[mem_r_id] == CLIW'(k))) -
+        pending[k] <= pending[k] + 8'(beat_in && (slot_owner[r_slot] == CLIW'(k))) -
             8'(op2_valid && (op2_client == CLIW'(k)));
       end
       op1_live  <= sched_fire;
@@ -266,8 +299,8 @@ module ldm_gather_fv #(
     d_rcvd = rtl_slot_rcvd[5*s+:5];
   endfunction
 
-  function automatic logic [2:0] d_list(input int k, input logic [2:0] i);
-    d_list = rtl_order_list[24*k+3*i+:3];
+  function automatic logic [SLOTW-1:0] d_list(input int k, input logic [SLOTW-1:0] i);
+    d_list = rtl_order_list[ORDER_DEPTH*SLOTW*k+SLOTW*i+:SLOTW];
   endfunction
 
 `ifdef FV_INV_IDS
@@ -298,14 +331,14 @@ module ldm_gather_fv #(
 `ifdef FV_INV_LIST
   // Order queues
   for (genvar k = 0; k < NRC; k++) begin : g_inv_client
-    wire [3:0] count = rtl_order_count[4*k+:4];
-    wire [2:0] rp = rtl_order_rp[3*k+:3];
+    wire [CNTW-1:0] count = rtl_order_count[CNTW*k+:CNTW];
+    wire [SLOTW-1:0] rp = rtl_order_rp[SLOTW*k+:SLOTW];
 
     for (genvar i = 0; i < NSLOT; i++) begin : g_place
-      wire [2:0] slot = d_list(k, rp + 3'(i));
+      wire [SLOTW-1:0] slot = d_list(k, rp + SLOTW'(i));
 
       always_comb begin
-        if (!start && 4'(i) < count) begin
+        if (!start && CNTW'(i) < count) begin
           ap_inv_list_slot : assert (slot_busy[slot] && slot_owner[slot] == CLIW'(k) &&
               slot_seq[slot] == seq_done[k] + 4'(i));
         end
@@ -314,9 +347,9 @@ module ldm_gather_fv #(
 
     always_comb begin
       if (!start) begin
-        ap_inv_count : assert (count <= 4'd8);
-        ap_inv_wp : assert (rtl_order_wp[3*k+:3] == rp + count[2:0]);
-        ap_inv_seq : assert (4'(seq_take[k] - seq_done[k]) == count);
+        ap_inv_count : assert (32'(count) <= NSLOT);
+        ap_inv_wp : assert (rtl_order_wp[SLOTW*k+:SLOTW] == rp + count[SLOTW-1:0]);
+        ap_inv_seq : assert (4'(seq_take[k] - seq_done[k]) == 4'(count));
         if (count == 4'd0) ap_inv_beat_idle : assert (rtl_read_beat[4*k+:4] == 4'd0);
       end
     end
@@ -328,7 +361,7 @@ module ldm_gather_fv #(
 
   always_comb begin
     queued = '0;
-    for (int k = 0; k < NRC; k++) queued = queued + 6'(rtl_order_count[4*k+:4]);
+    for (int k = 0; k < NRC; k++) queued = queued + 6'(rtl_order_count[CNTW*k+:CNTW]);
     if (!start) ap_inv_queued : assert (queued + 6'(free_count) == 6'(NSLOT));
   end
 
@@ -339,7 +372,7 @@ module ldm_gather_fv #(
   for (genvar s = 0; s < NSLOT; s++) begin : g_inv_slot
     wire [CLIW-1:0] owner = slot_owner[s];
     wire [3:0] place = slot_seq[s] - seq_done[owner];
-    wire [2:0] list_at = rtl_order_rp[3*owner+:3] + place[2:0];
+    wire [SLOTW-1:0] list_at = rtl_order_rp[SLOTW*owner+:SLOTW] + place[SLOTW-1:0];
 
     always_comb begin
       if (!start && slot_busy[s]) begin
@@ -347,8 +380,8 @@ module ldm_gather_fv #(
         ap_inv_shadow_in : assert (slot_in[s] == d_rcvd(s));
         ap_inv_out_le_in : assert (slot_out[s] <= slot_in[s] &&
             slot_out[s] <= {1'b0, d_len(s)} && slot_in[s] <= {1'b0, d_len(s)} + 5'd1);
-        ap_inv_in_list : assert ({1'b0, place} < {1'b0, rtl_order_count[4*owner+:4]} &&
-            d_list(owner, list_at) == 3'(s));
+        ap_inv_in_list : assert (5'(place) < 5'(rtl_order_count[CNTW*owner+:CNTW]) &&
+            d_list(owner, list_at) == SLOTW'(s));
         if (place != 4'd0) ap_inv_out_unread : assert (slot_out[s] == 5'd0);
         else ap_inv_out_head : assert (slot_out[s] == {1'b0, rtl_read_beat[4*owner+:4]});
       end
@@ -424,9 +457,9 @@ module ldm_gather_fv #(
   // ID LIFETIME
   always_comb begin
     if (checking && ar_take) begin
-      ap_id_not_reused : assert (!id_open[mem_ar_id]);
-      ap_id_reserved : assert (slot_busy[mem_ar_id] &&
-          slot_len[mem_ar_id] == {1'b0, mem_ar_len} + 5'd1);
+      ap_id_not_reused : assert (!id_open[ar_slot]);
+      ap_id_reserved : assert (32'(mem_ar_id) < NSLOT && slot_busy[ar_slot] &&
+          slot_len[ar_slot] == {1'b0, mem_ar_len} + 5'd1);
     end
   end
 `endif
@@ -459,8 +492,8 @@ module ldm_gather_fv #(
   // last beat.
   always_comb begin
     if (!start && beat_in) begin
-      ap_beat_to_busy_slot : assert (slot_busy[mem_r_id]);
-      ap_beat_within_len : assert (slot_in[mem_r_id] < slot_len[mem_r_id]);
+      ap_beat_to_busy_slot : assert (slot_busy[r_slot]);
+      ap_beat_within_len : assert (slot_in[r_slot] < slot_len[r_slot]);
     end
     if (!start && sched_fire) begin
       ap_read_busy_slot : assert (slot_busy[sched_slot]);
@@ -474,6 +507,14 @@ module ldm_gather_fv #(
     end
   end
 
+`ifdef FV_REACH
+  // A slot of one longest burst retires with its last beat.
+  always_comb begin
+    if (!start) cp_burst_retired : cover (sched_fire && sched_end && slot_len[sched_slot] == 5'(BURST_BEATS));
+  end
+`endif
+
+`ifdef FV_COUNT
   // Per client, beats in the engine equal beats owned in slots plus beats in
   // the read pipeline.
   logic [7:0] held[NRC];
@@ -491,6 +532,7 @@ module ldm_gather_fv #(
   for (genvar c = 0; c < NRC; c++) begin : g_count
     always_comb if (!start) ap_client_beats : assert (pending[c] == held[c]);
   end
+`endif
 `endif
 
 `ifdef FV_ORDER
@@ -513,8 +555,8 @@ module ldm_gather_fv #(
     wire [WORDW-1:0] head = started[c] ? cursor[c] : req_start[c][0];
     wire [WORDW-1:0] left = req_end[c][0] - head;
     wire [WORDW-1:0] to_bound = WORDW'(BOUND_WORDS) - WORDW'(head[BOUNDW-1:0]);
-    wire [WORDW-1:0] expect_beats = (left < 16 && left <= to_bound) ? left :
-        (to_bound < 16) ? to_bound : WORDW'(16);
+    wire [WORDW-1:0] expect_beats = (left < BURST_BEATS && left <= to_bound) ? left :
+        (to_bound < BURST_BEATS) ? to_bound : WORDW'(BURST_BEATS);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -642,6 +684,24 @@ module ldm_gather_fv #(
       end
     end
 
+`ifdef FV_REACH
+    // A chosen request that fills one longest burst gets its last word, also
+    // when the hazard check has held its burst back first.
+    logic held_back;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_back <= 1'b0;
+      else if (marked && !mark_done && cand_valid[c] && haz_hit_q[c]) held_back <= 1'b1;
+    end
+
+    always_comb begin
+      if (checking) begin
+        cp_whole_burst : cover (mark_done && mark_words == 7'(BURST_BEATS));
+        cp_held_burst : cover (mark_done && mark_words == 7'(BURST_BEATS) && held_back);
+      end
+    end
+`endif
+
     always_comb begin
       if (checking) begin
         ap_open_requests_bounded : assert (open_requests <= 6'd20);
@@ -655,37 +715,11 @@ module ldm_gather_fv #(
 
 endmodule
 
-// The named connections below list three clients, the size every task runs.
 bind ldm_gather ldm_gather_fv #(
     .NRC        (NRC),
     .BUS_BYTES  (BUS_BYTES),
     .BURST_BOUND(BURST_BOUND),
-    .NHAZ       (NHAZ)
-) u_gather_fv (
-    .rtl_slot_len   ({slot_len[7], slot_len[6], slot_len[5], slot_len[4],
-                      slot_len[3], slot_len[2], slot_len[1], slot_len[0]}),
-    .rtl_slot_rcvd  ({slot_rcvd[7], slot_rcvd[6], slot_rcvd[5], slot_rcvd[4],
-                      slot_rcvd[3], slot_rcvd[2], slot_rcvd[1], slot_rcvd[0]}),
-    .rtl_order_list ({order_list[2], order_list[1], order_list[0]}),
-    .rtl_order_wp   ({order_wp[2], order_wp[1], order_wp[0]}),
-    .rtl_order_rp   ({order_rp[2], order_rp[1], order_rp[0]}),
-    .rtl_order_count({order_count[2], order_count[1], order_count[0]}),
-    .rtl_read_beat  ({read_beat[2], read_beat[1], read_beat[0]}),
-    .rtl_req_count  ({g_client[2].u_req.count, g_client[1].u_req.count, g_client[0].u_req.count}),
-    .rtl_req_ready  ({g_client[2].u_req.req_ready, g_client[1].u_req.req_ready,
-                      g_client[0].u_req.req_ready}),
-    .rtl_req_started({g_client[2].u_req.started, g_client[1].u_req.started,
-                      g_client[0].u_req.started}),
-    .rtl_req_rem    ({g_client[2].u_req.cur_rem, g_client[1].u_req.cur_rem,
-                      g_client[0].u_req.cur_rem}),
-    .rtl_entry_word ({g_client[2].u_req.entry_word[1], g_client[2].u_req.entry_word[0],
-                      g_client[1].u_req.entry_word[1], g_client[1].u_req.entry_word[0],
-                      g_client[0].u_req.entry_word[1], g_client[0].u_req.entry_word[0]}),
-    .rtl_entry_end  ({g_client[2].u_req.entry_end[1], g_client[2].u_req.entry_end[0],
-                      g_client[1].u_req.entry_end[1], g_client[1].u_req.entry_end[0],
-                      g_client[0].u_req.entry_end[1], g_client[0].u_req.entry_end[0]}),
-    .rtl_entry_beats({g_client[2].u_req.entry_beats[1], g_client[2].u_req.entry_beats[0],
-                      g_client[1].u_req.entry_beats[1], g_client[1].u_req.entry_beats[0],
-                      g_client[0].u_req.entry_beats[1], g_client[0].u_req.entry_beats[0]}),
-    .*
-);
+    .NHAZ       (NHAZ),
+    .NSLOT      (NSLOT),
+    .BURST_BEATS(BURST_BEATS)
+) u_gather_fv (.*);
