@@ -289,3 +289,129 @@ Second review
        stream).
      - LB top-level ``stream_cut_abort``, ``stream_cut_error`` and
        ``stream_stall_hold``.
+
+Review of the LB gradient path
+------------------------------
+
+The later change that holds LB gradients once, in the accumulator's bag
+buffer behind a two-entry slice, was reviewed the same way on paper, together
+with four fixes: STATUS.FLUSH as a Q-channel busy condition, STATUS[11:8]
+during a descriptor fetch, the report of several UPDATE read errors and the
+slot reservation under SGD. The fixes below are proposals that the plan does
+not hold yet, and no test covers them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - T1
+     - LB BACKWARD of 32-lookup bags. Bag b is applied, bag b + 1 waits in
+       the bag buffer and the slice holds the first two beats of bag b + 2.
+       An abort ends the job with COUNT = b + 1. Nothing empties the slice,
+       because the core takes no beat after ``gs_stop`` and the flush drops
+       beats only at the port. ``gs_busy`` stays high, so the accumulator's
+       clock never closes, and the BACKWARD continued from b + 1 after
+       CTRL.FLUSH_END finds two beats of bag b + 2 ahead of its own packet.
+       The core can neither keep nor drop them, and the job hangs. A
+       malformed packet that arrives with both bags taken leaves the slice
+       in the same state.
+     - high
+     - ``gs_stop`` and ``gs_go`` clear both entries of the slice,
+       ``gs_busy`` includes a held entry, and the adapter's checker asserts
+       an empty slice while no BACKWARD is live (Microarchitecture, LB
+       streams).
+     - Not yet written: LB slot bench ``abort_slice_full`` (the case above,
+       then the continued job against the model, and every gate closed 16
+       cycles after it), and ``stream_tlast_early`` with both bags taken.
+   * - T2
+     - LB BACKWARD with START = B, for example B = 0, or the continuation
+       at START = COUNT = B that the specification prescribes after an abort
+       that arrives before the packet of an empty last bag. No packet is
+       owed, but the job ends only once the adapter has taken the packet of
+       bag B - 1 (``gs_done``), which never comes. Only an abort ends the
+       job, and it reports COUNT = B again.
+     - medium
+     - ``gs_done`` means that the adapter's bag count has reached B, so it
+       is high from ``gs_go`` when START = B. The specification says that
+       such a BACKWARD takes no packet (Loudi-EMB interface specification,
+       Gradient stream).
+     - Not yet written: LB top-level ``backward_no_bags_lb`` (B = START = 0,
+       then the continuation at START = B after that abort).
+   * - T3
+     - LB Adagrad UPDATE at dim 128. The state word read of row r returns
+       SLVERR, and the last burst of r's misaligned row read returns SLVERR
+       later, behind other IDs. The plan does not say whether the decision
+       waits for every beat of a failing row. If it takes r once the state
+       word error is in, the job reports ERR_TAG[27:24] = 5 and ERR_ADDR =
+       STATE + r * 4, where the specification requires 4 and
+       BASE + r * STRIDE.
+     - low
+     - The decision takes a row with a read error only after the last beat
+       of both its reads has arrived (Microarchitecture, Optimizer).
+     - Not yet written: ``update_two_read_errors`` extended with both reads
+       of one row failing, the state word first.
+   * - T4
+     - LB Adagrad UPDATE at dim 128. The row read of r2 returns SLVERR while
+       r1, the row ahead of it, is still being issued to the lanes, and
+       CTRL.ABORT follows a few cycles later. The abort ends the decisions
+       at once, so the error of r2 is never captured and the job reports
+       ABORTED. The specification reports the failure that came first, here
+       the read error, and nothing at the ports tells the testbench which
+       one the engine took.
+     - low
+     - The order is free in this case. The job reports READ_ERROR for r2 or
+       ABORTED, with the same rows written back and the same slots left
+       occupied (Loudi-EMB interface specification, UPDATE).
+     - Not yet written: LB top-level ``update_abort_read_error_lb`` (the
+       abort swept over the cycles around the decision for r2, either
+       report accepted, memory and slots checked).
+   * - T5
+     - LB BACKWARD of 1-lookup bags. A bag of dim d arrives in
+       F = ceil(d / 4) beats and issues in L x F cycles for L lookups. Its
+       buffer is ready three cycles after its last lane group, fills in F
+       cycles, and the next bag in it issues R cycles after its last beat
+       (R at least 1). Two bags keep the lanes busy only while
+       L x F >= F + 1 + R. With L = 1 this never holds, and the lanes issue
+       in at most 2F / (2F + 1 + R) of the cycles, 67% at dim 8 and 97% at
+       dim 128 with R = 1. Every stall between bags then counts as lost. A
+       third bag would restore the full rate at dim 128, although the plan
+       says it buys nothing. At 32 lookups the bound holds at every dim
+       (64 to 1,024 issue cycles a bag).
+     - low
+     - No requirement sets a gradient stream rate, so we keep two bags. The
+       plan states the bound above in place of the claim about a third bag
+       (Microarchitecture, LB bag buffer).
+     - Not yet written: ``make stream-rate-lb`` points with 1-lookup and
+       2-lookup bags at dims 8 and 128, reported against the bound.
+   * - T6
+     - Software writes CTRL.FLUSH_END in the cycle in which a failed LB
+       BACKWARD sets STATUS.FLUSH. The specification gives no outcome. If
+       the clear wins, the flag is lost, the Q-channel can accept, and the
+       next BACKWARD takes the rest of the failed job's packets as its own.
+     - low
+     - The set wins, as for IRQ_STATUS (Loudi-EMB interface specification,
+       Gradient stream flush).
+     - Not yet written: LB top-level ``flush_end_race_lb`` (CTRL.FLUSH_END
+       at every offset around the end of a failed BACKWARD, STATUS.FLUSH
+       and QDENY checked).
+
+We found no fault in these cases:
+
+- Packets of empty bags and of a bag continued past its last lookup, with
+  both bags taken. They wait at the port until the next request names a
+  later bag or no request can follow, and no request waits on the stream.
+- TLAST early and missing on a kept bag and on a dropped one. The bag never
+  closes, and COUNT, LOOKUP and ITEM follow the specification. Only the
+  slice is left holding beats (T1).
+- Quiescence requests during the job, at its end, after CTRL.RESUME without
+  CTRL.FLUSH_END and after it, and a reset with STATUS.FLUSH set.
+- STATUS[11:8] during a fetch, a prefetched job, a job that fails its checks
+  or its control word read, and an abort written during the fetch.
+- Reservation in an SGD BACKWARD whose evictions meet a bag-list client
+  holding slots, an Adagrad job after it, and descriptor prefetch during
+  both.
