@@ -196,6 +196,7 @@ class Bench : public tb::UnitBench<Vtb_slot> {
     dut_->rst_n = 1;
     dut_->eval();
     hold_reset();
+    dut_->eval();
     clear_inputs();
     for (uint32_t n = 0; n < cycles; n++) tick();
     grad.clear();
