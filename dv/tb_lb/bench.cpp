@@ -733,6 +733,7 @@ bool Bench::rbeat() const { return dut_->M_AXI_RVALID && dut_->M_AXI_RREADY; }
 
 // CHECKS
 void Bench::check(bool condition, const char* pattern, ...) {
+  checks_++;
   if (condition) return;
   va_list args;
   va_start(args, pattern);

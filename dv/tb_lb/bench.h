@@ -147,6 +147,7 @@ class Bench {
   void check(bool condition, const char* pattern, ...);
   void fail(const char* pattern, ...);
   int errors() const { return static_cast<int>(errors_.size()); }
+  uint64_t checks() const { return checks_; }
   const std::vector<std::string>& error_list() const { return errors_; }
   void finish(bool qstop = false);
   void note(const char* pattern, ...);
@@ -210,4 +211,5 @@ class Bench {
   std::map<uint32_t, uint8_t> written_;
   std::vector<std::map<uint32_t, uint8_t>> job_written_;
   std::vector<std::string> errors_;
+  uint64_t checks_ = 0;
 };

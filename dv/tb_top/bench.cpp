@@ -394,6 +394,7 @@ bool Bench::bus_active() const { return dut_->HTRANS != 0 || ahb.data_phase_pend
 
 // CHECKS
 void Bench::check(bool condition, const char* pattern, ...) {
+  checks_++;
   if (condition) return;
   va_list args;
   va_start(args, pattern);

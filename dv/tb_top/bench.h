@@ -121,6 +121,7 @@ class Bench {
   void check(bool condition, const char* pattern, ...);
   void fail(const char* pattern, ...);
   int errors() const { return static_cast<int>(errors_.size()); }
+  uint64_t checks() const { return checks_; }
   const std::vector<std::string>& error_list() const { return errors_; }
   // Final comparison of registers, interrupt lines and memory against the model.
   void finish(bool qstop = false);
@@ -152,4 +153,5 @@ class Bench {
   uint32_t ring_base_ = 0;
   uint32_t ring_bytes_ = 0;
   std::vector<std::string> errors_;
+  uint64_t checks_ = 0;
 };

@@ -32,6 +32,7 @@ int main(int argc, char** argv) {
   std::string first_error;
   int error_count = 0;
   uint64_t cycles = 0;
+  uint64_t checks = 0;
   {
     Bench bench(name, used_seed, argc, argv);
     try {
@@ -40,9 +41,11 @@ int main(int argc, char** argv) {
       bench.fail("%s", abort.what());
     }
     cycles = bench.cycle();
+    checks = bench.checks();
     error_count = bench.errors();
     if (error_count) first_error = bench.error_list().front();
   }
+  std::printf("%llu checks\n", static_cast<unsigned long long>(checks));
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   if (error_count == 0) {
     std::printf("PASS %s (seed %u, %llu cycles, %.1f s)\n", name.c_str(), used_seed,
