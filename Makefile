@@ -20,7 +20,7 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.args
 
 # TEST FRAGMENTS
-TEST_FRAGMENTS := dv/tb_top/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk dv/tb_fp32/tests.mk dv/tb_optf32/tests.mk dv/tb_lb/tests.mk
+TEST_FRAGMENTS := dv/tb/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk dv/tb_fp32/tests.mk dv/tb_optf32/tests.mk
 
 # PROTOCOL MODELS
 MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot ldm_slot_lb

@@ -599,7 +599,7 @@ producer index and the status block. Every packet read from the ring is
 decoded by the model's unpacker.
 
 Every successful job is also written to ``build/tb_lb/select`` with its
-region, the residual-out words and the packets. ``dv/tb_lb/select_check.py``
+region, the residual-out words and the packets. ``dv/tb/select_check.py``
 then recomputes acc and the keys with NumPy binary32 and ml_dtypes bfloat16,
 the selected set with NumPy's stable argsort, the INT8 scale, values and
 residuals and the raw values, and checks every CRC with Python's zlib. It

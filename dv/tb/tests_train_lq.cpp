@@ -1,12 +1,12 @@
 #include <algorithm>
 #include <set>
 
-#include "train_jobs.h"
+#include "scenario.h"
 
 namespace {
 
 // Runs BACKWARD over the lists, then UPDATE, and compares both images.
-void backward_update(Bench& bench, const TrainTable& table, Gather& lists, const char* what) {
+void backward_update(Bench& bench, const Table& table, Gather& lists, const char* what) {
   write_gradients(bench, lists, table.dim);
   uint32_t index = bench.producer();
   write_backward(bench, index, lists, bench.rng());
@@ -17,7 +17,7 @@ void backward_update(Bench& bench, const TrainTable& table, Gather& lists, const
   compare_images(bench, what);
 }
 
-Gather lists_in(uint32_t slot, const TrainTable& table, uint32_t pool) {
+Gather lists_in(uint32_t slot, const Table& table, uint32_t pool) {
   Gather lists = gather_slot(slot);
   lists.table = table.number;
   lists.pool = pool;
@@ -30,9 +30,9 @@ Gather lists_in(uint32_t slot, const TrainTable& table, uint32_t pool) {
 LDM_TEST(train_basic, 601) {
   standard_setup(bench, 4);
   observe_writes(bench);
-  TrainTable table = train_table(bench.rng, 0, 8, 64, 0);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 0, 8, 64, 0);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   Gather lists = lists_in(0, table, ldm::kPoolSum);
   bags_from_lengths(bench, lists, {3, 5, 2, 4}, table.rows);
   write_lists(bench, lists);
@@ -65,9 +65,9 @@ LDM_TEST(train_modes, 602) {
   for (uint32_t dim : dims)
     for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
       for (uint32_t pool = 0; pool < 3; pool++) {
-        TrainTable table = train_table(bench.rng, number % 8, dim, 120, optimizer, 2 * (number % 2));
-        write_train_table(bench, table);
-        fill_train_table(bench, table);
+        Table table = train_table(bench.rng, number % 8, dim, 120, optimizer, 2 * (number % 2));
+        write_table(bench, table);
+        fill_train_rows(bench, table);
         Gather lists = lists_in(number % 4, table, pool);
         random_bags(bench, lists, 5, 1, 12, table.rows, 10);
         write_lists(bench, lists);
@@ -87,9 +87,9 @@ LDM_TEST(train_repeat_evict, 603) {
   const uint32_t dims[] = {8, 16, 32, 128};
   for (uint32_t n = 0; n < 4; n++) {
     uint32_t dim = dims[n];
-    TrainTable table = train_table(bench.rng, n, dim, 2048, n % 2);
-    write_train_table(bench, table);
-    fill_train_table(bench, table);
+    Table table = train_table(bench.rng, n, dim, 2048, n % 2);
+    write_table(bench, table);
+    fill_train_rows(bench, table);
     std::vector<uint32_t> set = rows_in_set(table, 3, 9);
     uint32_t a = set[0];
 
@@ -127,9 +127,9 @@ LDM_TEST(train_repeat_evict, 603) {
   }
 
   // One set thrashed by twelve rows at dim 8
-  TrainTable table = train_table(bench.rng, 5, 8, 4096, 1);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 5, 8, 4096, 1);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   std::vector<uint32_t> set = rows_in_set(table, 17, 12);
   std::vector<std::vector<uint32_t>> bags;
   for (uint32_t b = 0; b < 12; b++) {
@@ -150,9 +150,9 @@ LDM_TEST(train_first_after_reset, 604) {
   // the first job the tag store sees.
   standard_setup(bench, 4);
   observe_writes(bench);
-  TrainTable table = train_table(bench.rng, 0, 16, 1024, 0);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 0, 16, 1024, 0);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   Gather lists = lists_in(0, table, ldm::kPoolMean);
   random_bags(bench, lists, 8, 1, 32, 300, 0);
   write_lists(bench, lists);
@@ -180,7 +180,7 @@ LDM_TEST(train_first_after_reset, 604) {
   bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
 
   // Software restores the table and starts again
-  fill_train_table(bench, table);
+  fill_train_rows(bench, table);
   bench.reg_write(ldm::kRegCtrl, 0);
   standard_setup(bench, 4);
   Gather again = lists_in(2, table, ldm::kPoolWeighted);
@@ -197,9 +197,9 @@ LDM_TEST(train_errors, 605) {
   bench.ahb.set_waits(15, 2);
 
   // Bus error in the middle of a row write-back of UPDATE
-  TrainTable sgd = train_table(bench.rng, 0, 8, 256, 0);
-  write_train_table(bench, sgd);
-  fill_train_table(bench, sgd);
+  Table sgd = train_table(bench.rng, 0, 8, 256, 0);
+  write_table(bench, sgd);
+  fill_train_rows(bench, sgd);
   std::vector<uint32_t> rows;
   for (uint32_t row = 0; row < 40; row++) rows.push_back(row);
   std::shuffle(rows.begin(), rows.end(), bench.rng);
@@ -225,9 +225,9 @@ LDM_TEST(train_errors, 605) {
   compare_images(bench, "after the second UPDATE");
 
   // Adagrad state word write error
-  TrainTable ada = train_table(bench.rng, 1, 16, 128, 1);
-  write_train_table(bench, ada);
-  fill_train_table(bench, ada);
+  Table ada = train_table(bench.rng, 1, 16, 128, 1);
+  write_table(bench, ada);
+  fill_train_rows(bench, ada);
   Gather ada_lists = lists_in(1, ada, ldm::kPoolMean);
   bags_of_rows(bench, ada_lists, {{3, 9, 27, 40}, {41, 3, 100, 101, 102}, {7}});
   write_gradients(bench, ada_lists, ada.dim);
@@ -245,9 +245,9 @@ LDM_TEST(train_errors, 605) {
 
   // Write error on an eviction in mid-BACKWARD, then the job continued from
   // the reported bag and lookup
-  TrainTable evict = train_table(bench.rng, 2, 8, 4096, 0);
-  write_train_table(bench, evict);
-  fill_train_table(bench, evict);
+  Table evict = train_table(bench.rng, 2, 8, 4096, 0);
+  write_table(bench, evict);
+  fill_train_rows(bench, evict);
   std::vector<uint32_t> set = rows_in_set(evict, 21, 8);
   Gather first = lists_in(2, evict, ldm::kPoolWeighted);
   bags_of_rows(bench, first, {{set[0], set[1], set[2], set[3]}, {7, set[4], set[5], 8, set[6]}, {set[1], 9}});
@@ -297,9 +297,9 @@ LDM_TEST(train_errors, 605) {
               "UPDATE of an empty slot buffer: status 0x%08x COUNT %u", last_word(bench, 3), last_word(bench, 1));
 
   // Abort at a bag boundary, then the rest of the job and UPDATE
-  TrainTable wide = train_table(bench.rng, 3, 32, 3000, 1, 2, 70);
-  write_train_table(bench, wide);
-  fill_train_table(bench, wide);
+  Table wide = train_table(bench.rng, 3, 32, 3000, 1, 2, 70);
+  write_table(bench, wide);
+  fill_train_rows(bench, wide);
   Gather long_job = lists_in(5, wide, ldm::kPoolMean);
   random_bags(bench, long_job, 60, 8, 32, wide.rows, 5);
   write_lists(bench, long_job);
@@ -329,9 +329,9 @@ LDM_TEST(train_errors, 605) {
 LDM_TEST(train_q_slots, 606) {
   standard_setup(bench, 4);
   observe_writes(bench);
-  TrainTable table = train_table(bench.rng, 0, 24, 200, 1);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 0, 24, 200, 1);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   Gather lists = lists_in(0, table, ldm::kPoolSum);
   random_bags(bench, lists, 4, 1, 8, table.rows, 0);
   write_lists(bench, lists);

@@ -4,7 +4,7 @@
 #include <vector>
 
 #include "select_jobs.h"
-#include "train_jobs.h"
+#include "scenario.h"
 
 namespace {
 
@@ -116,9 +116,9 @@ LDM_TEST(gate_per_job, 431) {
   run_phase(bench, watch, "GATHER", {ldm::kOpGather, ldm::kOpGather});
 
   // BACKWARD, with evictions from one thrashed set so the optimizer runs
-  TrainTable table = train_table(bench.rng, 1, 8, 2048, 1);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 1, 8, 2048, 1);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   std::vector<uint32_t> set = rows_in_set(table, 5, 8);
   Gather lists = gather_slot(2);
   lists.table = table.number;

@@ -13,6 +13,7 @@ Gather gather_slot(uint32_t slot) {
   gather.offsets = kOffsetsBase + slot * 0x400;
   gather.indices = kIndicesBase + slot * 0x2000;
   gather.weights = kWeightsBase + slot * 0x1000;
+  if (!Bench::lb()) gather.pooled = kPooledBase + slot * 0x8000;
   return gather;
 }
 
@@ -24,6 +25,7 @@ Table make_table(uint32_t number, uint32_t dim, uint32_t rows, uint32_t base_off
   table.rows = rows;
   table.dim = dim;
   table.stride = stride != 0 ? stride : 2 * dim;
+  if (!Bench::lb()) table.frac = 8;
   return table;
 }
 
@@ -32,11 +34,13 @@ void write_table(Bench& bench, const Table& table) {
   for (uint32_t i = 0; i < 16; i++) bench.poke32(at + 4 * i, 0);
   bench.poke32(at + 0, table.base);
   bench.poke32(at + 4, table.rows);
-  bench.poke32(at + 8, table.dim | (table.optimizer << 12));
+  bench.poke32(at + 8, table.dim | (table.frac << 8) | (table.optimizer << 12));
   bench.poke32(at + 12, table.stride);
+  bench.poke32(at + 16, table.snap);
   bench.poke32(at + 20, table.state);
   bench.poke32(at + 24, table.lr);
   bench.poke32(at + 28, table.eps);
+  bench.poke32(at + 32, table.optcfg);
 }
 
 uint16_t random_bf16(Bench& bench) {
@@ -130,6 +134,7 @@ void write_gather(Bench& bench, uint32_t ring_index, const Gather& gather) {
   words[4] = gather.offsets;
   words[5] = gather.indices;
   words[6] = gather.weights;
+  words[7] = gather.pooled;
   write_descriptor(bench, ring_index, words);
 }
 
@@ -150,6 +155,8 @@ void write_raw(Bench& bench, uint32_t ring_index, uint32_t control, const std::v
   for (size_t i = 0; i < words.size() && i + 2 < 12; i++) all[i + 2] = words[i];
   write_descriptor(bench, ring_index, all);
 }
+
+uint32_t pooled_bytes(const Gather& gather, uint32_t dim) { return gather.bags() * dim * 4; }
 
 void standard_setup(Bench& bench, uint32_t size) { bench.configure(kRingBase, size, kTdescBase); }
 
@@ -174,21 +181,39 @@ void run_jobs(Bench& bench, uint32_t count) {
 // TRAINING JOBS
 namespace {
 
-uint32_t f32_in(Bench& bench, uint32_t low_exponent, uint32_t span) {
-  uint32_t exponent = low_exponent + bench.rng() % span;
-  return (exponent << 23) | (bench.rng() & 0x7FFFFF);
+uint32_t f32_in(std::mt19937& rng, uint32_t low_exponent, uint32_t span) {
+  uint32_t exponent = low_exponent + rng() % span;
+  return (exponent << 23) | (rng() & 0x7FFFFF);
 }
+
+uint32_t f32_in(Bench& bench, uint32_t low_exponent, uint32_t span) { return f32_in(bench.rng, low_exponent, span); }
 
 }  // namespace
 
-Table train_table(Bench& bench, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
+Table train_table(std::mt19937& rng, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
                   uint32_t base_offset, uint32_t stride) {
   Table table = make_table(number, dim, rows, base_offset, stride);
   table.optimizer = optimizer;
   table.state = kStateBase + number * kStateSpan;
-  table.lr = f32_in(bench, 119, 6);   // 2^-8 to 2^-3
-  table.eps = f32_in(bench, 107, 16);  // 2^-20 to 2^-5
+  if (Bench::lb()) {
+    table.lr = f32_in(rng, 119, 6);   // 2^-8 to 2^-3
+    table.eps = f32_in(rng, 107, 16);  // 2^-20 to 2^-5
+    return table;
+  }
+  table.snap = kSnapshotBase + number * kTableSpan + base_offset;
+  table.lr = 0x8000 + rng() % 0x8000;
+  if (optimizer == 1) {
+    table.eps = rng() % 0x10000;
+    table.optcfg = (10 + rng() % 7) | ((6 + rng() % 5) << 8);
+  } else {
+    table.optcfg = 22 + rng() % 7;
+  }
   return table;
+}
+
+Table train_table(Bench& bench, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
+                  uint32_t base_offset, uint32_t stride) {
+  return train_table(bench.rng, number, dim, rows, optimizer, base_offset, stride);
 }
 
 uint32_t random_f32(Bench& bench) { return ((bench.rng() & 1) << 31) | f32_in(bench, 118, 18); }
@@ -214,10 +239,19 @@ uint16_t small_bf16(Bench& bench) {
 }
 
 void restore_row(Bench& bench, const Table& table, uint32_t row) {
-  for (uint32_t e = 0; e < table.dim; e++) bench.poke16(table.row_address(row) + 2 * e, small_bf16(bench));
+  for (uint32_t e = 0; e < table.dim; e++) {
+    if (Bench::lb()) {
+      bench.poke16(table.row_address(row) + 2 * e, small_bf16(bench));
+      continue;
+    }
+    bench.poke16(table.row_address(row) + 2 * e,
+                 static_cast<uint16_t>(static_cast<int16_t>(bench.rng() % 8001) - 4000));
+    bench.poke16(table.snap + row * table.stride + 2 * e,
+                 static_cast<uint16_t>(static_cast<int16_t>(bench.rng() % 8001) - 4000));
+  }
   bench.model.define(table.row_address(row), 2 * table.dim);
   if (table.optimizer == 1) {
-    bench.poke32(table.state_address(row), f32_in(bench, 121, 10));
+    bench.poke32(table.state_address(row), Bench::lb() ? f32_in(bench, 121, 10) : bench.rng() % (1u << 26));
     bench.model.define(table.state_address(row), 4);
   }
 }
@@ -231,9 +265,13 @@ void restore_undefined(Bench& bench, const Table& table) {
   }
 }
 
+void fill_train_rows(Bench& bench, const Table& table) {
+  for (uint32_t row = 0; row < table.rows; row++) restore_row(bench, table, row);
+}
+
 void fill_train(Bench& bench, const Table& table) {
   write_table(bench, table);
-  for (uint32_t row = 0; row < table.rows; row++) restore_row(bench, table, row);
+  fill_train_rows(bench, table);
 }
 
 void write_backward(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t seed) {
@@ -244,6 +282,7 @@ void write_backward(Bench& bench, uint32_t ring_index, const Gather& lists, uint
   words[4] = lists.offsets;
   words[5] = lists.indices;
   words[6] = lists.weights;
+  words[7] = lists.pooled;
   words[8] = seed;
   write_descriptor(bench, ring_index, words);
 }
@@ -274,6 +313,16 @@ std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t cou
   for (uint32_t row = 0; row < table.rows && rows.size() < count; row++)
     if (ldm::train::set_of(row, table.dim) == set) rows.push_back(row);
   return rows;
+}
+
+void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t magnitude) {
+  for (uint32_t b = 0; b < lists.bags(); b++)
+    for (uint32_t e = 0; e < dim; e++) {
+      int64_t span = static_cast<int64_t>(magnitude) * 2 + 1;
+      int32_t value = static_cast<int32_t>(static_cast<int64_t>(bench.rng() % span) - magnitude);
+      if (bench.rng() % 200 == 0) value = bench.rng() % 2 ? INT32_MAX - static_cast<int32_t>(bench.rng() % 16) : INT32_MIN;
+      bench.poke32(lists.pooled + 4 * (b * dim + e), static_cast<uint32_t>(value));
+    }
 }
 
 uint64_t send_gradients(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t dim,
@@ -332,6 +381,9 @@ uint64_t send_gradients(Bench& bench, uint32_t ring_index, const Gather& lists, 
 }
 
 void observe_writes(Bench& bench) {
+  bench.beat_hook = [&bench](const ahb::Beat& beat) {
+    if (beat.write) bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
+  };
   bench.write_hook = [&bench](const axi::WriteBeat& beat) {
     for (uint32_t i = 0; i < 8; i++)
       if ((beat.strb >> i) & 1) bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
@@ -362,11 +414,4 @@ void expect_failure(Bench& bench, uint32_t code, const char* what) {
   bench.check((status & ldm::kStatusHalted) != 0, "%s: STATUS 0x%08x without HALTED", what, status);
   bench.check(bench.irq_error(), "%s: irq_error low", what);
   bench.check_error_registers();
-}
-
-void end_flush(Bench& bench) {
-  bench.source.resume();
-  bench.wait_until([&] { return bench.source.idle(); }, 20000, "the engine to drop the rest of the gradient stream");
-  bench.tick(4);
-  bench.flush_end();
 }

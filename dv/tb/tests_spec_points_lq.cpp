@@ -1,6 +1,6 @@
 #include <set>
 
-#include "train_jobs.h"
+#include "scenario.h"
 
 namespace {
 
@@ -9,7 +9,7 @@ namespace {
 struct RowWrites {
   std::map<uint32_t, bool> rows;
 
-  void watch(Bench& bench, const TrainTable& table) {
+  void watch(Bench& bench, const Table& table) {
     bench.beat_hook = [this, &bench, table](const ahb::Beat& beat) {
       if (!beat.write) return;
       bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
@@ -25,7 +25,7 @@ struct RowWrites {
 
 // BACKWARD over rows 0 to count - 1, which at dim 8 and 16 take
 // way 0 of their own set, so UPDATE visits them in row order.
-void fill_slots(Bench& bench, const TrainTable& table, uint32_t count, uint32_t seed) {
+void fill_slots(Bench& bench, const Table& table, uint32_t count, uint32_t seed) {
   std::vector<std::vector<uint32_t>> bags(1);
   for (uint32_t row = 0; row < count; row++) {
     if (bags.back().size() == 16) bags.emplace_back();
@@ -49,9 +49,9 @@ void fill_slots(Bench& bench, const TrainTable& table, uint32_t count, uint32_t 
 LDM_TEST(spec_lfsr_failed_row, 801) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(10, 2);
-  TrainTable table = train_table(bench.rng, 0, 8, 64, 0);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 0, 8, 64, 0);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   RowWrites writes;
   writes.watch(bench, table);
 
@@ -104,9 +104,9 @@ LDM_TEST(spec_lfsr_failed_row, 801) {
 LDM_TEST(spec_set_pointer_after_failure, 802) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(50, 4);
-  TrainTable table = train_table(bench.rng, 1, 64, 4096, 0);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 1, 64, 4096, 0);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   RowWrites writes;
   writes.watch(bench, table);
   uint32_t reached = 0;
@@ -167,9 +167,9 @@ LDM_TEST(spec_update_read_error_slots, 803) {
   };
   const Case cases[] = {{16, 1, 40, {1, 6, 9, 23, 38}}, {128, 0, 16, {3, 8, 14}}};
   for (const Case& c : cases) {
-    TrainTable table = train_table(bench.rng, 2, c.dim, 64, c.optimizer);
-    write_train_table(bench, table);
-    fill_train_table(bench, table);
+    Table table = train_table(bench.rng, 2, c.dim, 64, c.optimizer);
+    write_table(bench, table);
+    fill_train_rows(bench, table);
     for (uint32_t failing : c.failing) {
       bool state = c.optimizer == 1 && failing % 2 != 0;
       fill_slots(bench, table, c.rows, failing);
@@ -203,9 +203,9 @@ LDM_TEST(spec_update_read_error_slots, 803) {
 LDM_TEST(spec_err_count_writebacks, 804) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(10, 2);
-  TrainTable table = train_table(bench.rng, 3, 8, 64, 0);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 3, 8, 64, 0);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   RowWrites writes;
   writes.watch(bench, table);
   fill_slots(bench, table, 16, 4);

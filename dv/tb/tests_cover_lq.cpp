@@ -2,28 +2,28 @@
 #include <cstdio>
 #include <set>
 
-#include "train_jobs.h"
+#include "scenario.h"
 
 namespace {
 
-Gather lists_for(uint32_t slot, const TrainTable& table, uint32_t pool) {
+Gather lists_for(uint32_t slot, const Table& table, uint32_t pool) {
   Gather lists = gather_slot(slot);
   lists.table = table.number;
   lists.pool = pool;
   return lists;
 }
 
-TrainTable error_table(Bench& bench) {
+Table error_table(Bench& bench) {
   standard_setup(bench, 4);
   observe_writes(bench);
   bench.ahb.set_waits(10, 2);
-  TrainTable table = train_table(bench.rng, 1, 16, 64, 1);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 1, 16, 64, 1);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   return table;
 }
 
-void backward_ok(Bench& bench, const TrainTable& table, uint32_t slot, const std::vector<std::vector<uint32_t>>& bags) {
+void backward_ok(Bench& bench, const Table& table, uint32_t slot, const std::vector<std::vector<uint32_t>>& bags) {
   Gather lists = lists_for(slot, table, ldm::kPoolSum);
   bags_of_rows(bench, lists, bags);
   write_gradients(bench, lists, table.dim);
@@ -33,7 +33,7 @@ void backward_ok(Bench& bench, const TrainTable& table, uint32_t slot, const std
 }
 
 // UPDATE that meets a read error on the given address, reported on the given row
-void update_read_error(Bench& bench, const TrainTable& table, uint32_t addr, uint32_t row, uint32_t client) {
+void update_read_error(Bench& bench, const Table& table, uint32_t addr, uint32_t row, uint32_t client) {
   bench.inject_read_error(addr, 4);
   write_update(bench, bench.producer(), table.number, bench.rng());
   run_jobs(bench, 1);
@@ -61,9 +61,9 @@ LDM_TEST(update_every_dim, 801) {
   standard_setup(bench, 4);
   observe_writes(bench);
   for (uint32_t dim = 8; dim <= 128; dim++) {
-    TrainTable table = train_table(bench.rng, dim % 8, dim, 6, 1, 2 * (dim % 2));
-    write_train_table(bench, table);
-    fill_train_table(bench, table);
+    Table table = train_table(bench.rng, dim % 8, dim, 6, 1, 2 * (dim % 2));
+    write_table(bench, table);
+    fill_train_rows(bench, table);
     Gather lists = lists_for(dim % 16, table, dim % 3);
     uint32_t a = bench.rng() % table.rows;
     uint32_t b = (a + 1 + bench.rng() % (table.rows - 1)) % table.rows;
@@ -91,9 +91,9 @@ LDM_TEST(abort_update, 802) {
   standard_setup(bench, 4);
   observe_writes(bench);
   bench.ahb.set_waits(20, 3);
-  TrainTable table = train_table(bench.rng, 2, 32, 400, 1);
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  Table table = train_table(bench.rng, 2, 32, 400, 1);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   Gather lists = lists_for(0, table, ldm::kPoolSum);
   std::vector<std::vector<uint32_t>> bags;
   for (uint32_t b = 0; b < 6; b++) {
@@ -162,7 +162,7 @@ LDM_TEST(q_deny_pending, 803) {
 // READ ERRORS OF THE TRAINING CLIENTS
 // Each job that met the error is followed by the job that finishes its work.
 LDM_TEST(bus_error_gradient, 804) {
-  TrainTable table = error_table(bench);
+  Table table = error_table(bench);
   Gather lists = lists_for(1, table, ldm::kPoolMean);
   bags_of_rows(bench, lists, {{1, 2, 3}, {4, 5, 1}, {6, 7}});
   write_gradients(bench, lists, table.dim);
@@ -186,14 +186,14 @@ LDM_TEST(bus_error_gradient, 804) {
 }
 
 LDM_TEST(bus_error_opt_row, 806) {
-  TrainTable table = error_table(bench);
+  Table table = error_table(bench);
   backward_ok(bench, table, 1, {{1, 2, 3}, {4, 5, 1}, {6, 7}});
   update_read_error(bench, table, table.row_address(5) + 8, 5, 4);
   bench.finish();
 }
 
 LDM_TEST(bus_error_opt_state, 807) {
-  TrainTable table = error_table(bench);
+  Table table = error_table(bench);
   backward_ok(bench, table, 2, {{10, 11, 12, 13}, {14}});
   update_read_error(bench, table, table.state_address(12), 12, 5);
   bench.finish();
@@ -201,7 +201,7 @@ LDM_TEST(bus_error_opt_state, 807) {
 
 // With one slot held, the failing row is the only one in flight.
 LDM_TEST(bus_error_opt_single, 808) {
-  TrainTable table = error_table(bench);
+  Table table = error_table(bench);
   backward_ok(bench, table, 1, {{9, 9}});
   update_read_error(bench, table, table.row_address(9), 9, 4);
   backward_ok(bench, table, 2, {{21}});
@@ -279,10 +279,10 @@ LDM_TEST(select_dims, 805) {
 LDM_TEST(update_zero_sum, 809) {
   standard_setup(bench, 4);
   observe_writes(bench);
-  TrainTable table = train_table(bench.rng, 4, 8, 16, 1);
+  Table table = train_table(bench.rng, 4, 8, 16, 1);
   table.eps = 0;
-  write_train_table(bench, table);
-  fill_train_table(bench, table);
+  write_table(bench, table);
+  fill_train_rows(bench, table);
   for (uint32_t row : {3u, 4u}) {
     bench.poke32(table.state_address(row), 0);
     bench.model.define(table.state_address(row), 4);

@@ -10,6 +10,8 @@
 #include <string>
 #include <vector>
 
+#include "ahb_slave.h"
+#include "apb_driver.h"
 #include "axi_slave.h"
 #include "axil_driver.h"
 #include "axis_sink.h"
@@ -19,8 +21,8 @@
 #include "qchannel.h"
 #include "sparse_mem.h"
 
-class Vtb_lb;
 class VerilatedContext;
+struct CoreOutputs;
 class VerilatedVcdC;
 
 // Thrown when a test cannot go on (watchdog, protocol stall).
@@ -33,6 +35,9 @@ struct TestAbort : std::runtime_error {
 void print_train_record(FILE* file, size_t job, const ldm::TrainRecord& record, bool known,
                         const std::vector<uint32_t>& row, uint32_t state);
 
+// The bench of either build. The build links one port adapter (bus_ahb.cpp
+// or bus_axi.cpp), which drives the pins of its own top level and the bus
+// models of its own build. The models of the other build stay idle.
 class Bench {
  public:
   // Every address a test sets up lies below this limit.
@@ -55,17 +60,27 @@ class Bench {
   Bench(const std::string& name, uint32_t seed, int argc, char** argv);
   ~Bench();
 
+  // BUILD
+  static bool lb();  // true in the LB build
+  static const char* build_name();
+
   // MODELS
   SparseMem memory;  // the design's memory
+  IrqMonitor irq;
+  qch::Controller q;
+  ldm::Model model{memory};
+  std::mt19937 rng;
+
+  // LQ PORTS
+  ahb::Slave ahb{memory};
+  apb::Driver apb;
+
+  // LB PORTS
   axi::Slave axi{memory};
   axil::Driver axil;
   axil::Driver axil_read;  // second register master on the read channels, used once reads_only is set
   axis::Sink sink;
   axis::Source source;
-  IrqMonitor irq;
-  qch::Controller q;
-  ldm::Model model{memory};
-  std::mt19937 rng;
 
   // TIME
   uint64_t cycle() const { return cycle_; }
@@ -78,18 +93,23 @@ class Bench {
   void reset(int low_cycles);
   void assert_reset();
   void release_reset();
+  bool in_reset() const { return !rst_n_; }
 
   // REGISTERS
+  // A blocking access on the register port. The write is mirrored into the
+  // model, whose expected error response is checked.
   uint32_t reg_read(uint32_t addr, bool* slverr = nullptr);
   bool reg_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool engine_busy = false);
   void reg_expect(uint32_t addr, uint32_t expected, const std::string& name);
   void start_reg_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
-  void start_reg_read(uint32_t addr) { axil.start_read(addr); }
+  void start_reg_read(uint32_t addr);
+  bool apb_busy() const;
 
   // MEMORY (both images)
   void poke32(uint32_t addr, uint32_t value);
   void poke16(uint32_t addr, uint16_t value);
   uint32_t peek32(uint32_t addr) const { return memory.read32(addr); }
+  // The response code applies to AXI4. AHB has the one ERROR response.
   void inject_read_error(uint32_t addr, uint32_t bytes, uint8_t resp = axi::kSlverr);
   void inject_write_error(uint32_t addr, uint32_t bytes, uint8_t resp = axi::kSlverr);
   void clear_errors();
@@ -97,13 +117,48 @@ class Bench {
   // RING
   void configure(uint32_t cmd_base, uint32_t cmd_size, uint32_t tdesc_base, uint32_t irq_enable = 3);
   void doorbell(uint32_t jobs, bool engine_busy = false);
+  uint32_t producer() const { return model.regs.cmd_prod; }
+  // Waits until the design has written the given number of status blocks in
+  // all and CMD_CONS shows it, then runs the model over those jobs.
   void wait_jobs(size_t total, uint64_t max_cycles = 400000);
   void abort_job();
   void resume();
   size_t status_count() const { return status_writes_.size(); }
   const std::vector<StatusWrite>& status_writes() const { return status_writes_; }
+  bool job_running() const { return model.can_run(); }
   void sync_model();
   void note_fence_change() { fence_changed_ = true; }
+  void check_error_registers();
+
+  // OBSERVATION
+  bool power_idle() const;
+  uint32_t gate_enables() const;  // core_gate_en, one bit per unit
+  bool sram_select() const;
+  bool qactive() const;
+  bool qdeny() const;
+  bool qacceptn() const;
+  bool irq_done() const;
+  bool irq_error() const;
+  bool bus_active() const;  // an AHB address phase or data phase this cycle
+  bool rbeat() const;       // an AXI4 R handshake this cycle
+  // Read beats that overlap [low, high), completed from the given cycle on.
+  size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const;
+  std::function<void()> cycle_hook;
+
+  // AHB log of reads for FENCE and bandwidth checks
+  bool log_reads = true;
+  std::vector<ahb::Beat> read_beats;
+  std::vector<ahb::Address> read_addresses;
+  std::vector<ahb::Beat> failed_writes;
+  std::function<void(const ahb::Beat&)> beat_hook;
+  std::function<void(const ahb::Address&)> address_hook;
+
+  // AXI4 log of reads and requests
+  std::vector<ReadSeen> reads;
+  std::vector<axi::Request> requests;
+  std::function<void(const axi::ReadBeat&)> read_hook;
+  std::function<void(const axi::WriteBeat&)> write_hook;
+  std::function<void(const axi::Request&)> request_hook;
 
   // STREAM
   // Compares the packets received so far with the model's. With final set,
@@ -120,56 +175,62 @@ class Bench {
   // Ring index of the job that runs next or now
   uint32_t head_job() const;
 
-  // OBSERVATION
-  bool power_idle() const;
-  uint32_t gate_enables() const;  // core_gate_en, one bit per unit
-  bool qactive() const;
-  bool qdeny() const;
-  bool qacceptn() const;
-  bool irq_done() const;
-  bool irq_error() const;
-  bool rbeat() const;  // an R handshake this cycle
-  std::vector<ReadSeen> reads;
-  size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const {
-    size_t count = 0;
-    for (const ReadSeen& read : reads)
-      if (read.cycle >= since && read.addr + 8 > low && read.addr < high) count++;
-    return count;
-  }
-  void check_error_registers();
-  std::vector<axi::Request> requests;
-  std::function<void(const axi::ReadBeat&)> read_hook;
-  std::function<void(const axi::WriteBeat&)> write_hook;
-  std::function<void(const axi::Request&)> request_hook;
-  std::function<void()> cycle_hook;
-
   // CHECKS
   void check(bool condition, const char* pattern, ...);
   void fail(const char* pattern, ...);
   int errors() const { return static_cast<int>(errors_.size()); }
   uint64_t checks() const { return checks_; }
   const std::vector<std::string>& error_list() const { return errors_; }
+  // Final comparison of registers, interrupt lines and memory against the model.
   void finish(bool qstop = false);
   void note(const char* pattern, ...);
 
  private:
+  struct Pins;  // the top level of the build, in its port adapter
+
+  // PORT ADAPTER
+  void open_pins();
+  void close_pins();
+  void attach_models(uint32_t seed);
   void sample_and_clock();
-  void on_write_beat(const axi::WriteBeat& beat);
+  void reset_bus();
+  void reset_ports();
+  void drive_reset();
+  void port_start_read(uint32_t addr);
+  void port_start_write(uint32_t addr, uint32_t data, uint8_t strb);
+  bool port_done() const;
+  uint32_t port_result(bool* slverr) const;
+  void after_reg_write(uint32_t addr, uint32_t data, uint8_t strb);
+  void observe_job(size_t job, const StatusWrite& write, uint64_t since, ldm::JobObservation& seen);
+  void job_synced(size_t job, const ldm::JobResult& result, const StatusWrite& write);
+  void finish_begin();
+  void finish_streams();
+  void check_protocols();
+  CoreOutputs core_outputs() const;
+
+  // STATUS BLOCKS
+  // Takes the bytes of one write beat, lane i at addr + i where bit i of strb
+  // is set. A block closes once all 16 bytes are seen, or at an error where
+  // close_on_error is set.
+  void status_bytes(uint64_t cycle, uint32_t addr, uint64_t data, uint32_t strb, bool error, bool close_on_error);
+  bool in_ring(uint32_t addr) const;
+
+  // STREAM AND TRAINING DUMPS
+  void on_axi_write(const axi::WriteBeat& beat);
   void update_source();
   void dump_training(size_t job);
-  bool in_ring(uint32_t addr) const;
   bool owed_possible(size_t job, size_t* previous) const;
   void check_owed();
   void dump_packet(const ldm::StreamPacket& expected, const axis::Packet& seen);
 
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_lb> dut_;
+  Pins* pins_ = nullptr;
   VerilatedVcdC* trace_ = nullptr;
   std::string name_;
   bool rst_n_ = false;
   bool power_on_ = false;
   bool verbose_ = false;
-  bool bus_allowed_ = false;
+  bool bus_allowed_ = false;  // a doorbell has been written since reset
   bool bus_stray_reported_ = false;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = 3000000;
@@ -191,13 +252,13 @@ class Bench {
   struct OwedCheck {
     size_t job = 0;
     size_t previous = 0;
-    bool refused = false;  // ended with STREAM_ERROR
+    bool refused = false;    // ended with STREAM_ERROR
     uint64_t list_read = 0;  // first read of the bag list, or the status write
   };
   std::vector<OwedCheck> owed_checks_;
   std::map<size_t, uint64_t> cut_cycle_;  // cut packet completion, by job
-  size_t stream_matched_ = 0;  // model packets already compared
-  size_t sink_matched_ = 0;    // received packets already compared
+  size_t stream_matched_ = 0;             // model packets already compared
+  size_t sink_matched_ = 0;               // received packets already compared
   FILE* dump_ = nullptr;
   FILE* train_dump_ = nullptr;
   size_t train_logged_ = 0;

@@ -493,12 +493,6 @@ void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
   }
 }
 
-void clear_and_resume(Bench& bench) {
-  bench.clear_errors();
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
-  bench.resume();
-}
-
 // Packets of a failed run must match the rerun's packets of the same SEQ.
 void compare_by_seq(Bench& bench, const Run& failed, const Run& rerun) {
   for (const Consumed& item : failed.packets) {

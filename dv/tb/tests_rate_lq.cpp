@@ -2,7 +2,7 @@
 #include <cstdlib>
 #include <cstring>
 
-#include "train_jobs.h"
+#include "scenario.h"
 
 namespace {
 
@@ -16,7 +16,7 @@ struct Rate {
 // UPDATE that writes them all back. Rows of one window block fall into every
 // set exactly four times, because the set hash is a bijection on the low set
 // bits for fixed upper bits.
-void timed_round(Bench& bench, const TrainTable& table, uint32_t first_row, Rate& rate) {
+void timed_round(Bench& bench, const Table& table, uint32_t first_row, Rate& rate) {
   uint32_t window = ldm::train::window(table.dim);
   std::vector<std::vector<uint32_t>> bags;
   for (uint32_t row = first_row; row < first_row + window; row += 32) {
@@ -65,9 +65,9 @@ LDM_TEST(update_rate, 611) {
     for (uint32_t optimizer = 0; optimizer < 2; optimizer++) {
       uint32_t window = ldm::train::window(dim);
       uint32_t rows = full ? 256 : window;
-      TrainTable table = train_table(bench.rng, number, dim, rows, optimizer);
-      write_train_table(bench, table);
-      fill_train_table(bench, table);
+      Table table = train_table(bench.rng, number, dim, rows, optimizer);
+      write_table(bench, table);
+      fill_train_rows(bench, table);
       Rate rate;
       for (uint32_t first = 0; first < rows; first += window) timed_round(bench, table, first, rate);
       char what[64];

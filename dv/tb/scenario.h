@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -15,8 +16,10 @@ constexpr uint32_t kOffsetsBase = 0x00030000;
 constexpr uint32_t kFenceWord = 0x00060000;
 constexpr uint32_t kIndicesBase = 0x00100000;
 constexpr uint32_t kWeightsBase = 0x00140000;
+constexpr uint32_t kPooledBase = 0x00200000;  // LQ pooled vectors
 constexpr uint32_t kTableBase = 0x01000000;
 constexpr uint32_t kTableSpan = 0x00100000;
+constexpr uint32_t kSnapshotBase = 0x01800000;  // LQ snapshots
 constexpr uint32_t kStateBase = 0x03000000;
 constexpr uint32_t kStateSpan = 0x00040000;
 
@@ -25,11 +28,14 @@ struct Table {
   uint32_t base = 0;
   uint32_t rows = 0;
   uint32_t dim = 0;
+  uint32_t frac = 0;  // LQ fraction bits
   uint32_t stride = 0;
   uint32_t optimizer = 0;  // 0 SGD, 1 row-wise Adagrad
+  uint32_t snap = 0;       // LQ snapshot rows
   uint32_t state = 0;
-  uint32_t lr = 0;   // binary32
-  uint32_t eps = 0;  // binary32
+  uint32_t lr = 0;      // binary32 in LB
+  uint32_t eps = 0;     // binary32 in LB
+  uint32_t optcfg = 0;  // LQ shifts
 
   uint32_t row_address(uint32_t row) const { return base + row * stride; }
   uint32_t state_address(uint32_t row) const { return state + 4 * row; }
@@ -43,6 +49,7 @@ struct Gather {
   uint32_t offsets = kOffsetsBase;
   uint32_t indices = kIndicesBase;
   uint32_t weights = kWeightsBase;
+  uint32_t pooled = 0;  // LQ pooled vectors
   std::vector<uint32_t> offs;  // B + 1 entries
   std::vector<uint32_t> idx;
   std::vector<int16_t> w;
@@ -59,7 +66,7 @@ struct Fence {
   uint32_t limit = 0;
 };
 
-// Bag list areas of the job in the given slot (0 to 15).
+// Bag list and output areas of the job in the given slot (0 to 15).
 Gather gather_slot(uint32_t slot);
 
 // TABLES
@@ -77,6 +84,7 @@ void fill_random(Bench& bench, const Table& table);
 std::vector<uint32_t> used_rows(const Gather& gather, uint32_t rows);
 
 // BAG LISTS
+// Random bags of 0 to max_lookups lookups over the table's rows.
 void random_bags(Bench& bench, Gather& gather, uint32_t bags, uint32_t min_lookups, uint32_t max_lookups,
                  uint32_t rows, int empty_percent = 10);
 void bags_from_lengths(Bench& bench, Gather& gather, const std::vector<uint32_t>& lengths, uint32_t rows);
@@ -87,8 +95,9 @@ void write_descriptor(Bench& bench, uint32_t ring_index, const uint32_t words[16
 void write_gather(Bench& bench, uint32_t ring_index, const Gather& gather);
 void write_fence(Bench& bench, uint32_t ring_index, const Fence& fence);
 void write_raw(Bench& bench, uint32_t ring_index, uint32_t control, const std::vector<uint32_t>& words = {});
+uint32_t pooled_bytes(const Gather& gather, uint32_t dim);
 
-// Ring of 2^size entries at kRingBase, table descriptors at kTdescBase
+// Standard set-up: ring of 2^size entries at kRingBase, table descriptors at kTdescBase.
 void standard_setup(Bench& bench, uint32_t size = 4);
 // Busy memory and receiver: reordered and interleaved read data, gaps on
 // every channel and a receiver that stalls
@@ -99,7 +108,11 @@ void run_jobs(Bench& bench, uint32_t count);
 // TRAINING JOBS
 constexpr uint32_t kAllBags = 0xFFFFFFFF;
 
-// A table with a learning rate, epsilon and state array of ordinary size
+// A table with a learning rate, epsilon and state array of ordinary size.
+// In LQ the learning rate and shifts move a row by up to about a thousand
+// units for gradients of about 2^20, so updates neither vanish nor saturate.
+Table train_table(std::mt19937& rng, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
+                  uint32_t base_offset = 0, uint32_t stride = 0);
 Table train_table(Bench& bench, uint32_t number, uint32_t dim, uint32_t rows, uint32_t optimizer,
                   uint32_t base_offset = 0, uint32_t stride = 0);
 // Binary32 gradients of ordinary magnitude, and with specials mixed in
@@ -107,9 +120,10 @@ uint32_t random_f32(Bench& bench);
 // bfloat16 row elements small enough that an update shows in most of them
 uint16_t small_bf16(Bench& bench);
 uint32_t special_f32(Bench& bench);
-// Rewrites one row and its state word in both images and marks them known
-// again, as software does after a failed write-back.
+// Rewrites one row, its LQ snapshot and its state word in both images and
+// marks them known again, as software does after a failed write-back.
 void restore_row(Bench& bench, const Table& table, uint32_t row);
+void fill_train_rows(Bench& bench, const Table& table);
 void fill_train(Bench& bench, const Table& table);
 // Restores every row whose row or state word the model holds undefined
 void restore_undefined(Bench& bench, const Table& table);
@@ -120,6 +134,11 @@ void bags_of_rows(Bench& bench, Gather& lists, const std::vector<std::vector<uin
 // Rows of the table that fall into the given set of the slot buffer
 std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t count);
 
+// LQ gradient source: pooled gradients of every bag in memory, mostly within
+// 2^20 and now and then near the int32 limits so that slot sums saturate.
+void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t magnitude = 1u << 20);
+
+// LB gradient source
 struct GradientPlan {
   int special_percent = 0;
   uint32_t malformed_bag = kAllBags;  // this bag's packet is malformed

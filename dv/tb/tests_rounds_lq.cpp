@@ -4,7 +4,7 @@
 #include <cstdlib>
 
 #include "ldm_unpack.h"
-#include "train_jobs.h"
+#include "scenario.h"
 
 namespace {
 
@@ -18,7 +18,7 @@ constexpr uint32_t kUploadLog2 = 6;
 
 // A table with its fixed SELECT_PACK region and its two residual arrays
 struct RoundTable {
-  TrainTable table;
+  Table table;
   uint32_t first = 0;
   uint32_t count = 0;
   uint32_t res_in = 0;
@@ -54,8 +54,8 @@ RoundTable round_table(Bench& bench, uint32_t number) {
   uint32_t pad = rng() % 3 == 0 ? 2 * (1 + rng() % 8) : 0;
   uint32_t offset = rng() % 2 ? 2 : 0;
   round.table = train_table(rng, number, dim, rows, rng() % 2, offset, 2 * dim + pad);
-  write_train_table(bench, round.table);
-  fill_train_table(bench, round.table);
+  write_table(bench, round.table);
+  fill_train_rows(bench, round.table);
 
   uint32_t elements = rows * dim;
   round.count = std::min<uint32_t>(elements, 64 + rng() % 2000);
@@ -70,7 +70,7 @@ RoundTable round_table(Bench& bench, uint32_t number) {
 // value plus res_out for every element whose acc did not saturate.
 void check_feedback(Bench& bench, const RoundTable& round, const std::vector<ldm::UnpackedPacket>& packets,
                     uint32_t region_round) {
-  const TrainTable& table = round.table;
+  const Table& table = round.table;
   std::vector<int64_t> sent(round.count, 0);
   for (const ldm::UnpackedPacket& packet : packets) {
     if (!packet.ok || packet.round != region_round || packet.table != table.number) continue;
@@ -122,7 +122,7 @@ LDM_TEST(rounds_short, 701) {
   for (uint32_t r = 0; r < rounds; r++) {
     int errors_before = bench.errors();
     RoundTable& round = tables[rng() % tables.size()];
-    const TrainTable& table = round.table;
+    const Table& table = round.table;
     int waits = static_cast<int>(rng() % 50);
     bench.ahb.set_waits(waits, 1 + static_cast<int>(rng() % 4));
 

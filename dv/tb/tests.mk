@@ -1,0 +1,219 @@
+# One harness for both builds. The shared bench, scenario library and tests
+# compile into both binaries. Each build adds its port adapter and the tests
+# of what it alone has (files ending in _lq or _lb).
+TB_DIR      := dv/tb
+TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp \
+               $(filter-out %_lq.cpp %_lb.cpp,$(wildcard $(TB_DIR)/tests_*.cpp)) \
+               dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp \
+               dv/common/ahb_slave.cpp dv/common/axi_slave.cpp
+TB_HDR      := $(wildcard $(TB_DIR)/*.h dv/model/*.h dv/common/*.h)
+TB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/$(TB_DIR)
+
+# LQ BUILD
+
+TOP_DIR     := $(BUILD)/top
+TOP_SIM     ?= $(SIM_VERILATE)
+TOP_OBJ     ?= $(TOP_DIR)/obj
+TOP_BIN     := $(TOP_OBJ)/Vtb_lq
+TOP_TESTS   ?= all
+TOP_PARALLEL ?= $(JOBS)
+TOP_KNOWN   := $(TB_DIR)/known_issues_lq.txt
+TOP_CHECKERS_F ?= $(CHECKERS_F)
+TOP_CPP     := $(TB_SHARED) $(TB_DIR)/bus_ahb.cpp $(wildcard $(TB_DIR)/*_lq.cpp)
+TOP_HDR     := $(TB_HDR)
+TOP_RTL     := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(TOP_CHECKERS_F) 2>/dev/null)) \
+               $(wildcard $(INCLUDE)/*.vh)
+TOP_CFLAGS  := $(TB_CFLAGS)
+TOP_LDFLAGS := -lz
+
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds regions-lq opt-rate top-build top-trace
+
+top-build: $(TOP_BIN)
+
+$(TOP_BIN): $(TB_DIR)/tb_lq.sv $(TOP_CPP) $(TOP_HDR) $(LQ_RTL_F) $(TOP_CHECKERS_F) $(TOP_RTL)
+	@mkdir -p $(TOP_OBJ)
+	$(TOP_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lq \
+	  -Mdir $(TOP_OBJ) -o Vtb_lq -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(TOP_LDFLAGS)" \
+	  -f $(LQ_RTL_F) -f $(TOP_CHECKERS_F) $(TB_DIR)/tb_lq.sv $(abspath $(TOP_CPP)) \
+	  > $(TOP_OBJ)/build.log 2>&1 || (tail -40 $(TOP_OBJ)/build.log; exit 1)
+
+# Every test, or the ones named in TOP_TESTS (make test-top TOP_TESTS="gather_sum fence_timeout")
+test-top: $(TOP_BIN)
+	@$(TB_DIR)/run_tests.sh $(TOP_BIN) $(TOP_KNOWN) $(TOP_DIR)/logs $(TOP_PARALLEL) $(TOP_TESTS)
+
+# The same tests on the open simulator, which also serves the coverage build
+test-top-verilator:
+	@$(MAKE) --no-print-directory test-top TOP_SIM='$(VERILATOR)' TOP_OBJ=$(TOP_DIR)/verilator
+
+# The same tests without the bound checkers, to tell a checker's report from a
+# difference against the model
+test-top-nochk:
+	@$(MAKE) --no-print-directory test-top TOP_CHECKERS_F=$(TB_DIR)/no_checkers.f TOP_OBJ=$(TOP_DIR)/nochk
+
+bw-lq: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@$(TOP_BIN) +test=bw_lq > $(TOP_DIR)/logs/bw_lq.log 2>&1; status=$$?; \
+	  grep -h '^LQ gather AHB data-phase occupancy' $(TOP_DIR)/logs/bw_lq.log || \
+	    echo "LQ gather AHB data-phase occupancy: not measured (see $(TOP_DIR)/logs/bw_lq.log)"; \
+	  exit $$status
+
+# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 256 rows each,
+# on LQ and then on LB. test-top runs the LQ test on one slot-buffer window
+# per point.
+opt-rate: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_RATE=full $(TOP_BIN) +test=update_rate > $(TOP_DIR)/logs/opt_rate.log 2>&1; status=$$?; \
+	  count=$$(grep -c '^LQ UPDATE rate: dim' $(TOP_DIR)/logs/opt_rate.log); \
+	  grep -h '^LQ UPDATE rate: dim' $(TOP_DIR)/logs/opt_rate.log; \
+	  [ "$$count" -eq 4 ] || { echo "LQ UPDATE rate: $$count of 4 points measured (see $(TOP_DIR)/logs/opt_rate.log)"; status=1; }; \
+	  tail -1 $(TOP_DIR)/logs/opt_rate.log; \
+	  $(MAKE) --no-print-directory opt-rate-lb || status=1; \
+	  exit $$status
+
+# Selection cost sweep, N from 1 to 2^20. The large points run only here,
+# each point in a process of its own, JOBS at a time.
+COST_LQ_POINTS := 1:1 8:2 64:8 1000:16 1000:1000 8192:2048 65536:16 65536:16384 1048576:16 1048576:16384
+cost-lq: $(TOP_BIN)
+	@rm -rf $(TOP_DIR)/logs/cost_lq && mkdir -p $(TOP_DIR)/logs/cost_lq
+	@printf '%s\n' $(COST_LQ_POINTS) | xargs -P $(JOBS) -I{} sh -c \
+	  'LDM_COST_POINTS=full LDM_COST_POINT={} $(TOP_BIN) +test=select_cost > $(TOP_DIR)/logs/cost_lq/point_{}.log 2>&1'; \
+	  status=$$?; \
+	  for point in $(COST_LQ_POINTS); do \
+	    log=$(TOP_DIR)/logs/cost_lq/point_$$point.log; \
+	    grep -h '^LQ SELECT_PACK cost: N' $$log || { echo "LQ SELECT_PACK cost: point $$point not measured (see $$log)"; status=1; }; \
+	    grep -q '^LQ SELECT_PACK cost: worst ratio' $$log || status=1; \
+	  done; \
+	  cat $(TOP_DIR)/logs/cost_lq/point_*.log | awk '/^LQ SELECT_PACK cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
+	    END { printf "LQ SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
+	  exit $$status
+
+# The seeded round regression, 200 rounds of rounds_short (LDM_ROUNDS sets the count)
+ROUNDS ?= 200
+rounds: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_ROUNDS=$(ROUNDS) $(TOP_BIN) +test=rounds_short > $(TOP_DIR)/logs/rounds.log 2>&1; status=$$?; \
+	  grep -h -E '^(round |[0-9]+ passed)' $(TOP_DIR)/logs/rounds.log; \
+	  tail -1 $(TOP_DIR)/logs/rounds.log; \
+	  exit $$status
+
+# Two SELECT_PACK regions of 2^20 elements of one table under one round,
+# about 9.8 million simulated cycles. test-top runs the same test on regions
+# of 2^12 elements.
+regions-lq: $(TOP_BIN)
+	@mkdir -p $(TOP_DIR)/logs
+	@LDM_REGIONS=full $(TOP_BIN) +test=select_regions > $(TOP_DIR)/logs/regions_lq.log 2>&1; status=$$?; \
+	  grep -h '^select_regions' $(TOP_DIR)/logs/regions_lq.log; \
+	  tail -1 $(TOP_DIR)/logs/regions_lq.log; \
+	  exit $$status
+
+# Waveform build for debugging one test (LDM_VCD=file.vcd)
+top-trace:
+	@$(MAKE) --no-print-directory top-build TOP_OBJ=$(TOP_DIR)/trace SIM_OPTS='$(SIM_OPTS) --trace'
+
+# LB BUILD
+LB_DIR      := $(BUILD)/tb_lb
+LB_SIM      ?= $(SIM_VERILATE)
+LB_OBJ      ?= $(LB_DIR)/obj
+LB_BIN      := $(LB_OBJ)/Vtb_lb
+LB_TESTS    ?= all
+LB_PARALLEL ?= $(JOBS)
+LB_KNOWN    := $(TB_DIR)/known_issues_lb.txt
+LB_CPP      := $(TB_SHARED) $(TB_DIR)/bus_axi.cpp $(TB_DIR)/stream.cpp \
+               $(wildcard $(TB_DIR)/*_lb.cpp)
+LB_HDR      := $(TB_HDR)
+LB_RTL      := $(filter %.v %.sv %.vh,$(shell cat $(LB_RTL_F) $(LB_CHECKERS_F) 2>/dev/null)) \
+               $(wildcard $(INCLUDE)/*.vh)
+LB_CFLAGS   := $(TB_CFLAGS)
+LB_LDFLAGS  := -lz
+LB_DUMP     := $(LB_DIR)/pool
+LB_SELECT_DUMP := $(LB_DIR)/select
+LB_TRAIN    := $(LB_DIR)/train
+
+.PHONY: test-lb bw-lb opt-rate-lb cost-lb rounds-lb lb-build lb-trace
+
+lb-build: $(LB_BIN)
+
+$(LB_BIN): $(TB_DIR)/tb_lb.sv $(LB_CPP) $(LB_HDR) $(LB_RTL_F) $(LB_CHECKERS_F) $(LB_RTL)
+	@mkdir -p $(LB_OBJ)
+	$(LB_SIM) --cc --exe --build $(SIM_OPTS) -Wno-fatal --top-module tb_lb \
+	  -Mdir $(LB_OBJ) -o Vtb_lb -CFLAGS "$(LB_CFLAGS)" -LDFLAGS "$(LB_LDFLAGS)" \
+	  -f $(LB_RTL_F) -f $(LB_CHECKERS_F) $(TB_DIR)/tb_lb.sv $(abspath $(LB_CPP)) \
+	  > $(LB_OBJ)/build.log 2>&1 || (tail -40 $(LB_OBJ)/build.log; exit 1)
+
+# Every test, or the ones named in LB_TESTS, then the NumPy check of every
+# pooled vector and every SELECT_PACK job that the tests compared and the
+# SoftFloat check of every row write-back of BACKWARD and UPDATE
+test-lb: $(LB_BIN) pydeps
+	@rm -rf $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP)
+	@mkdir -p $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP)
+	@status=0; \
+	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_TRAIN_DIR=$(abspath $(LB_TRAIN)) \
+	  LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) \
+	    $(TB_DIR)/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
+	    $(LB_PARALLEL) $(LB_TESTS) > $(LB_DIR)/results.txt 2>&1 || status=1; \
+	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $(LB_DIR)/results.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) $(TB_DIR)/pool_check.py $(LB_DUMP) > $(LB_DIR)/pool_check.txt 2>&1; pstatus=$$?; \
+	  cat $(LB_DIR)/pool_check.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) $(TB_DIR)/select_check.py $(LB_SELECT_DUMP) > $(LB_DIR)/select_check.txt 2>&1; \
+	  sstatus=$$?; cat $(LB_DIR)/select_check.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) $(TB_DIR)/train_check.py $(LB_TRAIN) > $(LB_DIR)/train_check.txt 2>&1; tstatus=$$?; \
+	  cat $(LB_DIR)/train_check.txt; \
+	  passed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\1/p' $(LB_DIR)/results.txt); \
+	  failed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\2/p' $(LB_DIR)/results.txt); \
+	  [ -n "$$passed" ] || { passed=0; failed=1; status=1; }; \
+	  if [ $$pstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
+	  if [ $$sstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
+	  if [ $$tstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
+	  echo "$$passed passed, $$failed failed"; \
+	  exit $$status
+
+bw-lb: $(LB_BIN)
+	@mkdir -p $(LB_DIR)/logs
+	@status=0; for test in bw_lb_aligned bw_lb_misaligned; do \
+	  $(LB_BIN) +test=$$test > $(LB_DIR)/logs/$$test.log 2>&1 || status=1; \
+	  grep -h -A2 '^LB gather AXI read-data occupancy' $(LB_DIR)/logs/$$test.log || \
+	    { echo "$$test: not measured (see $(LB_DIR)/logs/$$test.log)"; status=1; }; \
+	  tail -1 $(LB_DIR)/logs/$$test.log; \
+	done; exit $$status
+
+# Selection cost sweep, N from 1 to 2^20, each point in a process of its own,
+# JOBS at a time. test-lb runs the small points.
+COST_LB_POINTS := 1:1 8:2 64:8 1000:16 1000:1000 8192:2048 65536:16 65536:16384 1048576:16 1048576:16384
+cost-lb: $(LB_BIN)
+	@rm -rf $(LB_DIR)/logs/cost_lb && mkdir -p $(LB_DIR)/logs/cost_lb
+	@printf '%s\n' $(COST_LB_POINTS) | xargs -P $(JOBS) -I{} sh -c \
+	  'LDM_COST_POINTS=full LDM_COST_POINT={} $(LB_BIN) +test=select_lb_cost > $(LB_DIR)/logs/cost_lb/point_{}.log 2>&1'; \
+	  status=$$?; \
+	  for point in $(COST_LB_POINTS); do \
+	    log=$(LB_DIR)/logs/cost_lb/point_$$point.log; \
+	    grep -h '^LB SELECT_PACK cost: N' $$log || { echo "LB SELECT_PACK cost: point $$point not measured (see $$log)"; status=1; }; \
+	    grep -q '^LB SELECT_PACK cost: worst ratio' $$log || status=1; \
+	  done; \
+	  cat $(LB_DIR)/logs/cost_lb/point_*.log | awk '/^LB SELECT_PACK cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
+	    END { printf "LB SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
+	  exit $$status
+
+# The seeded LB round regression, 200 rounds of rounds_short_lb (LDM_ROUNDS
+# sets the count), with the NumPy check of every SELECT_PACK
+ROUNDS ?= 200
+rounds-lb: $(LB_BIN) pydeps
+	@rm -rf $(LB_DIR)/rounds_select && mkdir -p $(LB_DIR)/logs $(LB_DIR)/rounds_select
+	@LDM_ROUNDS=$(ROUNDS) LDM_SELECT_DUMP=$(abspath $(LB_DIR)/rounds_select) $(LB_BIN) +test=rounds_short_lb \
+	  > $(LB_DIR)/logs/rounds_lb.log 2>&1; status=$$?; \
+	  grep -h -E '^(round |[0-9]+ passed)' $(LB_DIR)/logs/rounds_lb.log; \
+	  tail -1 $(LB_DIR)/logs/rounds_lb.log; \
+	  $(PYDEPS_ENV) $(PYTHON) $(TB_DIR)/select_check.py $(LB_DIR)/rounds_select || status=1; \
+	  exit $$status
+
+# UPDATE cycles per row at dims 8 and 128, SGD and Adagrad, 40 and 4 cycles of
+# read latency
+opt-rate-lb: $(LB_BIN)
+	@mkdir -p $(LB_DIR)/logs
+	@$(LB_BIN) +test=update_rate_lb > $(LB_DIR)/logs/update_rate_lb.log 2>&1; status=$$?; \
+	  grep -h '^LB UPDATE cycles per row' $(LB_DIR)/logs/update_rate_lb.log || \
+	    { echo "update_rate_lb: not measured (see $(LB_DIR)/logs/update_rate_lb.log)"; status=1; }; \
+	  tail -1 $(LB_DIR)/logs/update_rate_lb.log; exit $$status
+
+# Waveform build for debugging one test (LDM_VCD=file.vcd)
+lb-trace:
+	@$(MAKE) --no-print-directory lb-build LB_OBJ=$(LB_DIR)/trace SIM_OPTS='$(SIM_OPTS) --trace'
