@@ -3,9 +3,9 @@ Test plan
 
 This plan maps every feature of the Loudi-EMB interface specification to the
 tests that exercise it and to the cover points that show it was reached. It
-covers the LQ build. The LB build has its own top-level tests
-(``make test-lb``) for GATHER, BACKWARD, UPDATE, FENCE, its bus ports and
-both streams, with every row write-back of BACKWARD and UPDATE recomputed
+covers the LQ build. The LB build runs the shared top-level tests below and
+its own (``make test-lb``) for GATHER, BACKWARD, UPDATE, FENCE, its bus ports
+and both streams, with every row write-back of BACKWARD and UPDATE recomputed
 with SoftFloat. It also has unit testbenches of the binary32 units
 (``make test-fp32``) and of the LB optimizer arithmetic
 (``make test-optf32``), but no cover points yet.
@@ -24,6 +24,9 @@ Bench          Make target          Scope
 ============== ==================== ===============================================
 ``tb_lq``      ``make test-top``    LQ top level through APB, AHB-Lite, interrupts
                                     and the Q-channel, against the reference model
+``tb_lb``      ``make test-lb``     LB top level through AXI4-Lite, AXI4, both
+                                    streams, interrupts and the Q-channel, against
+                                    the reference model, NumPy and SoftFloat
 ``tb_gather``  ``make test-gather`` read engine on 4-byte and 8-byte buses, with
                                     ID reordering and beat interleaving
 ``tb_topk``    ``make test-topk``   top-k selector against the model and NumPy
@@ -39,6 +42,23 @@ The selection and packetizer benches also build for LB (``make
 test-topk-lb``, ``make test-pkt-lb``), with binary32 lanes, a 64-bit bus and
 expected values from the model's LB arithmetic. They run the same tests, and
 ``pkt:scale_clamp`` takes its scales to the LB limits of -24 and 15.
+
+Both top-level benches are built from one harness in ``dv/tb``. The bench
+core, the scenario library and the tests in ``tests_*.cpp`` compile into both
+binaries. Each build adds its port adapter (``bus_ahb.cpp`` with APB, or
+``bus_axi.cpp`` with AXI4-Lite and ``stream.cpp``) and the tests of what it
+alone has, in files that end in ``_lq`` or ``_lb``. A shared test keeps a seed
+per build, so each build runs the stimulus of the test it replaced. These
+tests run on both builds:
+
+- ``gather_sum``, ``gather_mean``, ``gather_weighted``
+- ``fence_basic``, ``fence_poll_change``, ``fence_timeout``,
+  ``fence_bus_error``, ``ring_queue_doorbell``, ``ring_disable``,
+  ``reg_access``, ``reg_refused_busy``, ``irq_w1c``, ``unsupported_ops``
+- ``err_index_range``, ``err_bag_too_long``, ``err_bus_descriptor``,
+  ``err_bus_bag_list``, ``err_bus_row``, ``err_bus_status``,
+  ``abort_gather``, ``abort_fence``
+- ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``).

@@ -160,6 +160,25 @@ uint32_t pooled_bytes(const Gather& gather, uint32_t dim) { return gather.bags()
 
 void standard_setup(Bench& bench, uint32_t size) { bench.configure(kRingBase, size, kTdescBase); }
 
+void busy_memory(Bench& bench) {
+  if (Bench::lb())
+    busy_system(bench);
+  else
+    bench.ahb.set_waits(30, 3);
+}
+
+void memory_waits(Bench& bench, int percent, int max_waits) {
+  if (!Bench::lb()) {
+    bench.ahb.set_waits(percent, max_waits);
+    return;
+  }
+  bench.axi.timing.read_jitter = max_waits;
+  bench.axi.timing.ready_gap_percent = percent;
+  bench.axi.timing.valid_gap_percent = percent;
+  bench.axi.timing.reorder = true;
+  bench.axi.timing.interleave = true;
+}
+
 void busy_system(Bench& bench, int latency) {
   bench.axi.timing.read_latency = latency;
   bench.axi.timing.read_jitter = latency;
@@ -176,6 +195,120 @@ void run_jobs(Bench& bench, uint32_t count) {
   size_t before = bench.status_count();
   bench.doorbell(count);
   bench.wait_jobs(before + count);
+}
+
+// GATHER JOBS
+Gather small_gather(Bench& bench, uint32_t slot, uint32_t table, uint32_t rows, uint32_t bags, uint32_t max_lookups) {
+  Gather gather = gather_slot(slot);
+  gather.table = table;
+  gather.pool = slot % 3;
+  random_bags(bench, gather, bags, 1, max_lookups, rows, 10);
+  write_lists(bench, gather);
+  return gather;
+}
+
+// FAILED JOBS
+Gather good_job(Bench& bench) {
+  static bool written = false;
+  static Gather gather;
+  if (!written) {
+    gather = gather_slot(15);
+    gather.table = 7;
+    gather.pool = ldm::kPoolMean;
+    Table table = make_table(7, 24, 64, 2, 50);
+    write_table(bench, table);
+    // LQ rows keep the background pattern of the memory model.
+    if (Bench::lb()) fill_random(bench, table);
+    bags_from_lengths(bench, gather, {3, 0, 7, 32}, 64);
+    write_lists(bench, gather);
+    written = true;
+  }
+  return gather;
+}
+
+void expect_halt(Bench& bench, size_t total) {
+  bench.wait_jobs(total);
+  bench.tick(4);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusHalted) != 0, "STATUS 0x%08x: HALTED not set after a failed job", status);
+  bench.check((status & ldm::kStatusBusy) == 0, "STATUS 0x%08x: BUSY set while halted", status);
+  bench.check(bench.model.regs.halted, "the model expected this job to pass");
+  bench.check(bench.irq_error(), "irq_error low after a failed job");
+  bench.check_error_registers();
+  size_t count = bench.status_count();
+  bench.tick(200);
+  bench.check(bench.status_count() == count, "a job ran while the ring was halted");
+}
+
+void resume_and_run(Bench& bench, size_t total) {
+  bench.clear_errors();
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
+  bench.tick(2);
+  bench.check(!bench.irq_error(), "irq_error still high after IRQ_STATUS.ERROR was cleared");
+  bench.resume();
+  bench.wait_jobs(total);
+}
+
+void fail_then_recover(Bench& bench, const std::function<void(uint32_t)>& write_bad, bool check_no_reads) {
+  uint32_t index = bench.producer();
+  write_bad(index);
+  write_gather(bench, index + 1, good_job(bench));
+  size_t before = bench.status_count();
+  uint64_t since = bench.cycle();
+  bench.doorbell(2);
+  expect_halt(bench, before + 1);
+  if (check_no_reads) {
+    size_t reads = bench.reads_in(kOffsetsBase, kOffsetsBase + 0x10000, since) +
+                   bench.reads_in(kIndicesBase, kPooledBase + 0x100000, since) +
+                   bench.reads_in(kTableBase, kTableBase + 8 * kTableSpan, since);
+    bench.check(reads == 0, "a job that failed its checks read %zu beats of bag lists, rows or pooled vectors", reads);
+  }
+  resume_and_run(bench, before + 2);
+}
+
+std::function<void(uint32_t)> gather_with(Bench& bench, const Gather& base, std::function<void(uint32_t*)> edit) {
+  return [&bench, base, edit](uint32_t index) {
+    write_gather(bench, index, base);
+    uint32_t entry = bench.model.entry_address(index);
+    uint32_t words[16];
+    for (int i = 0; i < 16; i++) words[i] = bench.peek32(entry + 4 * i);
+    edit(words);
+    write_descriptor(bench, index, words);
+  };
+}
+
+// Q-CHANNEL
+qch::Controller::Answer ask_quiesce(Bench& bench) {
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  return bench.q.answer();
+}
+
+void release_quiesce(Bench& bench) {
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
+}
+
+void expect_deny(Bench& bench, const char* when) {
+  bench.check(ask_quiesce(bench) == qch::Controller::Answer::kDenied, "Q-channel request %s was not denied", when);
+  bench.tick(60);
+  bench.check(bench.qdeny(), "QDENY dropped with QREQn still low (%s)", when);
+  bench.check(bench.qactive(), "QACTIVE low while busy (%s)", when);
+  release_quiesce(bench);
+}
+
+void expect_accept(Bench& bench, const char* when) {
+  bench.check(!bench.qactive(), "QACTIVE high while idle (%s)", when);
+  bench.check(ask_quiesce(bench) == qch::Controller::Answer::kAccepted, "Q-channel request %s was not accepted", when);
+}
+
+Gather long_gather(Bench& bench, uint32_t slot, uint32_t bags) {
+  Table table = make_table(0, 64, 600, 2, 130);
+  write_table(bench, table);
+  Gather gather = gather_slot(slot);
+  random_bags(bench, gather, bags, 16, 32, table.rows, 0);
+  write_lists(bench, gather);
+  return gather;
 }
 
 // TRAINING JOBS

@@ -99,11 +99,48 @@ uint32_t pooled_bytes(const Gather& gather, uint32_t dim);
 
 // Standard set-up: ring of 2^size entries at kRingBase, table descriptors at kTdescBase.
 void standard_setup(Bench& bench, uint32_t size = 4);
+// Wait states on the AHB (LQ), or the busy system below (LB)
+void busy_memory(Bench& bench);
+// Wait states in percent of the cycles and up to max_waits long on the AHB
+// (LQ), or gaps of that share on every AXI4 channel with read jitter up to
+// max_waits and reordered, interleaved read data (LB)
+void memory_waits(Bench& bench, int percent, int max_waits);
 // Busy memory and receiver: reordered and interleaved read data, gaps on
 // every channel and a receiver that stalls
 void busy_system(Bench& bench, int latency = 12);
 // Runs the given jobs already written at the producer index and waits for them.
 void run_jobs(Bench& bench, uint32_t count);
+
+// GATHER JOBS
+// A GATHER in the given slot of random bags of 1 to max_lookups lookups
+Gather small_gather(Bench& bench, uint32_t slot, uint32_t table, uint32_t rows, uint32_t bags, uint32_t max_lookups);
+// Five tables of several dims and alignments, one GATHER of each with the
+// given pooling. every_length gives bags of every length from 0 to 32, and
+// special adds extreme weights and, in LB, special bfloat16 rows.
+void gather_modes(Bench& bench, uint32_t pool, bool every_length, bool special);
+
+// FAILED JOBS
+// A small GATHER in slot 15 that must run correctly after every failure
+Gather good_job(Bench& bench);
+// The state left by a failed job: halted ring, error interrupt, ERR
+// registers, and no job started while halted.
+void expect_halt(Bench& bench, size_t total);
+// Clears the fault and the interrupt, resumes and waits for the next job.
+void resume_and_run(Bench& bench, size_t total);
+// Runs a failing job followed by the good job. With check_no_reads, the
+// failing job may read no bag list, row or pooled vector.
+void fail_then_recover(Bench& bench, const std::function<void(uint32_t)>& write_bad, bool check_no_reads = false);
+// Writes the GATHER base at the ring index with the given edit of its words
+std::function<void(uint32_t)> gather_with(Bench& bench, const Gather& base, std::function<void(uint32_t*)> edit);
+
+// Q-CHANNEL
+// Lowers QREQn and waits for the answer
+qch::Controller::Answer ask_quiesce(Bench& bench);
+void release_quiesce(Bench& bench);
+void expect_deny(Bench& bench, const char* when);
+void expect_accept(Bench& bench, const char* when);
+// Bag lists of 16 to 32 lookups of 64-element rows, to keep a job running
+Gather long_gather(Bench& bench, uint32_t slot, uint32_t bags);
 
 // TRAINING JOBS
 constexpr uint32_t kAllBags = 0xFFFFFFFF;
@@ -179,9 +216,21 @@ struct TestRegistrar {
   TestRegistrar(const char* name, uint32_t seed, TestFunction function) {
     test_registry()[name] = TestInfo{function, seed};
   }
+  // A test of both builds, each with its own seed
+  TestRegistrar(const char* name, uint32_t lq_seed, uint32_t lb_seed, TestFunction function) {
+    test_registry()[name] = TestInfo{function, Bench::lb() ? lb_seed : lq_seed};
+  }
 };
 
+// A test of the files that the build compiles
 #define LDM_TEST(name, seed)                                      \
   static void test_##name(Bench& bench);                          \
   static TestRegistrar registrar_##name(#name, seed, test_##name); \
+  static void test_##name(Bench& bench)
+
+// A test of both builds with a seed for each, so that each build keeps the
+// stimulus of the test it replaces
+#define LDM_TEST_BOTH(name, lq_seed, lb_seed)                                \
+  static void test_##name(Bench& bench);                                     \
+  static TestRegistrar registrar_##name(#name, lq_seed, lb_seed, test_##name); \
   static void test_##name(Bench& bench)

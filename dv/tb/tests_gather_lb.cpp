@@ -2,62 +2,6 @@
 
 #include "scenario.h"
 
-namespace {
-
-const uint32_t kDims[] = {8, 13, 64, 97, 128};
-
-// Five tables of the listed dims. Every base and stride but the first is off
-// the 8-byte bus word by a different number of halfwords.
-void dim_tables(Bench& bench, uint32_t rows, std::vector<Table>& tables) {
-  for (uint32_t i = 0; i < 5; i++) {
-    uint32_t dim = kDims[i];
-    uint32_t stride = 2 * dim + 2 * i;
-    if (i != 0 && stride % 8 == 0) stride += 2;
-    Table table = make_table(i, dim, rows, 2 * i, stride);
-    write_table(bench, table);
-    tables.push_back(table);
-  }
-}
-
-void gather_modes(Bench& bench, uint32_t pool, bool every_length, bool special) {
-  standard_setup(bench, 4);
-  busy_system(bench);
-  const uint32_t rows = 300;
-  std::vector<Table> tables;
-  dim_tables(bench, rows, tables);
-
-  for (uint32_t i = 0; i < 5; i++) {
-    Gather gather = gather_slot(i);
-    gather.table = i;
-    gather.pool = pool;
-    if (every_length) {
-      std::vector<uint32_t> lengths;
-      for (uint32_t n = 0; n <= 32; n++) lengths.push_back(n);
-      std::shuffle(lengths.begin(), lengths.end(), bench.rng);
-      bags_from_lengths(bench, gather, lengths, rows);
-    } else {
-      random_bags(bench, gather, 12, 1, 32, rows, 15);
-    }
-    if (special)
-      for (int16_t& w : gather.w)
-        if (bench.rng() % 4 == 0) w = static_cast<int16_t>(bench.rng() % 2 ? 0x7FFF : 0x8000);
-    write_lists(bench, gather);
-    write_gather(bench, i, gather);
-    fill_rows(bench, tables[i], used_rows(gather, rows),
-              [&](uint32_t, uint32_t) { return special ? special_bf16(bench) : random_bf16(bench); });
-  }
-  run_jobs(bench, 5);
-  bench.finish();
-}
-
-}  // namespace
-
-LDM_TEST(gather_sum, 201) { gather_modes(bench, ldm::kPoolSum, false, false); }
-
-LDM_TEST(gather_mean, 202) { gather_modes(bench, ldm::kPoolMean, true, false); }
-
-LDM_TEST(gather_weighted, 203) { gather_modes(bench, ldm::kPoolWeighted, false, false); }
-
 // Subnormals, signed zeros, infinities, NaNs and extreme weights
 LDM_TEST(gather_special, 204) {
   gather_modes(bench, ldm::kPoolSum, false, true);

@@ -2,54 +2,6 @@
 
 #include "scenario.h"
 
-namespace {
-
-const uint32_t kDims[] = {8, 9, 64, 127, 128};
-
-// Five tables of the listed dims. Odd tables start on a halfword and use a
-// stride of 2 mod 4, so consecutive rows alternate between both alignments.
-void dim_tables(Bench& bench, uint32_t rows) {
-  for (uint32_t i = 0; i < 5; i++) {
-    uint32_t dim = kDims[i];
-    uint32_t stride = 2 * dim + ((i & 1) ? 2 : 0);
-    if (stride % 4 == 0 && (i & 1)) stride += 2;
-    write_table(bench, make_table(i, dim, rows, (i & 1) ? 2 : 0, stride));
-  }
-}
-
-void gather_modes(Bench& bench, uint32_t pool, bool every_length) {
-  standard_setup(bench, 4);
-  bench.ahb.set_waits(30, 3);
-  const uint32_t rows = 500;
-  dim_tables(bench, rows);
-
-  for (uint32_t i = 0; i < 5; i++) {
-    Gather gather = gather_slot(i);
-    gather.table = i;
-    gather.pool = pool;
-    if (every_length) {
-      std::vector<uint32_t> lengths;
-      for (uint32_t n = 0; n <= 32; n++) lengths.push_back(n);
-      std::shuffle(lengths.begin(), lengths.end(), bench.rng);
-      bags_from_lengths(bench, gather, lengths, rows);
-    } else {
-      random_bags(bench, gather, 14, 1, 32, rows, 15);
-    }
-    write_lists(bench, gather);
-    write_gather(bench, i, gather);
-  }
-  run_jobs(bench, 5);
-  bench.finish();
-}
-
-}  // namespace
-
-LDM_TEST(gather_sum, 101) { gather_modes(bench, ldm::kPoolSum, false); }
-
-LDM_TEST(gather_mean, 102) { gather_modes(bench, ldm::kPoolMean, true); }
-
-LDM_TEST(gather_weighted, 103) { gather_modes(bench, ldm::kPoolWeighted, false); }
-
 // Rows at both halfword alignments and rows that straddle a 1 KB boundary
 LDM_TEST(gather_align, 104) {
   standard_setup(bench, 4);

@@ -1,42 +1,5 @@
 #include "scenario.h"
 
-namespace {
-
-qch::Controller::Answer ask(Bench& bench) {
-  bench.q.request();
-  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
-  return bench.q.answer();
-}
-
-void release(Bench& bench) {
-  bench.q.release();
-  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
-}
-
-void expect_deny(Bench& bench, const char* when) {
-  bench.check(ask(bench) == qch::Controller::Answer::kDenied, "Q-channel request %s was not denied", when);
-  bench.tick(60);
-  bench.check(bench.qdeny(), "QDENY dropped with QREQn still low (%s)", when);
-  bench.check(bench.qactive(), "QACTIVE low while busy (%s)", when);
-  release(bench);
-}
-
-void expect_accept(Bench& bench, const char* when) {
-  bench.check(!bench.qactive(), "QACTIVE high while idle (%s)", when);
-  bench.check(ask(bench) == qch::Controller::Answer::kAccepted, "Q-channel request %s was not accepted", when);
-}
-
-Gather long_gather(Bench& bench, uint32_t slot, uint32_t bags) {
-  Table table = make_table(0, 64, 600, 2, 130);
-  write_table(bench, table);
-  Gather gather = gather_slot(slot);
-  random_bags(bench, gather, bags, 16, 32, table.rows, 0);
-  write_lists(bench, gather);
-  return gather;
-}
-
-}  // namespace
-
 LDM_TEST(q_accept_idle, 401) {
   standard_setup(bench, 4);
   expect_accept(bench, "when idle");
@@ -53,14 +16,14 @@ LDM_TEST(q_accept_idle, 401) {
   bench.tick(300);
   bench.check(bench.reads_in(0, 0xFFFFFFFF, since) == 0 && !bench.bus_active(), "the engine used the bus while stopped");
   bench.check(!bench.qacceptn(), "QACCEPTn rose with QREQn low");
-  release(bench);
+  release_quiesce(bench);
   bench.wait_jobs(1);
 
   // Idle again once the interrupt is cleared
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
   bench.tick(5);
   expect_accept(bench, "after a job");
-  release(bench);
+  release_quiesce(bench);
   bench.finish();
 }
 
@@ -73,56 +36,6 @@ LDM_TEST(q_deny_bursts, 402) {
   bench.wait_until([&] { return bench.ahb.data_phase_pending(); }, 500, "a burst in flight");
   expect_deny(bench, "with bursts in flight");
   bench.wait_jobs(1);
-  bench.finish();
-}
-
-LDM_TEST(q_deny_fence, 403) {
-  standard_setup(bench, 4);
-  bench.poke32(kFenceWord, 0);
-  Fence fence;
-  fence.value = 9;
-  fence.interval = 50;
-  write_fence(bench, 0, fence);
-  bench.doorbell(1);
-  bench.tick(300);
-  expect_deny(bench, "during a FENCE wait");
-  bench.poke32(kFenceWord, 9);
-  bench.note_fence_change();
-  bench.wait_jobs(1);
-  bench.finish();
-}
-
-LDM_TEST(q_deny_halted, 404) {
-  bench.configure(kRingBase, 4, kTdescBase, 0);
-  Gather gather = long_gather(bench, 0, 3);
-  gather.idx[1] = 100000;
-  write_lists(bench, gather);
-  write_gather(bench, 0, gather);
-  bench.doorbell(1);
-  bench.wait_jobs(1);
-  expect_deny(bench, "while halted");
-  bench.reg_write(ldm::kRegIrqStatus, 3);
-  expect_deny(bench, "while halted with the interrupt cleared");
-  bench.resume();
-  bench.tick(5);
-  expect_accept(bench, "after RESUME");
-  release(bench);
-  bench.finish();
-}
-
-LDM_TEST(q_deny_irq, 405) {
-  bench.configure(kRingBase, 4, kTdescBase, ldm::kIrqDone);
-  write_gather(bench, 0, long_gather(bench, 0, 2));
-  run_jobs(bench, 1);
-  bench.tick(5);
-  expect_deny(bench, "with an enabled interrupt pending");
-
-  // A status bit whose enable is clear does not hold the engine awake
-  bench.reg_write(ldm::kRegIrqEnable, 0);
-  bench.tick(5);
-  expect_accept(bench, "with a disabled interrupt pending");
-  release(bench);
-  bench.reg_write(ldm::kRegIrqStatus, 3);
   bench.finish();
 }
 

@@ -1,25 +1,5 @@
 #include "scenario.h"
 
-namespace {
-
-Gather small_gather(Bench& bench, uint32_t slot, uint32_t table, uint32_t rows, uint32_t bags, uint32_t max_lookups) {
-  Gather gather = gather_slot(slot);
-  gather.table = table;
-  gather.pool = slot % 3;
-  random_bags(bench, gather, bags, 1, max_lookups, rows, 10);
-  write_lists(bench, gather);
-  return gather;
-}
-
-void clear_error_and_resume(Bench& bench) {
-  bench.sync_model();
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
-  bench.clear_errors();
-  bench.resume();
-}
-
-}  // namespace
-
 // FENCE
 LDM_TEST(fence_match, 401) {
   standard_setup(bench, 4);
@@ -56,47 +36,6 @@ LDM_TEST(fence_match, 401) {
   bench.finish();
 }
 
-LDM_TEST(fence_timeout, 402) {
-  standard_setup(bench, 4);
-  busy_system(bench);
-  bench.poke32(kFenceWord, 5);
-  Fence fence;
-  fence.value = 6;
-  fence.interval = 3;
-  fence.limit = 5;
-  write_fence(bench, 0, fence);
-  Fence after;
-  after.value = 5;
-  write_fence(bench, 1, after);
-  bench.doorbell(2);
-  bench.wait_jobs(1);
-  bench.tick(50);
-  bench.check(bench.status_count() == 1, "the ring ran on after a FENCE timeout");
-  bench.check_error_registers();
-  clear_error_and_resume(bench);
-  bench.wait_jobs(2);
-
-  // LIMIT 1
-  fence.limit = 1;
-  write_fence(bench, 2, fence);
-  bench.doorbell(1);
-  bench.wait_jobs(3);
-  bench.check_error_registers();
-  clear_error_and_resume(bench);
-
-  // A bus error on a poll
-  Fence failing;
-  failing.value = 1;
-  failing.interval = 5;
-  write_fence(bench, 3, failing);
-  bench.inject_read_error(kFenceWord, 4, axi::kDecerr);
-  bench.doorbell(1);
-  bench.wait_jobs(4);
-  bench.check_error_registers();
-  clear_error_and_resume(bench);
-  bench.finish();
-}
-
 // An abort during the interval, and one while a poll is in flight
 LDM_TEST(fence_abort, 403) {
   standard_setup(bench, 4);
@@ -111,7 +50,7 @@ LDM_TEST(fence_abort, 403) {
   bench.abort_job();
   bench.wait_jobs(1);
   bench.check_error_registers();
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
 
   fence.interval = 0;
   write_fence(bench, 1, fence);
@@ -119,7 +58,7 @@ LDM_TEST(fence_abort, 403) {
   bench.wait_until([&] { return bench.reads_in(kFenceWord, kFenceWord + 4, 0) >= 3; }, 20000, "three polls");
   bench.abort_job();
   bench.wait_jobs(2);
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   bench.finish();
 }
 
@@ -151,7 +90,7 @@ LDM_TEST(fence_interval, 404) {
     for (size_t i = 1; i < issued.size() && i <= returned.size(); i++)
       bench.check(issued[i] >= returned[i - 1] + interval + 2, "INTERVAL %u: poll %zu %llu cycles after the return",
                   interval, i, static_cast<unsigned long long>(issued[i] - returned[i - 1]));
-    clear_error_and_resume(bench);
+    clear_and_resume(bench);
   }
   bench.finish();
 }
@@ -217,7 +156,7 @@ LDM_TEST(ring_prefetch_rewrite, 406) {
   write_table(bench, make_table(6, 24, 60, 4, 52));
   fill_random(bench, make_table(6, 24, 60, 4, 52));
   write_gather(bench, 2, small_gather(bench, 3, 6, 60, 3, 6));
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   bench.doorbell(1);
   bench.wait_jobs(3);
   bench.finish();

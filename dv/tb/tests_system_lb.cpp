@@ -11,13 +11,6 @@ Gather big_gather(Bench& bench, uint32_t slot, const Table& table, uint32_t bags
   return gather;
 }
 
-void clear_error_and_resume(Bench& bench) {
-  bench.sync_model();
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
-  bench.clear_errors();
-  bench.resume();
-}
-
 size_t list_and_row_reads(Bench& bench, uint64_t since) {
   return bench.reads_in(kOffsetsBase, kOffsetsBase + 0x10000, since) +
          bench.reads_in(kIndicesBase, kWeightsBase + 0x100000, since) +
@@ -161,7 +154,7 @@ LDM_TEST(r9_packet_boundary, 503) {
   bench.wait_jobs(1);
   bench.drain_stream(100);
   bench.check(!bench.sink.mid_packet(), "the stream stopped in mid-packet after an index error");
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   write_gather(bench, 1, big_gather(bench, 1, table, 5, 12));
   run_jobs(bench, 1);
 
@@ -173,7 +166,7 @@ LDM_TEST(r9_packet_boundary, 503) {
   bench.wait_jobs(3);
   bench.drain_stream(100);
   bench.check(!bench.sink.mid_packet(), "the stream stopped in mid-packet after an abort");
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   write_gather(bench, 3, big_gather(bench, 3, table, 5, 12));
   run_jobs(bench, 1);
   bench.finish();
@@ -206,7 +199,7 @@ LDM_TEST(stream_cut_abort, 504) {
   bench.check(bench.sink.mid_packet(), "the receiver no longer holds part of a packet");
 
   // STREAM_ERROR while the packet is owed
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   write_gather(bench, 1, big_gather(bench, 1, table, 4, 6));
   uint64_t since = bench.cycle();
   bench.doorbell(1);
@@ -224,7 +217,7 @@ LDM_TEST(stream_cut_abort, 504) {
   bench.check(cut.complete && cut.invalid && cut.bag == 3 && cut.beats.size() == 16,
               "cut packet: bag %u, %zu beats, INVALID %d", cut.bag, cut.beats.size(), cut.invalid);
 
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   write_gather(bench, 2, big_gather(bench, 2, table, 6, 10));
   run_jobs(bench, 1);
   bench.finish();
@@ -249,14 +242,14 @@ LDM_TEST(stream_cut_error, 505) {
   bench.check((ended.words[3] & 0xFF) == ldm::kIndexRange, "status 0x%08x, expected INDEX_RANGE", ended.words[3]);
   bench.check(ended.words[1] == 2, "COUNT %u, expected 2 with bag 2 cut", ended.words[1]);
 
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   write_gather(bench, 1, big_gather(bench, 1, table, 4, 6));
   bench.doorbell(1);
   bench.wait_jobs(2, 5000);
   bench.check((bench.status_writes().back().words[3] & 0xFF) == ldm::kStreamError, "expected STREAM_ERROR");
 
   // FENCE is not held back by the owed packet
-  clear_error_and_resume(bench);
+  clear_and_resume(bench);
   bench.poke32(kFenceWord, 9);
   Fence fence;
   fence.value = 9;
