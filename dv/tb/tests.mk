@@ -2,7 +2,7 @@
 # compile into both binaries. Each build adds its port adapter and the tests
 # of what it alone has (files ending in _lq or _lb).
 TB_DIR      := dv/tb
-TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp \
+TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp $(TB_DIR)/select_runs.cpp \
                $(filter-out %_lq.cpp %_lb.cpp,$(wildcard $(TB_DIR)/tests_*.cpp)) \
                dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp \
                dv/common/ahb_slave.cpp dv/common/axi_slave.cpp

@@ -320,52 +320,30 @@ LDM_TEST(select_lb_invariants, 606) {
 }
 
 // LEB128 DELTA OF THREE BYTES AT A PACKET BOUNDARY
-// With INT8 values and a 64-byte payload the entries below close packets at
-// 62, 64, 64, 61 and 14 bytes. A three-byte delta meets the boundary three
-// ways: it does not fit (packet 0), it fills the packet exactly (packet 2), and
-// it misses by one byte where a two-byte delta would have fitted (packet 3).
 LDM_TEST(select_lb_leb_boundary, 607) {
   UploadRing ring;
   select_setup(bench, ring);
   Consumer consumer{ring};
-  SelectTable table = select_table(4, 128, 545);
+  SelectTable table = select_table(4, 128, 140);
   write_select_table(bench, table);
 
-  std::vector<uint32_t> live;
-  for (uint32_t i = 0; i <= 30; i++) live.push_back(i);
-  for (uint32_t i = 16414; i <= 16444; i++) live.push_back(i);
-  for (uint32_t i = 32827; i <= 32855; i++) live.push_back(i);
-  live.push_back(52855);
-  live.push_back(52856);
-  live.push_back(53057);
-  for (uint32_t i = 53058; i <= 53084; i++) live.push_back(i);
-  for (uint32_t i = 69468; i <= 69473; i++) live.push_back(i);
-
+  LebBoundaryCase plan;
   SelectJob job;
   job.table = 4;
   job.first = 128;
-  job.count = 69500;
-  job.k = 16384;
-  job.payload = 64;
-  std::vector<bool> nonzero(job.count, false);
-  for (uint32_t i : live) nonzero[i] = true;
+  job.count = plan.count;
+  job.k = plan.k;
+  job.payload = plan.payload;
+  std::vector<bool> nonzero = plan.nonzero();
   Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
     uint32_t acc = 0;
     if (nonzero[i]) acc = float_bits(static_cast<float>(1 + bench.rng() % 5000) * (bench.rng() % 2 ? 0.125f : -0.125f));
     set_acc(bench.rng, acc, c, s, r);
   });
   Run run = run_and_check(bench, consumer, table, job, in);
-
-  const uint32_t first_index[] = {0, 16414, 32827, 52856, 69468};
-  const uint32_t length[] = {62, 64, 64, 61, 14};
-  bench.check(run.packets.size() == 5, "%zu packets, expected 5", run.packets.size());
-  for (size_t n = 0; n < run.packets.size() && n < 5; n++) {
-    const ldm::UnpackedPacket& packet = run.packets[n].packet;
-    if (!packet.ok) continue;
-    bench.check(packet.entries[0].index == first_index[n], "packet %zu starts at %u, expected %u", n,
-                packet.entries[0].index, first_index[n]);
-    bench.check(packet.length == length[n], "packet %zu LENGTH %u, expected %u", n, packet.length, length[n]);
-  }
+  std::vector<const ldm::UnpackedPacket*> packets;
+  for (const Consumed& item : run.packets) packets.push_back(&item.packet);
+  check_leb_boundary(bench, plan, packets);
   bench.finish();
 }
 

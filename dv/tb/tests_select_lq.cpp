@@ -9,49 +9,9 @@
 #include "ldm_select.h"
 #include "ldm_unpack.h"
 #include "scenario.h"
+#include "select_runs.h"
 
 namespace {
-
-namespace sel = ldm::select;
-
-// MEMORY MAP
-constexpr uint32_t kRowsBase = 0x01000000;
-constexpr uint32_t kSnapBase = 0x01800000;
-constexpr uint32_t kResInBase = 0x02000000;
-constexpr uint32_t kResOutBase = 0x02400000;
-constexpr uint32_t kUploadBase = 0x02800000;
-constexpr uint32_t kProdWord = 0x02F00000;
-constexpr uint32_t kProdSentinel = 0xA5A5F00Du;
-
-struct SelectTable {
-  uint32_t number = 0;
-  uint32_t base = kRowsBase;
-  uint32_t snap = kSnapBase;
-  uint32_t rows = 0;
-  uint32_t dim = 0;
-  uint32_t stride = 0;
-  uint32_t frac = 8;
-};
-
-struct SelectJob {
-  uint32_t table = 0;
-  bool raw = false;
-  bool irq = true;
-  uint32_t first = 0;
-  uint32_t count = 0;
-  uint32_t k = 0;
-  uint32_t res_in = kResInBase;
-  uint32_t res_out = kResOutBase;
-  uint32_t round = 1;
-  uint32_t payload = 64;
-};
-
-struct UploadRing {
-  uint32_t base = kUploadBase;
-  uint32_t slot = 1048;
-  uint32_t count_log2 = 4;
-  uint32_t paddr = kProdWord;
-};
 
 // Host copy of the region's inputs
 struct Inputs {
@@ -59,43 +19,6 @@ struct Inputs {
   std::vector<int16_t> snap;
   std::vector<int32_t> res;
 };
-
-struct Consumed {
-  uint32_t number = 0;  // packet number of the ring
-  std::vector<uint8_t> bytes;
-  ldm::UnpackedPacket packet;
-};
-
-struct Run {
-  uint32_t status[4] = {0, 0, 0, 0};
-  uint64_t start = 0;  // cycle after the CMD_PROD write completed
-  uint64_t end = 0;    // cycle of the status block's last data phase
-  uint32_t prod_before = 0;
-  uint32_t prod_after = 0;
-  std::vector<Consumed> packets;
-  uint32_t code() const { return status[3] & 0xFF; }
-  uint64_t cycles() const { return end - start; }
-};
-
-// TABLE, REGION AND DESCRIPTOR
-SelectTable select_table(uint32_t number, uint32_t dim, uint32_t rows, uint32_t stride = 0) {
-  SelectTable table;
-  table.number = number;
-  table.dim = dim;
-  table.rows = rows;
-  table.stride = stride ? stride : 2 * dim;
-  return table;
-}
-
-void write_select_table(Bench& bench, const SelectTable& table) {
-  uint32_t at = kTdescBase + table.number * ldm::kDescBytes;
-  for (uint32_t i = 0; i < 16; i++) bench.poke32(at + 4 * i, 0);
-  bench.poke32(at + 0, table.base);
-  bench.poke32(at + 4, table.rows);
-  bench.poke32(at + 8, table.dim | (table.frac << 8));
-  bench.poke32(at + 12, table.stride);
-  bench.poke32(at + 16, table.snap);
-}
 
 sel::Job as_job(const SelectJob& job) {
   sel::Job out;
@@ -122,34 +45,6 @@ sel::Table as_shape(const SelectTable& table) {
   return out;
 }
 
-uint32_t current_address(const SelectTable& table, const SelectJob& job, uint32_t i) {
-  uint32_t flat = job.first + i;
-  return table.base + (flat / table.dim) * table.stride + 2 * (flat % table.dim);
-}
-
-uint32_t snapshot_address(const SelectTable& table, const SelectJob& job, uint32_t i) {
-  uint32_t flat = job.first + i;
-  return table.snap + (flat / table.dim) * table.stride + 2 * (flat % table.dim);
-}
-
-void descriptor_words(const SelectJob& job, uint32_t words[16]) {
-  for (int i = 0; i < 16; i++) words[i] = 0;
-  words[0] = ldm::control_word(ldm::kOpSelectPack, job.table, job.irq, 0, job.raw);
-  words[2] = job.first;
-  words[3] = job.count;
-  words[4] = job.k;
-  words[5] = job.res_in;
-  words[6] = job.res_out;
-  words[7] = job.round;
-  words[8] = job.payload;
-}
-
-void write_select(Bench& bench, uint32_t index, const SelectJob& job) {
-  uint32_t words[16];
-  descriptor_words(job, words);
-  write_descriptor(bench, index, words);
-}
-
 using Generator = std::function<void(uint32_t i, int16_t& cur, int16_t& snap, int32_t& res)>;
 
 Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job, const Generator& generate) {
@@ -172,56 +67,6 @@ void set_acc(std::mt19937& rng, int32_t acc, int16_t& cur, int16_t& snap, int32_
   snap = static_cast<int16_t>(rng());
   res = acc - (int32_t(cur) - int32_t(snap));
 }
-
-// UPLOAD RING
-// Written while the ring is disabled or halted, so the registers accept it.
-void configure_upload(Bench& bench, const UploadRing& ring) {
-  bench.reg_write(ldm::kRegUpqBase, ring.base);
-  bench.reg_write(ldm::kRegUpqSlot, ring.slot);
-  bench.reg_write(ldm::kRegUpqCount, ring.count_log2);
-  bench.reg_write(ldm::kRegUpqPaddr, ring.paddr);
-}
-
-void select_setup(Bench& bench, const UploadRing& ring) {
-  bench.poke32(ring.paddr, kProdSentinel);
-  configure_upload(bench, ring);
-  standard_setup(bench, 4);
-}
-
-uint32_t slot_of(const UploadRing& ring, uint32_t number) {
-  return ring.base + (number & ((1u << ring.count_log2) - 1)) * ring.slot;
-}
-
-// Harness consumer: reads every published packet from the design's memory,
-// decodes it and frees its slot.
-struct Consumer {
-  explicit Consumer(const UploadRing& upload) : ring(upload) {}
-
-  UploadRing ring;
-  uint32_t cons = 0;
-  std::vector<Consumed> log;
-
-  void drain(Bench& bench, uint32_t prod) {
-    while (cons != (prod & 0xFFFF)) {
-      Consumed item;
-      item.number = cons;
-      uint32_t at = slot_of(ring, cons);
-      item.bytes.resize(ring.slot);
-      for (uint32_t n = 0; n < ring.slot; n++) item.bytes[n] = bench.memory.read8(at + n);
-      item.packet = ldm::unpack(item.bytes.data(), item.bytes.size());
-      if (item.packet.ok) item.bytes.resize(item.packet.total_bytes);
-      log.push_back(item);
-      cons = (cons + 1) & 0xFFFF;
-      bench.reg_write(ldm::kRegUpqCons, cons);
-    }
-  }
-};
-
-struct RunOptions {
-  bool consume = true;  // free slots while the job runs
-  uint64_t max_cycles = 2000000;
-  std::function<void(Run&)> during;  // called between polls
-};
 
 Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options = RunOptions()) {
   Run run;
@@ -324,8 +169,6 @@ Expected expect_from(const Inputs& in, uint32_t k) {
   return e;
 }
 
-uint32_t leb_bytes(uint32_t value) { return value < (1u << 7) ? 1 : value < (1u << 14) ? 2 : 3; }
-
 // The model's plan for a job, checked against the stable sort before any run.
 sel::Result plan_of(Bench& bench, const SelectTable& table, const SelectJob& job, const Expected& expected) {
   uint32_t words[16];
@@ -395,9 +238,9 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
     const ldm::UnpackedPacket& next = run.packets[n + 1].packet;
     if (!packet.ok || !next.ok || packet.entries.empty() || next.entries.empty()) continue;
     uint32_t delta = next.entries[0].index - packet.entries.back().index;
-    bench.check(packet.length + leb_bytes(delta) + value_bytes > job.payload,
+    bench.check(packet.length + leb128_bytes(delta) + value_bytes > job.payload,
                 "packet %zu closed at %u bytes although its next entry (%u bytes) fits in %u", n, packet.length,
-                leb_bytes(delta) + value_bytes, job.payload);
+                leb128_bytes(delta) + value_bytes, job.payload);
   }
 
   // SELECTION
@@ -469,19 +312,6 @@ Run run_and_check(Bench& bench, Consumer& consumer, const SelectTable& table, co
   return run;
 }
 
-// FAILURES
-void expect_failed(Bench& bench, const Run& run, uint32_t code, uint32_t tag_high) {
-  bench.check(run.code() == code, "status 0x%08x, expected code 0x%02x", run.status[3], code);
-  bench.tick(4);
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check((status & ldm::kStatusHalted) != 0, "STATUS 0x%08x: HALTED not set after a failed job", status);
-  bench.check(bench.irq_error(), "irq_error low after a failed job");
-  uint32_t tag = bench.reg_read(ldm::kRegErrTag);
-  bench.check((tag >> 24) == tag_high, "ERR_TAG 0x%08x, expected bits [31:24] 0x%02x", tag, tag_high);
-  bench.check((tag & 0xFFFFFF) == run.status[0], "ERR_TAG 0x%08x does not carry ITEM %u", tag, run.status[0]);
-  bench.check_error_registers();
-}
-
 // A failed SELECT_PACK leaves its residual-in array as it was.
 void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
   for (uint32_t i = 0; i < job.count; i++) {
@@ -490,24 +320,6 @@ void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
       bench.fail("residual-in[%u] 0x%08x after a failed job, expected 0x%08x", i, seen, static_cast<uint32_t>(in.res[i]));
       return;
     }
-  }
-}
-
-// Packets of a failed run must match the rerun's packets of the same SEQ.
-void compare_by_seq(Bench& bench, const Run& failed, const Run& rerun) {
-  for (const Consumed& item : failed.packets) {
-    if (!item.packet.ok) {
-      bench.fail("packet %u of the failed run: %s", item.number, item.packet.error.c_str());
-      continue;
-    }
-    bool found = false;
-    for (const Consumed& again : rerun.packets) {
-      if (!again.packet.ok || again.packet.seq != item.packet.seq) continue;
-      found = true;
-      bench.check(again.bytes == item.bytes, "packet SEQ %u differs between the failed run and the rerun",
-                  item.packet.seq);
-    }
-    bench.check(found, "packet SEQ %u of the failed run is missing from the rerun", item.packet.seq);
   }
 }
 
@@ -750,53 +562,31 @@ LDM_TEST(select_invariants, 505) {
 }
 
 // LEB128 DELTA OF THREE BYTES AT A PACKET BOUNDARY
-// With INT8 values and a 64-byte payload the entries below close packets at
-// 62, 64, 64, 61 and 14 bytes. A three-byte delta meets the boundary three
-// ways: it does not fit (packet 0), it fills the packet exactly (packet 2), and
-// it misses by one byte where a two-byte delta would have fitted (packet 3).
 LDM_TEST(select_leb_boundary, 506) {
   UploadRing ring;
   select_setup(bench, ring);
   bench.ahb.set_waits(10, 2);
   Consumer consumer{ring};
-  SelectTable table = select_table(4, 128, 545);
+  SelectTable table = select_table(4, 128, 140);
   write_select_table(bench, table);
 
-  std::vector<uint32_t> live;
-  for (uint32_t i = 0; i <= 30; i++) live.push_back(i);
-  for (uint32_t i = 16414; i <= 16444; i++) live.push_back(i);
-  for (uint32_t i = 32827; i <= 32855; i++) live.push_back(i);
-  live.push_back(52855);
-  live.push_back(52856);
-  live.push_back(53057);
-  for (uint32_t i = 53058; i <= 53084; i++) live.push_back(i);
-  for (uint32_t i = 69468; i <= 69473; i++) live.push_back(i);
-
+  LebBoundaryCase plan;
   SelectJob job;
   job.table = 4;
   job.first = 128;
-  job.count = 69500;
-  job.k = 16384;
-  job.payload = 64;
-  std::vector<bool> nonzero(job.count, false);
-  for (uint32_t i : live) nonzero[i] = true;
+  job.count = plan.count;
+  job.k = plan.k;
+  job.payload = plan.payload;
+  std::vector<bool> nonzero = plan.nonzero();
   Inputs in = fill_region(bench, table, job, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
     int32_t acc = 0;
     if (nonzero[i]) acc = (1 + static_cast<int32_t>(bench.rng() % 5000)) * (bench.rng() % 2 ? 1 : -1);
     set_acc(bench.rng, acc, c, s, r);
   });
   Run run = run_and_check(bench, consumer, table, job, in);
-
-  const uint32_t first_index[] = {0, 16414, 32827, 52856, 69468};
-  const uint32_t length[] = {62, 64, 64, 61, 14};
-  bench.check(run.packets.size() == 5, "%zu packets, expected 5", run.packets.size());
-  for (size_t n = 0; n < run.packets.size() && n < 5; n++) {
-    const ldm::UnpackedPacket& packet = run.packets[n].packet;
-    if (!packet.ok) continue;
-    bench.check(packet.entries[0].index == first_index[n], "packet %zu starts at %u, expected %u", n,
-                packet.entries[0].index, first_index[n]);
-    bench.check(packet.length == length[n], "packet %zu LENGTH %u, expected %u", n, packet.length, length[n]);
-  }
+  std::vector<const ldm::UnpackedPacket*> packets;
+  for (const Consumed& item : run.packets) packets.push_back(&item.packet);
+  check_leb_boundary(bench, plan, packets);
   bench.finish();
 }
 
