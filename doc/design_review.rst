@@ -34,7 +34,7 @@ First review
        ``train_repeat_evict`` (one set thrashed at dim 8 with wait
        states) and ``select_basic``, ``select_equal``,
        ``select_invariants`` (small regions); bounded formal check
-       ``gather hazard`` (``make formal``). LB: ``train_repeat_evict_lb``
+       ``gather hazard`` (``make formal``). LB: ``train_repeat_evict``
        (dims 8, 40 and 128 with slow memory, and a thrashed set at dim 8).
    * - R2
      - The first BACKWARD after power-up reads a tag-store set that was never

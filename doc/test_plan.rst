@@ -59,6 +59,7 @@ tests run on both builds:
   ``err_bus_bag_list``, ``err_bus_row``, ``err_bus_status``,
   ``abort_gather``, ``abort_fence``
 - ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
+- ``train_repeat_evict``, which replaces the LB test ``train_repeat_evict_lb``
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``).

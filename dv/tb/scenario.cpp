@@ -458,6 +458,57 @@ void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t m
     }
 }
 
+Gather lists_in(uint32_t slot, const Table& table, uint32_t pool) {
+  Gather lists = gather_slot(slot);
+  lists.table = table.number;
+  lists.pool = pool;
+  return lists;
+}
+
+void backward_update(Bench& bench, const Table& table, Gather& lists, const char* what, const GradientPlan& plan) {
+  if (!Bench::lb()) write_gradients(bench, lists, table.dim);
+  uint32_t index = bench.producer();
+  write_backward(bench, index, lists, bench.rng());
+  if (Bench::lb()) send_gradients(bench, index, lists, table.dim, plan);
+  write_update(bench, index + 1, table.number, bench.rng());
+  run_jobs(bench, 2);
+  const Bench::StatusWrite& backward = bench.status_writes()[bench.status_count() - 2];
+  bench.check((backward.words[3] & 0xFF) == ldm::kOk, "%s: BACKWARD status 0x%08x", what, backward.words[3]);
+  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
+  bench.check(!bench.model.slots_held(), "%s: the model kept slots after UPDATE", what);
+  if (Bench::lb())
+    bench.check(bench.source.idle(), "%s: %zu gradient packets were not taken", what, bench.source.queued());
+  compare_images(bench, what);
+}
+
+std::vector<std::vector<uint32_t>> repeat_evict_bags(Bench& bench, const Table& table, uint32_t max_bags) {
+  std::vector<uint32_t> set = rows_in_set(table, 3, 9);
+  uint32_t a = set[0];
+  std::vector<std::vector<uint32_t>> bags;
+  bags.push_back(std::vector<uint32_t>(32, a));
+  bags.push_back({set[1], set[2], set[3]});
+  bags.push_back({set[4]});
+  bags.push_back(std::vector<uint32_t>(32, a));
+  bags.push_back({a, set[5], set[6], set[7], set[8], a});
+  std::vector<uint32_t> mixed;
+  for (uint32_t i = 0; i < 32; i++) mixed.push_back(i % 2 ? a : set[1 + bench.rng() % 8]);
+  bags.push_back(mixed);
+
+  // The whole window, so that A leaves it whatever its set
+  std::vector<uint32_t> sweep;
+  uint32_t window = ldm::train::window(table.dim);
+  for (uint32_t row = 0; row < table.rows && bags.size() < max_bags; row++) {
+    sweep.push_back(row);
+    if (sweep.size() == 32) {
+      bags.push_back(sweep);
+      sweep.clear();
+    }
+    if (row > 2 * window) break;
+  }
+  bags.push_back(std::vector<uint32_t>(32, a));
+  return bags;
+}
+
 uint64_t send_gradients(Bench& bench, uint32_t ring_index, const Gather& lists, uint32_t dim,
                         const GradientPlan& plan) {
   uint32_t index = ring_index & 0xFFFF;

@@ -186,6 +186,17 @@ struct GradientPlan {
   std::map<uint32_t, std::vector<uint32_t>>* values = nullptr;
 };
 
+// Bag lists in the given slot for a table and pooling mode
+Gather lists_in(uint32_t slot, const Table& table, uint32_t pool);
+// Runs BACKWARD over the lists with gradients from the build's own source
+// (LQ: pooled gradients in memory, LB: packets of the plan on the gradient
+// stream), then UPDATE, and compares both images.
+void backward_update(Bench& bench, const Table& table, Gather& lists, const char* what,
+                     const GradientPlan& plan = GradientPlan());
+// One row 32 times in a bag, the set filled so that it is evicted, the row
+// 32 times again and the window swept, in at most max_bags bags
+std::vector<std::vector<uint32_t>> repeat_evict_bags(Bench& bench, const Table& table, uint32_t max_bags);
+
 // Queues one gradient packet per bag from START to B - 1 for the BACKWARD at
 // the ring index, in the source and in the model. Returns the beats that the
 // source will send before it falls silent (all of them without a silent bag).

@@ -7,32 +7,8 @@
 
 namespace {
 
-Gather lists_in(uint32_t slot, const Table& table, uint32_t pool) {
-  Gather lists = gather_slot(slot);
-  lists.table = table.number;
-  lists.pool = pool;
-  return lists;
-}
-
 uint32_t code_of(Bench& bench, size_t from_end) {
   return bench.status_writes()[bench.status_count() - 1 - from_end].words[3] & 0xFF;
-}
-
-// Runs BACKWARD with its gradient packets and then UPDATE, and compares both
-// images.
-void backward_update(Bench& bench, const Table& table, Gather& lists, const char* what,
-                     const GradientPlan& plan = GradientPlan()) {
-  uint32_t index = bench.model.regs.cmd_prod;
-  write_backward(bench, index, lists, bench.rng());
-  send_gradients(bench, index, lists, table.dim, plan);
-  write_update(bench, index + 1, table.number, bench.rng());
-  run_jobs(bench, 2);
-  bench.check(code_of(bench, 1) == ldm::kOk, "%s: BACKWARD status 0x%08x", what,
-              bench.status_writes()[bench.status_count() - 2].words[3]);
-  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
-  bench.check(!bench.model.slots_held(), "%s: the model kept slots after UPDATE", what);
-  bench.check(bench.source.idle(), "%s: %zu gradient packets were not taken", what, bench.source.queued());
-  compare_images(bench, what);
 }
 
 // Reads STATUS and checks FLUSH against the expectation.
@@ -118,72 +94,6 @@ void train_modes(Bench& bench, uint32_t optimizer) {
 LDM_TEST(train_modes_sgd_lb, 801) { train_modes(bench, 0); }
 
 LDM_TEST(train_modes_adagrad_lb, 813) { train_modes(bench, 1); }
-
-// REPEATED ROWS AND EVICTION
-// One row 32 times in a bag, the set filled so that it is evicted, the row 32
-// times again, the whole window swept, and one set thrashed, with slow memory
-// so that victims are written back while the job runs.
-LDM_TEST(train_repeat_evict_lb, 802) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 25);
-  bench.source.gap_percent = 10;
-  // SGD first, then Adagrad
-  const uint32_t dims[] = {8, 128, 40};
-  for (uint32_t n = 0; n < 3; n++) {
-    uint32_t dim = dims[n];
-    Table table = train_table(bench, n, dim, 2048, n == 2 ? 1 : 0, 2 * n);
-    fill_train(bench, table);
-    std::vector<uint32_t> set = rows_in_set(table, 3, 9);
-    uint32_t a = set[0];
-
-    std::vector<std::vector<uint32_t>> bags;
-    bags.push_back(std::vector<uint32_t>(32, a));
-    bags.push_back({set[1], set[2], set[3]});
-    bags.push_back({set[4]});
-    bags.push_back(std::vector<uint32_t>(32, a));
-    bags.push_back({a, set[5], set[6], set[7], set[8], a});
-    std::vector<uint32_t> mixed;
-    for (uint32_t i = 0; i < 32; i++) mixed.push_back(i % 2 ? a : set[1 + bench.rng() % 8]);
-    bags.push_back(mixed);
-
-    // The whole window, so that A leaves it whatever its set
-    std::vector<uint32_t> sweep;
-    uint32_t window = ldm::train::window(dim);
-    for (uint32_t row = 0; row < table.rows && bags.size() < 30; row++) {
-      sweep.push_back(row);
-      if (sweep.size() == 32) {
-        bags.push_back(sweep);
-        sweep.clear();
-      }
-      if (row > 2 * window) break;
-    }
-    bags.push_back(std::vector<uint32_t>(32, a));
-
-    uint32_t pool = n % 3;
-    Gather lists = lists_in(pool, table, pool);
-    bags_of_rows(bench, lists, bags);
-    char what[64];
-    std::snprintf(what, sizeof what, "dim %u pool %u", dim, pool);
-    backward_update(bench, table, lists, what);
-  }
-
-  // One set thrashed by twelve rows at dim 8 with Adagrad
-  Table table = train_table(bench, 5, 8, 4096, 1);
-  fill_train(bench, table);
-  std::vector<uint32_t> set = rows_in_set(table, 17, 12);
-  std::vector<std::vector<uint32_t>> bags;
-  for (uint32_t b = 0; b < 12; b++) {
-    std::vector<uint32_t> bag;
-    uint32_t lookups = 1 + bench.rng() % 32;
-    for (uint32_t i = 0; i < lookups; i++) bag.push_back(set[bench.rng() % set.size()]);
-    bags.push_back(bag);
-  }
-  Gather lists = lists_in(3, table, ldm::kPoolWeighted);
-  bags_of_rows(bench, lists, bags);
-  backward_update(bench, table, lists, "thrashed set");
-  bench.finish();
-}
 
 // SPECIAL VALUES
 // NaNs with payloads, infinities, subnormals and squares that overflow or

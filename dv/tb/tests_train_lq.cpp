@@ -5,25 +5,6 @@
 
 namespace {
 
-// Runs BACKWARD over the lists, then UPDATE, and compares both images.
-void backward_update(Bench& bench, const Table& table, Gather& lists, const char* what) {
-  write_gradients(bench, lists, table.dim);
-  uint32_t index = bench.producer();
-  write_backward(bench, index, lists, bench.rng());
-  write_update(bench, index + 1, table.number, bench.rng());
-  run_jobs(bench, 2);
-  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
-  bench.check(!bench.model.slots_held(), "%s: the model kept slots after UPDATE", what);
-  compare_images(bench, what);
-}
-
-Gather lists_in(uint32_t slot, const Table& table, uint32_t pool) {
-  Gather lists = gather_slot(slot);
-  lists.table = table.number;
-  lists.pool = pool;
-  return lists;
-}
-
 }  // namespace
 
 // BASIC
@@ -76,71 +57,6 @@ LDM_TEST(train_modes, 602) {
         backward_update(bench, table, lists, what);
         number++;
       }
-  bench.finish();
-}
-
-// REPEATED ROWS AND EVICTION
-LDM_TEST(train_repeat_evict, 603) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  bench.ahb.set_waits(25, 4);
-  const uint32_t dims[] = {8, 16, 32, 128};
-  for (uint32_t n = 0; n < 4; n++) {
-    uint32_t dim = dims[n];
-    Table table = train_table(bench.rng, n, dim, 2048, n % 2);
-    write_table(bench, table);
-    fill_train_rows(bench, table);
-    std::vector<uint32_t> set = rows_in_set(table, 3, 9);
-    uint32_t a = set[0];
-
-    // A 32 times, the set filled, A evicted, A 32 times again, then A hit and
-    // evicted by the next lookups of the same bag
-    std::vector<std::vector<uint32_t>> bags;
-    bags.push_back(std::vector<uint32_t>(32, a));
-    bags.push_back({set[1], set[2], set[3]});
-    bags.push_back({set[4]});
-    bags.push_back(std::vector<uint32_t>(32, a));
-    bags.push_back({a, set[5], set[6], set[7], set[8], a});
-    std::vector<uint32_t> mixed;
-    for (uint32_t i = 0; i < 32; i++) mixed.push_back(i % 2 ? a : set[1 + bench.rng() % 8]);
-    bags.push_back(mixed);
-
-    // The whole window, so A leaves it whatever the set
-    std::vector<uint32_t> sweep;
-    uint32_t window = ldm::train::window(dim);
-    for (uint32_t row = 0; row < table.rows && bags.size() < 40; row++) {
-      sweep.push_back(row);
-      if (sweep.size() == 32) {
-        bags.push_back(sweep);
-        sweep.clear();
-      }
-      if (row > 2 * window) break;
-    }
-    bags.push_back(std::vector<uint32_t>(32, a));
-
-    uint32_t pool = n % 3;
-    Gather lists = lists_in(pool, table, pool);
-    bags_of_rows(bench, lists, bags);
-    char what[64];
-    std::snprintf(what, sizeof what, "dim %u pool %u", dim, pool);
-    backward_update(bench, table, lists, what);
-  }
-
-  // One set thrashed by twelve rows at dim 8
-  Table table = train_table(bench.rng, 5, 8, 4096, 1);
-  write_table(bench, table);
-  fill_train_rows(bench, table);
-  std::vector<uint32_t> set = rows_in_set(table, 17, 12);
-  std::vector<std::vector<uint32_t>> bags;
-  for (uint32_t b = 0; b < 12; b++) {
-    std::vector<uint32_t> bag;
-    uint32_t lookups = 1 + bench.rng() % 32;
-    for (uint32_t i = 0; i < lookups; i++) bag.push_back(set[bench.rng() % set.size()]);
-    bags.push_back(bag);
-  }
-  Gather lists = lists_in(3, table, ldm::kPoolWeighted);
-  bags_of_rows(bench, lists, bags);
-  backward_update(bench, table, lists, "thrashed set");
   bench.finish();
 }
 
