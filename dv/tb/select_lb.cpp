@@ -235,18 +235,7 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
   for (size_t n = 0; n < run.packets.size(); n++) {
     const Consumed& item = run.packets[n];
     const ldm::UnpackedPacket& packet = item.packet;
-    bench.check(packet.ok, "packet %zu (ring %u): %s", n, item.number, packet.error.c_str());
-    if (!packet.ok) continue;
-    bench.check(packet.table == job.table, "packet %zu: TABLE %u, expected %u", n, packet.table, job.table);
-    uint32_t format = (job.raw ? 1u : 0u) | 2u;
-    bench.check(packet.format == format, "packet %zu: FORMAT 0x%02x, expected 0x%02x", n, packet.format, format);
-    bench.check(packet.round == job.round, "packet %zu: ROUND 0x%08x, expected 0x%08x", n, packet.round, job.round);
-    bench.check(packet.region == job.first, "packet %zu: REGION %u, expected %u", n, packet.region, job.first);
-    bench.check(packet.seq == n, "packet %zu: SEQ %u", n, packet.seq);
-    bench.check(packet.length <= job.payload, "packet %zu: LENGTH %u above PAYLOAD %u", n, packet.length,
-                job.payload);
-    if (plan && n < plan->packets.size())
-      bench.check(item.bytes == plan->packets[n].bytes, "packet %zu: bytes differ from the model", n);
+    if (!check_packet_header(bench, job, n, item, plan)) continue;
 
     // INT8 scale from the packet's own entries, by the definition of x0
     uint32_t kmax = 0;
@@ -271,33 +260,10 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
     }
   }
 
-  // Packet close rule, from the decoded entries
-  uint32_t value_bytes = job.raw ? 2 : 1;
-  for (size_t n = 0; n + 1 < run.packets.size(); n++) {
-    const ldm::UnpackedPacket& packet = run.packets[n].packet;
-    const ldm::UnpackedPacket& next = run.packets[n + 1].packet;
-    if (!packet.ok || !next.ok || packet.entries.empty() || next.entries.empty()) continue;
-    uint32_t delta = next.entries[0].index - packet.entries.back().index;
-    bench.check(packet.length + leb128_bytes(delta) + value_bytes > job.payload,
-                "packet %zu closed at %u bytes although its next entry (%u bytes) fits in %u", n, packet.length,
-                leb128_bytes(delta) + value_bytes, job.payload);
-  }
+  check_close_rule(bench, job, run);
 
   // SELECTION
-  bench.check(sent_index == expected.selected, "%zu elements sent, expected %zu (stable sort of the keys)",
-              sent_index.size(), expected.selected.size());
-  bench.check(sent_index.size() == expected.m, "%zu elements sent, expected min(k, nonzero) = %u", sent_index.size(),
-              expected.m);
-  uint32_t least_sent = UINT32_MAX;
-  uint32_t most_kept = 0;
-  for (uint32_t i = 0; i < expected.key.size(); i++) {
-    if (is_sent[i])
-      least_sent = std::min(least_sent, expected.key[i]);
-    else
-      most_kept = std::max(most_kept, expected.key[i]);
-  }
-  if (!sent_index.empty())
-    bench.check(least_sent >= most_kept, "a withheld key 0x%08x is above a sent key 0x%08x", most_kept, least_sent);
+  check_selection(bench, sent_index, expected.selected, expected.m, expected.key, "0x%08x");
   for (uint32_t i : sent_index)
     bench.check(expected.key[i] != 0, "element %u sent with a zero key (acc 0x%08x)", i, expected.acc[i]);
 

@@ -1,6 +1,8 @@
 #include "select_runs.h"
 
+#include <algorithm>
 #include <cinttypes>
+#include <cstdio>
 #include <cstring>
 
 // TABLE, REGION AND DESCRIPTOR
@@ -94,6 +96,61 @@ void Consumer::drain(Bench& bench, uint32_t prod) {
     cons = (cons + 1) & 0xFFFF;
     bench.reg_write(ldm::kRegUpqCons, cons);
   }
+}
+
+// CHECKS
+bool check_packet_header(Bench& bench, const SelectJob& job, size_t n, const Consumed& item,
+                         const sel::Result* plan) {
+  const ldm::UnpackedPacket& packet = item.packet;
+  bench.check(packet.ok, "packet %zu (ring %u): %s", n, item.number, packet.error.c_str());
+  if (!packet.ok) return false;
+  bench.check(packet.table == job.table, "packet %zu: TABLE %u, expected %u", n, packet.table, job.table);
+  uint32_t format = (job.raw ? 1u : 0u) | (Bench::lb() ? 2u : 0u);
+  bench.check(packet.format == format, "packet %zu: FORMAT 0x%02x, expected 0x%02x", n, packet.format, format);
+  bench.check(packet.round == job.round, "packet %zu: ROUND 0x%08x, expected 0x%08x", n, packet.round, job.round);
+  bench.check(packet.region == job.first, "packet %zu: REGION %u, expected %u", n, packet.region, job.first);
+  bench.check(packet.seq == n, "packet %zu: SEQ %u", n, packet.seq);
+  bench.check(packet.length <= job.payload, "packet %zu: LENGTH %u above PAYLOAD %u", n, packet.length, job.payload);
+  if (plan && n < plan->packets.size())
+    bench.check(item.bytes == plan->packets[n].bytes, "packet %zu: bytes differ from the model", n);
+  return true;
+}
+
+void check_close_rule(Bench& bench, const SelectJob& job, const Run& run) {
+  uint32_t value_bytes = job.raw ? 2 : 1;
+  for (size_t n = 0; n + 1 < run.packets.size(); n++) {
+    const ldm::UnpackedPacket& packet = run.packets[n].packet;
+    const ldm::UnpackedPacket& next = run.packets[n + 1].packet;
+    if (!packet.ok || !next.ok || packet.entries.empty() || next.entries.empty()) continue;
+    uint32_t delta = next.entries[0].index - packet.entries.back().index;
+    bench.check(packet.length + leb128_bytes(delta) + value_bytes > job.payload,
+                "packet %zu closed at %u bytes although its next entry (%u bytes) fits in %u", n, packet.length,
+                leb128_bytes(delta) + value_bytes, job.payload);
+  }
+}
+
+void check_selection(Bench& bench, const std::vector<uint32_t>& sent_index, const std::vector<uint32_t>& selected,
+                     uint32_t m, const std::vector<uint32_t>& key, const char* key_format) {
+  bench.check(sent_index == selected, "%zu elements sent, expected %zu (stable sort of the keys)", sent_index.size(),
+              selected.size());
+  bench.check(sent_index.size() == m, "%zu elements sent, expected min(k, nonzero) = %u", sent_index.size(), m);
+  std::vector<bool> is_sent(key.size(), false);
+  for (uint32_t i : sent_index)
+    if (i < is_sent.size()) is_sent[i] = true;
+  uint32_t least_sent = UINT32_MAX;
+  uint32_t most_kept = 0;
+  for (uint32_t i = 0; i < key.size(); i++) {
+    if (is_sent[i])
+      least_sent = std::min(least_sent, key[i]);
+    else
+      most_kept = std::max(most_kept, key[i]);
+  }
+  if (sent_index.empty()) return;
+  char kept[16];
+  char sent[16];
+  std::snprintf(kept, sizeof kept, key_format, most_kept);
+  std::snprintf(sent, sizeof sent, key_format, least_sent);
+  bench.check(least_sent >= most_kept, "a withheld key %s is above a sent key %s", kept, sent);
 }
 
 void expect_failed(Bench& bench, const Run& run, uint32_t code, uint32_t tag_high) {

@@ -14,6 +14,8 @@
 
 namespace sel = ldm::select;
 
+inline uint32_t leb128_bytes(uint32_t value) { return value < (1u << 7) ? 1 : value < (1u << 14) ? 2 : 3; }
+
 // MEMORY MAP
 constexpr uint32_t kRowsBase = 0x01000000;
 constexpr uint32_t kSnapBase = 0x01800000;
@@ -108,6 +110,17 @@ struct RunOptions {
   bool publishes = true;             // the job passes its checks and publishes UPQ_PROD
 };
 
+// CHECKS
+// Header fields of packet n and its bytes against the model's plan. Returns
+// false for a packet that does not decode.
+bool check_packet_header(Bench& bench, const SelectJob& job, size_t n, const Consumed& item,
+                         const sel::Result* plan);
+// Each packet closed only because its next entry did not fit.
+void check_close_rule(Bench& bench, const SelectJob& job, const Run& run);
+// The sent indices against the stable sort of the keys: exactly m sent, and
+// no withheld key above a sent one.
+void check_selection(Bench& bench, const std::vector<uint32_t>& sent_index, const std::vector<uint32_t>& selected,
+                     uint32_t m, const std::vector<uint32_t>& key, const char* key_format);
 void expect_failed(Bench& bench, const Run& run, uint32_t code, uint32_t tag_high);
 void compare_by_seq(Bench& bench, const Run& failed, const Run& rerun);
 
@@ -138,7 +151,6 @@ struct LebBoundaryCase {
   }
 };
 
-inline uint32_t leb128_bytes(uint32_t value) { return value < (1u << 7) ? 1 : value < (1u << 14) ? 2 : 3; }
 
 // The packets of the case, and a packet boundary at which the next entry's
 // delta needs three bytes.

@@ -193,16 +193,7 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
   for (size_t n = 0; n < run.packets.size(); n++) {
     const Consumed& item = run.packets[n];
     const ldm::UnpackedPacket& packet = item.packet;
-    bench.check(packet.ok, "packet %zu (ring %u): %s", n, item.number, packet.error.c_str());
-    if (!packet.ok) continue;
-    bench.check(packet.table == job.table, "packet %zu: TABLE %u, expected %u", n, packet.table, job.table);
-    bench.check(packet.format == (job.raw ? 1 : 0), "packet %zu: FORMAT 0x%02x", n, packet.format);
-    bench.check(packet.round == job.round, "packet %zu: ROUND 0x%08x, expected 0x%08x", n, packet.round, job.round);
-    bench.check(packet.region == job.first, "packet %zu: REGION %u, expected %u", n, packet.region, job.first);
-    bench.check(packet.seq == n, "packet %zu: SEQ %u", n, packet.seq);
-    bench.check(packet.length <= job.payload, "packet %zu: LENGTH %u above PAYLOAD %u", n, packet.length, job.payload);
-    if (plan && n < plan->packets.size())
-      bench.check(item.bytes == plan->packets[n].bytes, "packet %zu: bytes differ from the model", n);
+    if (!check_packet_header(bench, job, n, item, plan)) continue;
 
     // INT8 scale from the packet's own entries
     uint32_t kmax = 0;
@@ -231,36 +222,10 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
     }
   }
 
-  // Packet close rule, computed from the decoded entries
-  uint32_t value_bytes = job.raw ? 2 : 1;
-  for (size_t n = 0; n + 1 < run.packets.size(); n++) {
-    const ldm::UnpackedPacket& packet = run.packets[n].packet;
-    const ldm::UnpackedPacket& next = run.packets[n + 1].packet;
-    if (!packet.ok || !next.ok || packet.entries.empty() || next.entries.empty()) continue;
-    uint32_t delta = next.entries[0].index - packet.entries.back().index;
-    bench.check(packet.length + leb128_bytes(delta) + value_bytes > job.payload,
-                "packet %zu closed at %u bytes although its next entry (%u bytes) fits in %u", n, packet.length,
-                leb128_bytes(delta) + value_bytes, job.payload);
-  }
+  check_close_rule(bench, job, run);
 
   // SELECTION
-  bench.check(sent_index == expected.selected, "%zu elements sent, expected %zu (stable sort of the keys)",
-              sent_index.size(), expected.selected.size());
-  bench.check(sent_index.size() == expected.m, "%zu elements sent, expected min(k, nonzero) = %u", sent_index.size(),
-              expected.m);
-  uint32_t least_sent = UINT32_MAX;
-  uint32_t most_kept = 0;
-  std::vector<bool> is_sent(expected.key.size(), false);
-  for (uint32_t i : sent_index)
-    if (i < is_sent.size()) is_sent[i] = true;
-  for (uint32_t i = 0; i < expected.key.size(); i++) {
-    if (is_sent[i])
-      least_sent = std::min(least_sent, expected.key[i]);
-    else
-      most_kept = std::max(most_kept, expected.key[i]);
-  }
-  if (!sent_index.empty())
-    bench.check(least_sent >= most_kept, "a withheld key %u is above a sent key %u", most_kept, least_sent);
+  check_selection(bench, sent_index, expected.selected, expected.m, expected.key, "%u");
 
   // ERROR FEEDBACK, on the design's residual-out
   uint32_t broken = 0;
