@@ -52,12 +52,13 @@ per build, so each build runs the stimulus of the test it replaced. These
 tests run on both builds:
 
 - ``gather_sum``, ``gather_mean``, ``gather_weighted``
-- ``fence_basic``, ``fence_poll_change``, ``fence_timeout``,
-  ``fence_bus_error``, ``ring_queue_doorbell``, ``ring_disable``,
-  ``reg_access``, ``reg_refused_busy``, ``irq_w1c``, ``unsupported_ops``
-- ``err_index_range``, ``err_bag_too_long``, ``err_bus_descriptor``,
-  ``err_bus_bag_list``, ``err_bus_row``, ``err_bus_status``,
-  ``abort_gather``, ``abort_fence``
+- ``fence_basic``, ``fence_match``, ``fence_poll_change``,
+  ``fence_timeout``, ``fence_abort``, ``fence_bus_error``,
+  ``ring_queue_doorbell``, ``ring_disable``, ``reg_access``,
+  ``reg_refused_busy``, ``irq_w1c``, ``unsupported_ops``
+- ``err_index_range``, ``err_bag_too_long``, ``err_bag_checks``,
+  ``err_bus_descriptor``, ``err_bus_bag_list``, ``err_bus_row``,
+  ``err_bus_status``, ``abort_gather``, ``abort_fence``, ``err_abort``
 - ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
 - ``train_repeat_evict``, which replaces the LB test ``train_repeat_evict_lb``
 

@@ -160,9 +160,9 @@ uint32_t pooled_bytes(const Gather& gather, uint32_t dim) { return gather.bags()
 
 void standard_setup(Bench& bench, uint32_t size) { bench.configure(kRingBase, size, kTdescBase); }
 
-void busy_memory(Bench& bench) {
+void busy_memory(Bench& bench, int latency) {
   if (Bench::lb())
-    busy_system(bench);
+    busy_system(bench, latency);
   else
     bench.ahb.set_waits(30, 3);
 }

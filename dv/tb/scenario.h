@@ -100,7 +100,7 @@ uint32_t pooled_bytes(const Gather& gather, uint32_t dim);
 // Standard set-up: ring of 2^size entries at kRingBase, table descriptors at kTdescBase.
 void standard_setup(Bench& bench, uint32_t size = 4);
 // Wait states on the AHB (LQ), or the busy system below (LB)
-void busy_memory(Bench& bench);
+void busy_memory(Bench& bench, int latency = 12);
 // Wait states in percent of the cycles and up to max_waits long on the AHB
 // (LQ), or gaps of that share on every AXI4 channel with read jitter up to
 // max_waits and reordered, interleaved read data (LB)

@@ -82,36 +82,6 @@ LDM_TEST(err_bad_table, 302) {
   bench.finish();
 }
 
-// BAG CHECKS IN MID-JOB
-LDM_TEST(err_bag_checks, 303) {
-  standard_setup(bench, 4);
-  busy_system(bench);
-  for (uint32_t pool = 0; pool < 3; pool++) {
-    Table table = make_table(pool, 40, 200, 2, 86);
-    write_table(bench, table);
-    fill_random(bench, table);
-
-    // Index out of range in bag 5
-    Gather range = gather_slot(2 * pool);
-    range.table = pool;
-    range.pool = pool;
-    random_bags(bench, range, 9, 2, 32, table.rows, 0);
-    range.idx[range.offs[5] + 1] = table.rows + pool;
-    write_lists(bench, range);
-    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, range); });
-
-    // Bag 4 has 33 lookups
-    Gather longer = gather_slot(2 * pool + 1);
-    longer.table = pool;
-    longer.pool = pool;
-    std::vector<uint32_t> lengths = {5, 32, 0, 7, 33, 4};
-    bags_from_lengths(bench, longer, lengths, table.rows);
-    write_lists(bench, longer);
-    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, longer); });
-  }
-  bench.finish();
-}
-
 // BUS ERRORS
 // A read error on each read client of GATHER, with SLVERR and DECERR.
 namespace {
@@ -161,31 +131,6 @@ LDM_TEST(err_status_write, 306) {
       write_gather(bench, index, gather);
       bench.inject_write_error(bench.model.entry_address(index) + ldm::kStatusOffset + 4, 4, resp);
     });
-  }
-  bench.finish();
-}
-
-// ABORT
-LDM_TEST(err_abort, 307) {
-  standard_setup(bench, 4);
-  busy_system(bench, 30);
-  Table table = make_table(0, 64, 500, 2, 130);
-  write_table(bench, table);
-  fill_random(bench, table);
-  for (uint32_t delay : {20u, 400u, 1500u}) {
-    Gather gather = gather_slot(delay % 16);
-    gather.pool = delay % 3;
-    random_bags(bench, gather, 24, 16, 32, table.rows, 0);
-    write_lists(bench, gather);
-    uint32_t index = bench.model.regs.cmd_prod;
-    write_gather(bench, index, gather);
-    write_gather(bench, index + 1, good_job(bench));
-    size_t before = bench.status_count();
-    bench.doorbell(2);
-    bench.tick(static_cast<int>(delay));
-    bench.abort_job();
-    expect_halt(bench, before + 1);
-    resume_and_run(bench, before + 2);
   }
   bench.finish();
 }

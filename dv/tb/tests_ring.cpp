@@ -363,3 +363,67 @@ LDM_TEST_BOTH(unsupported_ops, 341, 909) {
   bench.reg_expect(ldm::kRegUpqProd, bench.model.regs.upq_prod, "UPQ_PROD");
   bench.finish();
 }
+
+// FENCE
+LDM_TEST_BOTH(fence_match, 951, 401) {
+  standard_setup(bench, 4);
+  busy_memory(bench);
+  bench.poke32(kFenceWord, 0x12345678);
+
+  Fence no_wait;
+  no_wait.wait = false;
+  write_fence(bench, 0, no_wait);
+
+  Fence match;
+  match.mask = 0x0000FF00;
+  match.value = 0x00005600;
+  write_fence(bench, 1, match);
+
+  // Released by software after some polls
+  Fence later;
+  later.mask = 0xFFFF;
+  later.value = 0xABCD;
+  later.interval = 30;
+  write_fence(bench, 2, later);
+  uint64_t since = bench.cycle();
+  bench.doorbell(3);
+  bench.wait_until([&] { return bench.status_count() >= 2; }, 20000, "the matching FENCE");
+  bench.sync_model();
+  bench.tick(600);
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check((status & ldm::kStatusFence) != 0, "STATUS 0x%08x: FENCE low during the wait", status);
+  bench.poke32(kFenceWord, 0x7777ABCD);
+  bench.note_fence_change();
+  bench.wait_jobs(3);
+  size_t reads = bench.reads_in(kFenceWord, kFenceWord + 4, since);
+  bench.check(reads >= 3, "%zu reads of the FENCE word", reads);
+  bench.finish();
+}
+
+
+// An abort during the interval, and one while a poll is in flight
+LDM_TEST_BOTH(fence_abort, 952, 403) {
+  standard_setup(bench, 4);
+  busy_memory(bench, 40);
+  bench.poke32(kFenceWord, 0);
+  Fence fence;
+  fence.value = 1;
+  fence.interval = 500;
+  write_fence(bench, 0, fence);
+  bench.doorbell(1);
+  bench.tick(400);
+  bench.abort_job();
+  bench.wait_jobs(1);
+  bench.check_error_registers();
+  clear_and_resume(bench);
+
+  fence.interval = 0;
+  write_fence(bench, 1, fence);
+  bench.doorbell(1);
+  bench.wait_until([&] { return bench.reads_in(kFenceWord, kFenceWord + 4, 0) >= 3; }, 20000, "three polls");
+  bench.abort_job();
+  bench.wait_jobs(2);
+  clear_and_resume(bench);
+  bench.finish();
+}
+
