@@ -141,6 +141,9 @@ class Bench {
   bool irq_error() const;
   bool bus_active() const;  // an AHB address phase or data phase this cycle
   bool rbeat() const;       // an AXI4 R handshake this cycle
+  bool gradient_offered() const;  // S_AXIS_TVALID (LB)
+  bool gradient_taken() const;    // S_AXIS_TVALID and S_AXIS_TREADY (LB)
+  uint32_t slot_issue() const;    // gacc_issue_tap (LB): wait for gradient, interlock hold, issue
   // Read beats that overlap [low, high), completed from the given cycle on.
   size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const;
   std::function<void()> cycle_hook;

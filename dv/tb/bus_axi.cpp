@@ -305,3 +305,6 @@ void Bench::check_protocols() {
 CoreOutputs Bench::core_outputs() const { return pins_->outputs(); }
 bool Bench::rbeat() const { return pins_->top->M_AXI_RVALID && pins_->top->M_AXI_RREADY; }
 bool Bench::bus_active() const { return false; }
+bool Bench::gradient_offered() const { return pins_->top->S_AXIS_TVALID; }
+bool Bench::gradient_taken() const { return pins_->top->S_AXIS_TVALID && pins_->top->S_AXIS_TREADY; }
+uint32_t Bench::slot_issue() const { return pins_->top->gacc_issue_tap; }
