@@ -139,6 +139,15 @@ qch::Controller::Answer ask_quiesce(Bench& bench);
 void release_quiesce(Bench& bench);
 void expect_deny(Bench& bench, const char* when);
 void expect_accept(Bench& bench, const char* when);
+// A doorbell that the bench starts itself, with the model told of the write
+void start_doorbell(Bench& bench, uint32_t jobs);
+// After an accept: no job starts and nothing moves on the bus.
+void hold_stopped(Bench& bench, size_t statuses, const char* what);
+// The domain is reset with memory kept while the request is accepted. The
+// accept stopped the engine, so the model loses no job with the reset.
+// Software then points CMD_BASE at the first entry not consumed, copies the
+// pending entries behind it in order and rings the doorbell for them.
+void power_cycle(Bench& bench, uint32_t irq_enable);
 // Bag lists of 16 to 32 lookups of 64-element rows, to keep a job running
 Gather long_gather(Bench& bench, uint32_t slot, uint32_t bags);
 

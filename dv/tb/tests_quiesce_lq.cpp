@@ -17,13 +17,6 @@ void watch_stop(Bench& bench, StopWatch& stop) {
   };
 }
 
-// A doorbell that the bench starts itself, with the model told of the write.
-void start_doorbell(Bench& bench, uint32_t jobs) {
-  uint32_t value = (bench.producer() + jobs) & 0xFFFF;
-  bench.model.reg_write(ldm::kRegCmdProd, value, 0xF, false);
-  bench.start_reg_write(ldm::kRegCmdProd, value);
-}
-
 const char* answer_name(qch::Controller::Answer answer) {
   return answer == qch::Controller::Answer::kAccepted ? "accept" :
          answer == qch::Controller::Answer::kDenied   ? "deny" :

@@ -31,53 +31,6 @@ void watch_stop(Bench& bench, uint32_t* transfers) {
   };
 }
 
-// A doorbell that the bench starts itself, with the model told of the write.
-void start_doorbell(Bench& bench, uint32_t jobs) {
-  uint32_t value = (bench.producer() + jobs) & 0xFFFF;
-  bench.model.reg_write(ldm::kRegCmdProd, value, 0xF, false);
-  bench.start_reg_write(ldm::kRegCmdProd, value);
-}
-
-// After an accept: no job starts and nothing moves on the bus.
-void hold_stopped(Bench& bench, size_t statuses, const char* what) {
-  for (int i = 0; i < 200; i++) {
-    bench.check(!bench.qacceptn(), "%s: QACCEPTn rose with QREQn low", what);
-    bench.tick();
-  }
-  bench.check(bench.status_count() == statuses, "%s: a job ran after the accept", what);
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check((status & ldm::kStatusQstop) != 0, "%s: STATUS 0x%08x without QSTOP after the accept", what, status);
-  bench.check((status & ldm::kStatusBusy) == 0, "%s: STATUS 0x%08x BUSY after the accept", what, status);
-}
-
-// POWER-OFF AND POWER-ON
-// The domain is reset with memory kept while the request is accepted. The
-// accept stopped the engine, so the model loses no job with the reset.
-// Software then points CMD_BASE at the first entry not consumed, copies the
-// pending entries behind it in order and rings the doorbell for them.
-void power_cycle(Bench& bench, uint32_t irq_enable) {
-  bench.sync_model();
-  uint32_t next = bench.model.regs.cmd_cons;
-  uint32_t pending = (bench.model.regs.cmd_prod - next) & 0xFFFF;
-  uint32_t size = bench.model.regs.cmd_size;
-  uint32_t base = bench.model.entry_address(next);
-  std::vector<std::array<uint32_t, 16>> entries(pending);
-  for (uint32_t j = 0; j < pending; j++)
-    for (uint32_t i = 0; i < 16; i++) entries[j][i] = bench.peek32(bench.model.entry_address(next + j) + 4 * i);
-
-  bench.model.regs.enable = false;
-  bench.assert_reset();
-  bench.tick(6);
-  bench.release_reset();
-  bench.tick(2);
-  bench.reg_expect(ldm::kRegCmdCons, 0, "CMD_CONS after power-on");
-  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after power-on");
-
-  bench.configure(base, size, kTdescBase, irq_enable);
-  for (uint32_t j = 0; j < pending; j++) write_descriptor(bench, j, entries[j].data());
-  if (pending) bench.doorbell(pending);
-}
-
 Table short_table(Bench& bench) {
   Table table = make_table(0, 16, 200);
   write_table(bench, table);
