@@ -9,9 +9,6 @@
 #include "ldm_unpack.h"
 #include "scenario.h"
 
-// SELECT_PACK jobs of either build, run with a harness consumer of the upload
-// ring. The element format and the expected values are the build's own.
-
 namespace sel = ldm::select;
 
 inline uint32_t leb128_bytes(uint32_t value) { return value < (1u << 7) ? 1 : value < (1u << 14) ? 2 : 3; }
