@@ -48,8 +48,9 @@ core, the scenario library and the tests in ``tests_*.cpp`` compile into both
 binaries. Each build adds its port adapter (``bus_ahb.cpp`` with APB, or
 ``bus_axi.cpp`` with AXI4-Lite and ``stream.cpp``) and the tests of what it
 alone has, in files that end in ``_lq`` or ``_lb``. A shared test keeps a seed
-per build, so each build runs the stimulus of the test it replaced. These
-tests run on both builds:
+per build, so each build runs the stimulus of the test it replaced, and a
+build that had no such test gets a seed of its own. These tests run on both
+builds:
 
 - ``gather_sum``, ``gather_mean``, ``gather_weighted``
 - ``fence_basic``, ``fence_match``, ``fence_poll_change``,
