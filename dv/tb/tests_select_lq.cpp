@@ -552,6 +552,13 @@ LDM_TEST(select_leb_boundary, 506) {
   std::vector<const ldm::UnpackedPacket*> packets;
   for (const Consumed& item : run.packets) packets.push_back(&item.packet);
   check_leb_boundary(bench, plan, packets);
+
+  // The same region with raw values, whose packets close elsewhere
+  SelectJob raw = job;
+  raw.raw = true;
+  raw.round = job.round + 1;
+  raw.res_out = kResOutBase + 0x20000;
+  run_and_check(bench, consumer, table, raw, in);
   bench.finish();
 }
 
