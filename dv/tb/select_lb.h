@@ -30,8 +30,6 @@ void set_acc(std::mt19937& rng, uint32_t acc, uint16_t& cur, uint16_t& snap, uin
 enum class Spread { kWide, kTies, kSparse, kSpecial, kTiny };
 Generator random_values(Bench& bench, Spread spread);
 
-Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options = RunOptions());
-
 // EXPECTATION
 // acc, keys and the top k by a stable sort of the keys, descending
 struct Expected {

@@ -98,6 +98,91 @@ void Consumer::drain(Bench& bench, uint32_t prod) {
   }
 }
 
+Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options) {
+  Run run;
+  uint32_t index = bench.producer();
+  write_select(bench, index, job);
+  size_t before = bench.status_count();
+  size_t logged = consumer.log.size();
+  run.prod_before = bench.model.regs.upq_prod;
+
+  // The producer index word must be acknowledged before the status block
+  // starts. On AXI4 the earliest response follows its data by the write latency.
+  uint32_t paddr = bench.model.regs.upq_paddr;
+  uint32_t block = bench.model.entry_address(index) + ldm::kStatusOffset;
+  int64_t prod_write = -1;
+  int64_t block_start = -1;
+  auto beat_before = bench.beat_hook;
+  auto address_before = bench.address_hook;
+  auto write_before = bench.write_hook;
+  auto request_before = bench.request_hook;
+  auto read_before = bench.read_hook;
+  bench.beat_hook = [&, beat_before](const ahb::Beat& beat) {
+    if (beat_before) beat_before(beat);
+    if (beat.write && (beat.addr & ~3u) == paddr) prod_write = static_cast<int64_t>(beat.cycle);
+  };
+  bench.address_hook = [&, address_before](const ahb::Address& address) {
+    if (address_before) address_before(address);
+    if (address.write && address.addr >= block && address.addr < block + 16 && block_start < 0)
+      block_start = static_cast<int64_t>(address.cycle);
+  };
+  bench.write_hook = [&, write_before](const axi::WriteBeat& beat) {
+    if (write_before) write_before(beat);
+    run.write_beats++;
+    if ((beat.addr & ~7u) == (paddr & ~7u) && ((beat.strb >> (paddr & 4)) & 0xF))
+      prod_write = static_cast<int64_t>(beat.cycle);
+  };
+  bench.request_hook = [&, request_before](const axi::Request& request) {
+    if (request_before) request_before(request);
+    if (request.write && request.addr + 8u * (request.len + 1u) > block && request.addr < block + 16 && block_start < 0)
+      block_start = static_cast<int64_t>(request.cycle);
+  };
+  bench.read_hook = [&, read_before](const axi::ReadBeat& beat) {
+    if (read_before) read_before(beat);
+    run.read_beats++;
+  };
+  bench.doorbell(1);
+  run.start = bench.cycle();
+  run.read_beats = 0;
+  run.write_beats = 0;
+  while (bench.status_count() <= before) {
+    if (bench.cycle() - run.start > options.max_cycles)
+      throw TestAbort("watchdog: SELECT_PACK status block not written within " + std::to_string(options.max_cycles) +
+                      " cycles");
+    if (options.during) options.during(run);
+    if (options.consume)
+      consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
+    else
+      bench.tick(16);
+  }
+  bench.beat_hook = beat_before;
+  bench.address_hook = address_before;
+  bench.write_hook = write_before;
+  bench.request_hook = request_before;
+  bench.read_hook = read_before;
+  run.end = bench.status_writes()[before].cycle;
+  uint32_t code = bench.status_writes()[before].words[3] & 0xFF;
+  bool checked = options.publishes && code != ldm::kBadField && code != ldm::kBadTable &&
+                 code != ldm::kIndexRange && code != ldm::kBadOpcode && code != ldm::kUnsupported;
+  int64_t latency = Bench::lb() ? bench.axi.timing.write_latency : 1;
+  if (checked)
+    bench.check(prod_write >= 0 && block_start >= 0 && prod_write + latency <= block_start,
+                "producer index word written at cycle %" PRId64 ", status block started at %" PRId64, prod_write,
+                block_start);
+  else
+    bench.check(prod_write < 0, "a job that failed its checks wrote the producer index word");
+  for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before].words[i];
+  bench.wait_jobs(before + 1, options.max_cycles);
+  run.prod_after = bench.reg_read(ldm::kRegUpqProd);
+  bench.check(run.prod_after == bench.model.regs.upq_prod, "UPQ_PROD %u, expected %u", run.prod_after,
+              bench.model.regs.upq_prod);
+  consumer.drain(bench, run.prod_after);
+  for (size_t n = logged; n < consumer.log.size(); n++)
+    if (((consumer.log[n].number - run.prod_before) & 0xFFFF) < ((run.prod_after - run.prod_before) & 0xFFFF))
+      run.packets.push_back(consumer.log[n]);
+  return run;
+}
+
 // CHECKS
 bool check_packet_header(Bench& bench, const SelectJob& job, size_t n, const Consumed& item,
                          const sel::Result* plan) {

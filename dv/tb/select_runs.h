@@ -107,6 +107,11 @@ struct RunOptions {
   bool publishes = true;             // the job passes its checks and publishes UPQ_PROD
 };
 
+// Runs one SELECT_PACK written at the producer index, with the consumer
+// freeing slots, and checks that the producer index word is written before
+// the status block starts.
+Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options = RunOptions());
+
 // CHECKS
 // Header fields of packet n and its bytes against the model's plan. Returns
 // false for a packet that does not decode.

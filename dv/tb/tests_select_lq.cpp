@@ -68,65 +68,6 @@ void set_acc(std::mt19937& rng, int32_t acc, int16_t& cur, int16_t& snap, int32_
   res = acc - (int32_t(cur) - int32_t(snap));
 }
 
-Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const RunOptions& options = RunOptions()) {
-  Run run;
-  uint32_t index = bench.producer();
-  write_select(bench, index, job);
-  size_t before = bench.status_count();
-  size_t logged = consumer.log.size();
-  run.prod_before = bench.model.regs.upq_prod;
-
-  // The producer index word must be acknowledged before the status block starts.
-  uint32_t paddr = bench.model.regs.upq_paddr;
-  uint32_t block = bench.model.entry_address(index) + ldm::kStatusOffset;
-  int64_t prod_ack = -1;
-  int64_t block_start = -1;
-  auto beat_before = bench.beat_hook;
-  auto address_before = bench.address_hook;
-  bench.beat_hook = [&, beat_before](const ahb::Beat& beat) {
-    if (beat_before) beat_before(beat);
-    if (beat.write && (beat.addr & ~3u) == paddr) prod_ack = static_cast<int64_t>(beat.cycle);
-  };
-  bench.address_hook = [&, address_before](const ahb::Address& address) {
-    if (address_before) address_before(address);
-    if (address.write && address.addr >= block && address.addr < block + 16 && block_start < 0)
-      block_start = static_cast<int64_t>(address.cycle);
-  };
-  bench.doorbell(1);
-  run.start = bench.cycle();
-  while (bench.status_count() <= before) {
-    if (bench.cycle() - run.start > options.max_cycles)
-      throw TestAbort("watchdog: SELECT_PACK status block not written within " + std::to_string(options.max_cycles) +
-                      " cycles");
-    if (options.during) options.during(run);
-    if (options.consume)
-      consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
-    else
-      bench.tick(16);
-  }
-  bench.beat_hook = beat_before;
-  bench.address_hook = address_before;
-  run.end = bench.status_writes()[before].cycle;
-  uint32_t code = bench.status_writes()[before].words[3] & 0xFF;
-  bool checked = code != ldm::kBadField && code != ldm::kBadTable && code != ldm::kIndexRange;
-  if (checked)
-    bench.check(prod_ack >= 0 && prod_ack < block_start,
-                "producer index word acknowledged at cycle %" PRId64 ", status block started at %" PRId64, prod_ack,
-                block_start);
-  else
-    bench.check(prod_ack < 0, "a job that failed its checks wrote the producer index word");
-  for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before].words[i];
-  bench.wait_jobs(before + 1, options.max_cycles);
-  run.prod_after = bench.reg_read(ldm::kRegUpqProd);
-  bench.check(run.prod_after == bench.model.regs.upq_prod, "UPQ_PROD %u, expected %u", run.prod_after,
-              bench.model.regs.upq_prod);
-  consumer.drain(bench, run.prod_after);
-  for (size_t n = logged; n < consumer.log.size(); n++)
-    if (((consumer.log[n].number - run.prod_before) & 0xFFFF) < ((run.prod_after - run.prod_before) & 0xFFFF))
-      run.packets.push_back(consumer.log[n]);
-  return run;
-}
-
 // INDEPENDENT EXPECTATION
 int32_t acc_of(const Inputs& in, uint32_t i) {
   int64_t value = int64_t(in.cur[i]) - int64_t(in.snap[i]) + int64_t(in.res[i]);
