@@ -729,7 +729,7 @@ LB cover point                       Event                                      
                                      zero
 ``c_opt_rsqrt_table_first``          a finite inverse square root takes seed      ``optf32:vectors`` ``train_random_lb``
                                      entry 16
-``c_opt_rsqrt_table_last``           a finite inverse square root takes seed      ``optf32:vectors`` ``train_repeat_evict_lb``
+``c_opt_rsqrt_table_last``           a finite inverse square root takes seed      ``optf32:vectors`` ``train_repeat_evict``
                                      entry 63
 ``c_pkt_scale_exp_min``              an INT8 value is quantized with the scale    ``select_lb_special`` ``pkt:scale_clamp``
                                      exponent -24
@@ -753,19 +753,19 @@ LB cover point                       Event                                      
 ``c_gather_reserve_hold``            as in the LQ build                           ``gather:soak`` ``gather_mean``
 ``c_gather_out_of_order``            as in the LQ build                           ``gather:boundary`` ``gather_mean``
 ``c_gather_hazard_hold``             as in the LQ build                           ``gather:hazard_directed`` ``update_rate_lb``
-``c_dedup_hit``                      as in the LQ build                           ``train_repeat_evict_lb`` ``slot:sum_d128``
-``c_dedup_row_32_in_bag``            as in the LQ build                           ``train_repeat_evict_lb``
+``c_dedup_hit``                      as in the LQ build                           ``train_repeat_evict`` ``slot:sum_d128``
+``c_dedup_row_32_in_bag``            as in the LQ build                           ``train_repeat_evict``
                                                                                   ``cover_row_back_after_eviction_lb``
                                                                                   ``slot:repeat32_d8``
-``c_dedup_full_set``                 as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
-``c_dedup_evict``                    as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
-``c_dedup_evict_sets64``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d8``
-``c_dedup_evict_sets32``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d64``
-``c_dedup_evict_sets16``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:sum_d128``
-``c_dedup_victim_wait``              as in the LQ build                           ``train_repeat_evict_lb`` ``slot:weighted_d128``
-``c_dedup_victim_set_wanted``        as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
+``c_dedup_full_set``                 as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d100``
+``c_dedup_evict``                    as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d100``
+``c_dedup_evict_sets64``             as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d8``
+``c_dedup_evict_sets32``             as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d64``
+``c_dedup_evict_sets16``             as in the LQ build                           ``train_repeat_evict`` ``slot:sum_d128``
+``c_dedup_victim_wait``              as in the LQ build                           ``train_repeat_evict`` ``slot:weighted_d128``
+``c_dedup_victim_set_wanted``        as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d100``
 ``c_dedup_victim_row_wanted``        as in the LQ build                           ``cover_row_back_after_eviction_lb``
-                                                                                  ``train_repeat_evict_lb`` ``slot:weighted_d128``
+                                                                                  ``train_repeat_evict`` ``slot:weighted_d128``
 ``c_dedup_evicted_row_back``         as in the LQ build                           ``train_random_lb``
 ``c_topk_passes_1``                  as in the LQ build                           ``select_lb_k_above`` ``topk:single_element``
 ``c_topk_passes_2``                  as in the LQ build                           ``select_lb_invariants``
