@@ -3,9 +3,9 @@ Test plan
 
 This plan maps every feature of the Loudi-EMB interface specification to the
 tests that exercise it and to the cover points that show it was reached. It
-covers the LQ build. The LB build has its own top-level tests
-(``make test-lb``) for GATHER, BACKWARD, UPDATE, FENCE, its bus ports and
-both streams, with every row write-back of BACKWARD and UPDATE recomputed
+covers the LQ build. The LB build runs the shared top-level tests below and
+its own (``make test-lb``) for GATHER, BACKWARD, UPDATE, FENCE, its bus ports
+and both streams, with every row write-back of BACKWARD and UPDATE recomputed
 with SoftFloat. It also has unit testbenches of the binary32 units
 (``make test-fp32``) and of the LB optimizer arithmetic
 (``make test-optf32``). Its cover points are listed under LB cover points.
@@ -24,6 +24,9 @@ Bench          Make target          Scope
 ============== ==================== ===============================================
 ``tb_lq``      ``make test-top``    LQ top level through APB, AHB-Lite, interrupts
                                     and the Q-channel, against the reference model
+``tb_lb``      ``make test-lb``     LB top level through AXI4-Lite, AXI4, both
+                                    streams, interrupts and the Q-channel, against
+                                    the reference model, NumPy and SoftFloat
 ``tb_gather``  ``make test-gather`` read engine on 4-byte and 8-byte buses, with
                                     ID reordering and beat interleaving
 ``tb_topk``    ``make test-topk``   top-k selector against the model and NumPy
@@ -39,6 +42,26 @@ The selection and packetizer benches also build for LB (``make
 test-topk-lb``, ``make test-pkt-lb``), with binary32 lanes, a 64-bit bus and
 expected values from the model's LB arithmetic. They run the same tests, and
 ``pkt:scale_clamp`` takes its scales to the LB limits of -24 and 15.
+
+Both top-level benches are built from one harness in ``dv/tb``. The bench
+core, the scenario library and the tests in ``tests_*.cpp`` compile into both
+binaries. Each build adds its port adapter (``bus_ahb.cpp`` with APB, or
+``bus_axi.cpp`` with AXI4-Lite and ``stream.cpp``) and the tests of what it
+alone has, in files that end in ``_lq`` or ``_lb``. A shared test keeps a seed
+per build, so each build runs the stimulus of the test it replaced, and a
+build that had no such test gets a seed of its own. These tests run on both
+builds:
+
+- ``gather_sum``, ``gather_mean``, ``gather_weighted``
+- ``fence_basic``, ``fence_match``, ``fence_poll_change``,
+  ``fence_timeout``, ``fence_abort``, ``fence_bus_error``,
+  ``ring_queue_doorbell``, ``ring_disable``, ``reg_access``,
+  ``reg_refused_busy``, ``irq_w1c``, ``unsupported_ops``
+- ``err_index_range``, ``err_bag_too_long``, ``err_bag_checks``,
+  ``err_bus_descriptor``, ``err_bus_bag_list``, ``err_bus_row``,
+  ``err_bus_status``, ``abort_gather``, ``abort_fence``, ``err_abort``
+- ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
+- ``train_repeat_evict``, which replaces the LB test ``train_repeat_evict_lb``
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``,
@@ -707,7 +730,7 @@ LB cover point                       Event                                      
                                      zero
 ``c_opt_rsqrt_table_first``          a finite inverse square root takes seed      ``optf32:vectors`` ``train_random_lb``
                                      entry 16
-``c_opt_rsqrt_table_last``           a finite inverse square root takes seed      ``optf32:vectors`` ``train_repeat_evict_lb``
+``c_opt_rsqrt_table_last``           a finite inverse square root takes seed      ``optf32:vectors`` ``train_repeat_evict``
                                      entry 63
 ``c_pkt_scale_exp_min``              an INT8 value is quantized with the scale    ``select_lb_special`` ``pkt:scale_clamp``
                                      exponent -24
@@ -731,19 +754,19 @@ LB cover point                       Event                                      
 ``c_gather_reserve_hold``            as in the LQ build                           ``gather:soak`` ``gather_mean``
 ``c_gather_out_of_order``            as in the LQ build                           ``gather:boundary`` ``gather_mean``
 ``c_gather_hazard_hold``             as in the LQ build                           ``gather:hazard_directed`` ``update_rate_lb``
-``c_dedup_hit``                      as in the LQ build                           ``train_repeat_evict_lb`` ``slot:sum_d128``
-``c_dedup_row_32_in_bag``            as in the LQ build                           ``train_repeat_evict_lb``
+``c_dedup_hit``                      as in the LQ build                           ``train_repeat_evict`` ``slot:sum_d128``
+``c_dedup_row_32_in_bag``            as in the LQ build                           ``train_repeat_evict``
                                                                                   ``cover_row_back_after_eviction_lb``
                                                                                   ``slot:repeat32_d8``
-``c_dedup_full_set``                 as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
-``c_dedup_evict``                    as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
-``c_dedup_evict_sets64``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d8``
-``c_dedup_evict_sets32``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d64``
-``c_dedup_evict_sets16``             as in the LQ build                           ``train_repeat_evict_lb`` ``slot:sum_d128``
-``c_dedup_victim_wait``              as in the LQ build                           ``train_repeat_evict_lb`` ``slot:weighted_d128``
-``c_dedup_victim_set_wanted``        as in the LQ build                           ``train_repeat_evict_lb`` ``slot:mean_d100``
+``c_dedup_full_set``                 as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d100``
+``c_dedup_evict``                    as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d100``
+``c_dedup_evict_sets64``             as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d8``
+``c_dedup_evict_sets32``             as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d64``
+``c_dedup_evict_sets16``             as in the LQ build                           ``train_repeat_evict`` ``slot:sum_d128``
+``c_dedup_victim_wait``              as in the LQ build                           ``train_repeat_evict`` ``slot:weighted_d128``
+``c_dedup_victim_set_wanted``        as in the LQ build                           ``train_repeat_evict`` ``slot:mean_d100``
 ``c_dedup_victim_row_wanted``        as in the LQ build                           ``cover_row_back_after_eviction_lb``
-                                                                                  ``train_repeat_evict_lb`` ``slot:weighted_d128``
+                                                                                  ``train_repeat_evict`` ``slot:weighted_d128``
 ``c_dedup_evicted_row_back``         as in the LQ build                           ``train_random_lb``
 ``c_topk_passes_1``                  as in the LQ build                           ``select_lb_k_above`` ``topk:single_element``
 ``c_topk_passes_2``                  as in the LQ build                           ``select_lb_invariants``
@@ -767,7 +790,7 @@ producer index and the status block. Every packet read from the ring is
 decoded by the model's unpacker.
 
 Every successful job is also written to ``build/tb_lb/select`` with its
-region, the residual-out words and the packets. ``dv/tb_lb/select_check.py``
+region, the residual-out words and the packets. ``dv/tb/select_check.py``
 then recomputes acc and the keys with NumPy binary32 and ml_dtypes bfloat16,
 the selected set with NumPy's stable argsort, the INT8 scale, values and
 residuals and the raw values, and checks every CRC with Python's zlib. It

@@ -1,0 +1,157 @@
+#include "scenario.h"
+
+namespace {
+
+Gather small_job(Bench& bench, uint32_t slot, uint32_t table_number, uint32_t pool) {
+  Table table = make_table(table_number, 16, 100, 6, 38);
+  write_table(bench, table);
+  fill_random(bench, table);
+  Gather gather = gather_slot(slot);
+  gather.table = table_number;
+  gather.pool = pool;
+  random_bags(bench, gather, 6, 1, 12, table.rows, 0);
+  write_lists(bench, gather);
+  return gather;
+}
+
+}  // namespace
+
+// DESCRIPTOR CHECKS
+LDM_TEST(err_bad_opcode_field, 301) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Gather base = small_job(bench, 0, 0, ldm::kPoolSum);
+
+  std::vector<std::function<void(uint32_t*)>> edits = {
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },   // OP 0
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },   // OP 6
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },  // OP 15
+      [](uint32_t* w) { w[0] |= 1u << 12; },            // reserved control bit
+      [](uint32_t* w) { w[0] |= 1u << 31; },            // reserved control bit
+      [](uint32_t* w) { w[0] |= 3u << 8; },             // POOL 3
+      [](uint32_t* w) { w[2] |= 1u << 16; },            // BAGS[31:16]
+      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },  // START above B
+      [](uint32_t* w) { w[3] = 1u << 16; },             // START[20:16]
+      [](uint32_t* w) { w[4] += 2; },                   // OFFSETS misaligned
+      [](uint32_t* w) { w[5] += 2; },                   // INDICES misaligned
+      [](uint32_t* w) {
+        w[0] |= 2u << 8;
+        w[6] += 1;
+      },  // WEIGHTS odd, weighted
+  };
+  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
+
+  // POOLED is not used in LB, so a misaligned one is no error
+  uint32_t index = bench.model.regs.cmd_prod;
+  gather_with(bench, base, [](uint32_t* w) { w[7] = 0x00200003; })(index);
+  run_jobs(bench, 1);
+
+  // FENCE with a misaligned word
+  fail_then_recover(bench, [&](uint32_t at) {
+    Fence fence;
+    fence.addr = kFenceWord + 2;
+    write_fence(bench, at, fence);
+  });
+  bench.finish();
+}
+
+LDM_TEST(err_bad_table, 302) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Gather base = small_job(bench, 0, 3, ldm::kPoolWeighted);
+  uint32_t at = kTdescBase + 3 * ldm::kDescBytes;
+  struct Edit {
+    uint32_t word;
+    uint32_t value;
+  };
+  std::vector<Edit> edits = {
+      {0, kTableBase + 3 * kTableSpan + 1},  // BASE odd
+      {1, 0},                                // ROWS 0
+      {1, 65537},                            // ROWS above 65,536
+      {2, 7},                                // dim 7
+      {2, 129},                              // dim 129
+      {3, 31},                               // STRIDE odd
+      {3, 30},                               // STRIDE below 2 x dim
+  };
+  for (const Edit& edit : edits) {
+    uint32_t old = bench.peek32(at + 4 * edit.word);
+    bench.poke32(at + 4 * edit.word, edit.value);
+    fail_then_recover(bench, gather_with(bench, base, [](uint32_t*) {}), true);
+    bench.poke32(at + 4 * edit.word, old);
+  }
+  bench.finish();
+}
+
+// BUS ERRORS
+// A read error on each read client of GATHER, with SLVERR and DECERR.
+namespace {
+
+void read_error_case(Bench& bench, uint8_t resp) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Table table = make_table(2, 32, 200, 4, 70);
+  write_table(bench, table);
+  fill_random(bench, table);
+  Gather gather = gather_slot(0);
+  gather.table = 2;
+  gather.pool = ldm::kPoolWeighted;
+  random_bags(bench, gather, 10, 4, 20, table.rows, 0);
+  write_lists(bench, gather);
+
+  auto run_with_fault = [&](uint32_t addr, uint32_t bytes) {
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_gather(bench, index, gather);
+      bench.inject_read_error(addr, bytes, resp);
+    });
+  };
+  uint32_t ring_index = bench.model.regs.cmd_prod;
+  run_with_fault(bench.model.entry_address(ring_index), 4);                // descriptor
+  run_with_fault(kTdescBase + 2 * ldm::kDescBytes + 8, 4);                 // table descriptor
+  run_with_fault(gather.offsets + 4 * 6, 4);                               // offsets
+  run_with_fault(gather.indices + 4 * (gather.offs[4] + 2), 4);            // indices
+  run_with_fault(gather.weights + 2 * (gather.offs[7] + 1), 2);            // weights
+  uint32_t row = gather.idx[gather.offs[5] + 3];
+  run_with_fault(table.base + row * table.stride + 10, 2);                 // a row
+  bench.finish();
+}
+
+}  // namespace
+
+LDM_TEST(err_read_slverr, 304) { read_error_case(bench, axi::kSlverr); }
+
+LDM_TEST(err_read_decerr, 305) { read_error_case(bench, axi::kDecerr); }
+
+// A failed status block write
+LDM_TEST(err_status_write, 306) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  Gather gather = small_job(bench, 0, 1, ldm::kPoolSum);
+  for (uint8_t resp : {axi::kSlverr, axi::kDecerr}) {
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_gather(bench, index, gather);
+      bench.inject_write_error(bench.model.entry_address(index) + ldm::kStatusOffset + 4, 4, resp);
+    });
+  }
+  bench.finish();
+}
+
+// JOBS NOT BUILT IN LB
+LDM_TEST(unsupported_jobs, 308) {
+  standard_setup(bench, 4);
+  busy_system(bench);
+  write_table(bench, make_table(4, 32, 100));
+  for (uint32_t op : {ldm::kOpBackward, ldm::kOpUpdate, ldm::kOpSelectPack}) {
+    if (bench.model.implemented_ops.count(op)) continue;
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_raw(bench, index, ldm::control_word(op, 4, true), {3, 0, kOffsetsBase, kIndicesBase});
+    });
+    // POOL 3 fails the control word's checks first
+    fail_then_recover(bench, [&](uint32_t index) { write_raw(bench, index, ldm::control_word(op, 4, true, 3)); });
+    // The table descriptor is read
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_raw(bench, index, ldm::control_word(op, 4, true));
+      bench.inject_read_error(kTdescBase + 4 * ldm::kDescBytes, 4);
+    });
+  }
+  bench.finish();
+}

@@ -1,0 +1,181 @@
+#include <algorithm>
+
+#include "scenario.h"
+
+// DESCRIPTOR CHECKS
+LDM_TEST(err_bad_field, 201) {
+  standard_setup(bench, 4);
+  bench.ahb.set_waits(20, 2);
+  write_table(bench, make_table(0, 16, 100));
+  Gather base = gather_slot(0);
+  random_bags(bench, base, 4, 1, 8, 100, 0);
+  write_lists(bench, base);
+
+  std::vector<std::function<void(uint32_t*)>> edits = {
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },                    // OP 0
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },                    // OP 6
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },                   // OP 15
+      [](uint32_t* w) { w[0] |= 1u << 12; },                             // reserved control bit
+      [](uint32_t* w) { w[0] |= 1u << 31; },                             // reserved control bit
+      [](uint32_t* w) { w[0] |= 3u << 8; },                              // POOL 3
+      [](uint32_t* w) { w[2] |= 1u << 16; },                             // BAGS[31:16]
+      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },                   // START above B
+      [](uint32_t* w) { w[3] = 1u << 16; },                              // START[20:16]
+      [](uint32_t* w) { w[3] = 1u << 20; },                              // START[20:16]
+      [](uint32_t* w) { w[4] += 2; },                                    // OFFSETS misaligned
+      [](uint32_t* w) { w[5] += 2; },                                    // INDICES misaligned
+      [](uint32_t* w) { w[0] |= 2u << 8; w[6] += 1; },                   // WEIGHTS odd, weighted
+      [](uint32_t* w) { w[7] += 2; },                                    // POOLED misaligned
+      [](uint32_t* w) { w[7] += 1; },                                    // POOLED misaligned
+  };
+  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
+
+  // FENCE with a misaligned word
+  fail_then_recover(bench, [&](uint32_t index) {
+    Fence fence;
+    fence.addr = kFenceWord + 2;
+    write_fence(bench, index, fence);
+  });
+
+  // An odd WEIGHTS address is no error when the weights are not read
+  Gather odd = base;
+  odd.weights += 1;
+  odd.pooled = gather_slot(1).pooled;
+  write_gather(bench, bench.producer(), odd);
+  run_jobs(bench, 1);
+  bench.finish();
+}
+
+// TABLE DESCRIPTOR CHECKS
+LDM_TEST(err_bad_table, 202) {
+  standard_setup(bench, 4);
+  Gather gather = gather_slot(0);
+  gather.table = 3;
+  random_bags(bench, gather, 3, 1, 6, 8, 0);
+  write_lists(bench, gather);
+
+  std::vector<Table> bad;
+  Table table = make_table(3, 16, 64);
+  Table t = table;
+  t.base += 1;
+  bad.push_back(t);
+  t = table;
+  t.rows = 0;
+  bad.push_back(t);
+  t = table;
+  t.rows = 65537;
+  bad.push_back(t);
+  t = table;
+  t.dim = 7;
+  t.stride = 14;
+  bad.push_back(t);
+  t = table;
+  t.dim = 129;
+  t.stride = 258;
+  bad.push_back(t);
+  t = table;
+  t.stride = 33;
+  bad.push_back(t);
+  t = table;
+  t.stride = 30;
+  bad.push_back(t);
+  t = table;
+  t.dim = 0;
+  bad.push_back(t);
+
+  for (const Table& bad_table : bad) {
+    write_table(bench, bad_table);
+    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, gather); }, true);
+  }
+
+  // Limits that pass: 65,536 rows, dim 128 and 8, stride exactly 2 x dim
+  Table wide = make_table(3, 128, 65536);
+  write_table(bench, wide);
+  gather.offs = {0, 2, 4};
+  gather.idx = {65535, 0, 1, 65534};
+  write_lists(bench, gather);
+  write_gather(bench, bench.producer(), gather);
+  run_jobs(bench, 1);
+
+  Table narrow = make_table(4, 8, 1);
+  write_table(bench, narrow);
+  Gather small = gather_slot(1);
+  small.table = 4;
+  small.offs = {0, 3};
+  small.idx = {0, 0, 0};
+  write_lists(bench, small);
+  write_gather(bench, bench.producer(), small);
+  run_jobs(bench, 1);
+  bench.finish();
+}
+
+LDM_TEST(err_bus_pooled, 208) {
+  standard_setup(bench, 4);
+  bench.ahb.set_waits(25, 3);
+  Table table = make_table(0, 128, 100);
+  write_table(bench, table);
+
+  for (uint32_t round = 0; round < 2; round++) {
+    Gather gather = gather_slot(round);
+    random_bags(bench, gather, 8, 1, 12, table.rows, 0);
+    write_lists(bench, gather);
+    // Element 100 of bag 4 sits in the second 256-byte request of its vector,
+    // element 3 of bag 2 in the first.
+    uint32_t at = round == 0 ? gather.pooled + (4 * 128 + 100) * 4 : gather.pooled + (2 * 128 + 3) * 4;
+    fail_then_recover(bench, [&](uint32_t index) {
+      write_gather(bench, index, gather);
+      bench.inject_write_error(at, 4);
+    });
+  }
+  bench.finish();
+}
+
+// ERROR ON A RANDOM BEAT
+// The fault is placed on a random transfer of the job. Once the job has
+// ended, the address that answered ERROR is given to the model, which then
+// predicts the outcome. Rows are distinct, so each row is read once.
+LDM_TEST(err_bus_random, 212) {
+  standard_setup(bench, 4);
+  bench.ahb.set_waits(20, 2);
+  Table table = make_table(0, 32, 4096, 2, 66);
+  write_table(bench, table);
+  std::vector<uint32_t> rows(table.rows);
+  for (uint32_t r = 0; r < table.rows; r++) rows[r] = r;
+
+  for (uint32_t round = 0; round < 12; round++) {
+    Gather gather = gather_slot(round % 8);
+    gather.pool = round % 3;
+    random_bags(bench, gather, 8, 1, 16, table.rows, 10);
+    std::shuffle(rows.begin(), rows.end(), bench.rng);
+    for (size_t i = 0; i < gather.idx.size(); i++) gather.idx[i] = rows[i];
+    write_lists(bench, gather);
+    write_gather(bench, bench.producer(), gather);
+
+    uint32_t lookups = static_cast<uint32_t>(gather.idx.size());
+    uint32_t transfers = 32 + (gather.bags() + 1) + lookups * (gather.pool == ldm::kPoolWeighted ? 2 : 1) +
+                         lookups * table.dim / 2 + gather.bags() * table.dim + 4;
+    bench.ahb.inject_beat_error(bench.ahb.accepted() + 1 + bench.rng() % transfers);
+    size_t before = bench.status_count();
+    uint64_t since = bench.cycle();
+    size_t writes_before = bench.failed_writes.size();
+    bench.doorbell(1);
+    bench.wait_until([&] { return bench.status_count() > before; }, 400000, "status block");
+
+    for (const ahb::Beat& beat : bench.read_beats)
+      if (beat.cycle >= since && beat.error) bench.model.faults.push_back({beat.addr, 1u << beat.size, false});
+    for (size_t i = writes_before; i < bench.failed_writes.size(); i++) {
+      const ahb::Beat& beat = bench.failed_writes[i];
+      uint32_t entry = bench.model.entry_address(bench.model.regs.cmd_cons);
+      if (beat.addr >= entry && beat.addr < entry + 64) continue;  // the status write fails by itself
+      bench.model.faults.push_back({beat.addr, 1u << beat.size, true});
+    }
+    bench.note("round %u: %zu faults", round, bench.model.faults.size());
+    bench.wait_jobs(before + 1);
+    if (bench.model.regs.halted) {
+      bench.check_error_registers();
+      resume_and_run(bench, before + 1);
+    }
+    bench.clear_errors();
+  }
+  bench.finish();
+}
