@@ -39,5 +39,11 @@ for name in $tests; do
     unexpected=$((unexpected + 1))
   fi
 done
-echo "$passed passed, $failed failed"
+# A listed known issue is reported on a line of its own and does not count
+# as a failure of the run.
+known_failed=$((failed - unexpected))
+if [ "$known_failed" -ne 0 ]; then
+  echo "$known_failed known issues failed as listed in $known"
+fi
+echo "$passed passed, $unexpected failed"
 [ "$unexpected" -eq 0 ]
