@@ -63,6 +63,13 @@ module ldm_axis_in_chk (
   a_busy_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) grad_valid |-> in_busy);
 
+  // A stopped job leaves no beat behind for the next BACKWARD or the flush.
+  a_empty_at_go :
+  assert property (@(posedge clk) disable iff (!rst_n) job_go |-> !grad_valid);
+
+  a_empty_while_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !grad_valid);
+
   // OUTPUT
   a_grad_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
