@@ -104,6 +104,17 @@ LDM_TEST(cover_flush_junk_lb, 902) {
   compare_images(bench, "after the flush");
 
   clear_and_resume(bench);
+
+  // The failed job may have applied bags 0 and 1 before bag 2 arrived, and a
+  // BACKWARD of table 1 would then fail with TABLE_MISMATCH, so table 0's
+  // slots are written back first (COUNT zero when none are held).
+  uint32_t held = bench.model.slots_held() ? 1 : 0;
+  write_update(bench, bench.model.regs.cmd_prod, table.number, bench.rng());
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE of table 0: status 0x%08x", last_word(bench, 3));
+  bench.check((last_word(bench, 1) != 0) == (held != 0), "UPDATE of table 0: COUNT %u with slots held %u",
+              last_word(bench, 1), held);
+
   Table next = train_table(bench, 1, 40, 300, 0, 2);
   fill_train(bench, next);
   Gather clean = lists_for(1, next, ldm::kPoolWeighted);
