@@ -708,6 +708,7 @@ module ldm_core #(
           .job_tdesc     (job_tdesc),
           .job_abort     (job_abort),
           .job_stop      (job_stop),
+          .job_failed    (job_failed),
           .grad_req_valid(rd_req_valid[LDM_RC_GRAD]),
           .grad_req_ready(rd_req_ready[LDM_RC_GRAD]),
           .grad_req_addr (rd_req_addr[LDM_RC_GRAD*32+:32]),

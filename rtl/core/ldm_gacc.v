@@ -17,6 +17,7 @@ module ldm_gacc #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire         job_abort,
     input wire         job_stop,
+    input wire         job_failed,  // the command processor holds a failure of the job
 
     // GRADIENT READ CLIENT
     output wire             grad_req_valid,
@@ -358,13 +359,18 @@ module ldm_gacc #(
 
       // LQ has no gradient stream
       wire unused_stream = &{
-        1'b0, gs_valid, gs_data, gs_last, gs_bag, gs_err, gs_err_bag, gs_busy, gs_done
+        1'b0, gs_valid, gs_data, gs_last, gs_bag, gs_err, gs_err_bag, gs_busy, gs_done, job_failed
       };
     end else begin : g_stream
       // The port takes the job's packets from START on and stops taking beats
       // once the job has failed or is aborted, so it never waits for them.
+      // A failure reported elsewhere (an index out of range, say) stops the
+      // port only after the end marker has issued, because the bags requested
+      // before it must still arrive to be applied.
+      wire stream_stop = fetch_halt || (job_failed && end_issued);
+
       assign gs_go    = bwd_go;
-      assign gs_stop  = fetch_halt;
+      assign gs_stop  = stream_stop;
       assign gs_dim   = desc_dim;
       assign gs_start = job_desc[LDM_JD_START*32+:16];
       assign gs_bags  = job_desc[LDM_JD_BAGS*32+:16];
