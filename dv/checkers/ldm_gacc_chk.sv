@@ -53,6 +53,8 @@ module ldm_gacc_chk #(
     input wire            ro_in_ready,
     input wire            end_issued,
     input wire            fetch_drain,
+    input wire            job_failed,
+    input wire            gs_busy,
     input wire            bwd_active,
 
     input wire gacc_done,
@@ -274,6 +276,12 @@ module ldm_gacc_chk #(
   a_arrival_requested :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    gr_valid |-> (arrivals_owed != 4'd0));
+
+  // Once a failed job has issued its end marker, no bag can wait for the
+  // stream, so the port must let go within the slice's drain time.
+  a_failed_stream_released :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   bwd_active && job_failed && end_issued |-> ##[0:3] !gs_busy);
 
 endmodule
 
