@@ -543,12 +543,23 @@ oldest waiting bag is kept, and a packet of an earlier bag (an empty bag, or
 a bag continued past its last lookup) is dropped. Once no request can follow, every further
 packet is dropped until the adapter has taken bag B - 1. The accumulator
 ends a BACKWARD only when the adapter holds and owes nothing, so every
-packet of a successful job has been taken. A failed or aborted BACKWARD
-stops the adapter at once and never waits for gradient beats. If an abort
-cut the stream before the packet of bag B - 1 arrived, the accumulator
-reports the abort, so the job fails and the rest of its packets are flushed
-even when its last lookup had been applied. Every failed BACKWARD sets
-STATUS.FLUSH as it ends.
+packet of a successful job has been taken. A BACKWARD with START = B owes
+no packet, and ``gs_done`` is high from ``gs_go`` on.
+
+A failed BACKWARD never waits for gradient beats. An abort, a bus error or
+a malformed packet stops the adapter at once. A failure found by another
+unit, such as an index out of range, stops it once the accumulator has
+issued the job's end marker, because the bags requested before the failing
+one must still arrive to be applied. After the stop the accumulator keeps
+taking and dropping beats until the job ends, so the slice is empty when
+the job ends, while STATUS.FLUSH is set and when the next BACKWARD starts.
+If an abort cut the stream before the packet of bag B - 1 arrived, the
+accumulator reports the abort, so the job fails and the rest of its packets
+are flushed even when its last lookup had been applied.
+
+Every failed BACKWARD sets STATUS.FLUSH as it ends. A CTRL.FLUSH_END write
+in the cycle that sets the flag is lost, because the set takes priority, so
+the failed job's remaining packets are never taken by the next BACKWARD.
 
 ============== ========= ===================================================
 Signal         Direction Meaning
@@ -563,7 +574,7 @@ Signal         Direction Meaning
 ``gs_err``     core in   a malformed packet of bag ``gs_err_bag``, a pulse
 ``gs_busy``    core in   the adapter holds or owes beats of the job, which
                          keeps the accumulator's clock on
-``gs_done``    core in   the adapter has taken the packet of bag B - 1
+``gs_done``    core in   the adapter's bag count has reached B
 ``clk_gs``     core out  the accumulator's gated clock
 ============== ========= ===================================================
 

@@ -297,8 +297,9 @@ The later change that holds LB gradients once, in the accumulator's bag
 buffer behind a two-entry slice, was reviewed the same way on paper, together
 with four fixes: STATUS.FLUSH as a Q-channel busy condition, STATUS[11:8]
 during a descriptor fetch, the report of several UPDATE read errors and the
-slot reservation under SGD. The fixes below are proposals that the plan does
-not hold yet, and no test covers them yet.
+slot reservation under SGD. The fixes below were proposed from the plan
+alone. Rows T1, T2 and T6 have since been checked against the RTL, and
+none of them needed a change.
 
 .. list-table::
    :header-rows: 1
@@ -321,13 +322,15 @@ not hold yet, and no test covers them yet.
        malformed packet that arrives with both bags taken leaves the slice
        in the same state.
      - high
-     - ``gs_stop`` and ``gs_go`` clear both entries of the slice,
-       ``gs_busy`` includes a held entry, and the adapter's checker asserts
-       an empty slice while no BACKWARD is live (Microarchitecture, LB
+     - No change needed. The accumulator drains the slice after a stop,
+       because its ready stays high under a halt or drain until the job
+       ends, and the job ends only once ``gs_busy`` (which includes a held
+       entry) is low. The slice is therefore empty when the next BACKWARD
+       starts. The adapter's checker now asserts an empty slice at
+       ``gs_go`` and while STATUS.FLUSH is set (Microarchitecture, LB
        streams).
-     - Not yet written: LB slot bench ``abort_slice_full`` (the case above,
-       then the continued job against the model, and every gate closed 16
-       cycles after it), and ``stream_tlast_early`` with both bags taken.
+     - LB top-level ``abort_slice_full_lb`` and
+       ``stream_tlast_early_full_lb`` pass (``make test-lb``).
    * - T2
      - LB BACKWARD with START = B, for example B = 0, or the continuation
        at START = COUNT = B that the specification prescribes after an abort
@@ -336,12 +339,11 @@ not hold yet, and no test covers them yet.
        bag B - 1 (``gs_done``), which never comes. Only an abort ends the
        job, and it reports COUNT = B again.
      - medium
-     - ``gs_done`` means that the adapter's bag count has reached B, so it
-       is high from ``gs_go`` when START = B. The specification says that
-       such a BACKWARD takes no packet (Loudi-EMB interface specification,
-       Gradient stream).
-     - Not yet written: LB top-level ``backward_no_bags_lb`` (B = START = 0,
-       then the continuation at START = B after that abort).
+     - No change needed. ``gs_done`` already compares the adapter's bag
+       count with B, and the count starts at START, so it is high from
+       ``gs_go`` when START = B and no packet is owed (Microarchitecture, LB
+       streams).
+     - LB top-level ``backward_no_bags_lb`` passes (``make test-lb``).
    * - T3
      - LB Adagrad UPDATE at dim 128. The state word read of row r returns
        SLVERR, and the last burst of r's misaligned row read returns SLVERR
@@ -394,11 +396,11 @@ not hold yet, and no test covers them yet.
        the clear wins, the flag is lost, the Q-channel can accept, and the
        next BACKWARD takes the rest of the failed job's packets as its own.
      - low
-     - The set wins, as for IRQ_STATUS (Loudi-EMB interface specification,
-       Gradient stream flush).
-     - Not yet written: LB top-level ``flush_end_race_lb`` (CTRL.FLUSH_END
-       at every offset around the end of a failed BACKWARD, STATUS.FLUSH
-       and QDENY checked).
+     - No change needed. The command processor gives the set priority over
+       CTRL.FLUSH_END, as for IRQ_STATUS, so the flag stays set and the next
+       BACKWARD fails its flush check (Microarchitecture, LB streams). The
+       specification still gives no outcome for that cycle.
+     - LB top-level ``flush_end_race_lb`` passes (``make test-lb``).
 
 We found no fault in these cases:
 
