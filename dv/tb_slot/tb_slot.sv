@@ -187,6 +187,7 @@ module tb_slot #(
       .job_tdesc     (job_tdesc),
       .job_abort     (job_abort),
       .job_stop      (job_stop),
+      .job_failed    (1'b0),
       .grad_req_valid(gr_req_valid),
       .grad_req_ready(gr_req_ready),
       .grad_req_addr (gr_req_addr),
