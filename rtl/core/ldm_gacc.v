@@ -17,7 +17,7 @@ module ldm_gacc #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire         job_abort,
     input wire         job_stop,
-    input wire         job_failed,  // the command processor holds a failure of the job
+    input wire         job_failed, // the job has a failure recorded
 
     // GRADIENT READ CLIENT
     output wire             grad_req_valid,
