@@ -1194,6 +1194,11 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
   uint32_t seen_code = seen.status[3] & 0xFF;
   uint32_t abort_bag = 0xFFFFFFFF;
   uint32_t cut = 0xFFFFFFFF;
+  uint32_t silent_bag = 0xFFFFFFFF;
+  auto nothing_to_apply = [this](const uint32_t* words, uint32_t b) {
+    uint32_t first = b == (words[3] & 0xFFFF) ? (words[3] >> 16) & 0x1F : 0;
+    return mem.read32(words[4] + 4 * b + 4) - mem.read32(words[4] + 4 * b) <= first;
+  };
 
   // A failure or abort can stop the job earlier than the model meets it, so
   // the model first runs on copies.
@@ -1204,7 +1209,18 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     natural = copy.backward(scratch, desc, tdesc, table_number);
   }
   if (seen.abort_requested && seen_code == kAborted) {
-    uint32_t high = natural.code == kOk ? (bags > start ? bags - 1 : start) : natural.count;
+    // In LB an abort that cuts the stream before the packet of bag B - 1 fails
+    // a job whose lookups were all applied, with COUNT = B.
+    uint32_t last = lb_ ? bags : (bags > start ? bags - 1 : start);
+    uint32_t high = natural.code == kOk ? last : natural.count;
+    // A bag with no lookup to apply waits for no packet, so behind a silent
+    // stream the abort can also name a later bag, up to B.
+    if (lb_ && natural.code == train::kStalled) {
+      uint32_t b = natural.count;
+      while (b < bags && nothing_to_apply(desc, b)) b++;
+      high = b;
+      silent_bag = natural.count;
+    }
     abort_bag = seen.status[1];
     if (abort_bag < start || abort_bag > high) {
       errors.push_back(format("job %u: aborted BACKWARD stopped at bag %u, outside %u to %u", result.ring_index,
@@ -1218,7 +1234,14 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     if (at < natural_at && seen.status[1] >= start) cut = at;
   }
 
-  train::Outcome out = trainer.backward(mem, desc, tdesc, table_number, abort_bag, cut);
+  train::Outcome out =
+      trainer.backward(mem, desc, tdesc, table_number, std::min(abort_bag, silent_bag), cut);
+  bool beyond = out.code == kOk ? abort_bag == bags : out.code == kAborted && abort_bag > out.count;
+  if (lb_ && abort_bag != 0xFFFFFFFF && beyond) {
+    out.code = kAborted;
+    out.count = abort_bag;
+    out.lookup = 0;
+  }
   if (out.code == train::kCut) {
     out.code = natural.code;
     out.item = natural.item;
