@@ -298,7 +298,7 @@ buffer behind a two-entry slice, was reviewed the same way on paper, together
 with four fixes: STATUS.FLUSH as a Q-channel busy condition, STATUS[11:8]
 during a descriptor fetch, the report of several UPDATE read errors and the
 slot reservation under SGD. The fixes below are proposals that the plan does
-not hold yet, and no test covers them yet.
+not hold yet. T4 and T5 have no test yet.
 
 .. list-table::
    :header-rows: 1
@@ -325,9 +325,11 @@ not hold yet, and no test covers them yet.
        ``gs_busy`` includes a held entry, and the adapter's checker asserts
        an empty slice while no BACKWARD is live (Microarchitecture, LB
        streams).
-     - Not yet written: LB slot bench ``abort_slice_full`` (the case above,
-       then the continued job against the model, and every gate closed 16
-       cycles after it), and ``stream_tlast_early`` with both bags taken.
+     - ``abort_slice_full_lb`` passes: three aborts at dims 128 and 64 with
+       the port stalled, then the continued job against the model and every
+       gate closed 16 cycles after it. ``stream_tlast_early_full_lb`` passes
+       with TLAST early on beat 0 or 1 of a dim-12 packet while both bags
+       are taken (``make test-lb``).
    * - T2
      - LB BACKWARD with START = B, for example B = 0, or the continuation
        at START = COUNT = B that the specification prescribes after an abort
@@ -340,8 +342,10 @@ not hold yet, and no test covers them yet.
        is high from ``gs_go`` when START = B. The specification says that
        such a BACKWARD takes no packet (Loudi-EMB interface specification,
        Gradient stream).
-     - Not yet written: LB top-level ``backward_no_bags_lb`` (B = START = 0,
-       then the continuation at START = B after that abort).
+     - ``backward_no_bags_lb`` passes: B = 0 and START = B = 6 complete
+       with COUNT = B, the abort before the packet of an empty last bag
+       reports COUNT = B, and the continuation at START = B completes
+       (``make test-lb``).
    * - T3
      - LB Adagrad UPDATE at dim 128. The state word read of row r returns
        SLVERR, and the last burst of r's misaligned row read returns SLVERR
@@ -353,8 +357,9 @@ not hold yet, and no test covers them yet.
      - low
      - The decision takes a row with a read error only after the last beat
        of both its reads has arrived (Microarchitecture, Optimizer).
-     - Not yet written: ``update_two_read_errors`` extended with both reads
-       of one row failing, the state word first.
+     - ``update_state_then_row_error_lb`` passes: eight rows at dim 128,
+       the state word error returning first in seven of them, each
+       reported with client 4 and BASE + r * STRIDE (``make test-lb``).
    * - T4
      - LB Adagrad UPDATE at dim 128. The row read of r2 returns SLVERR while
        r1, the row ahead of it, is still being issued to the lanes, and
@@ -396,9 +401,12 @@ not hold yet, and no test covers them yet.
      - low
      - The set wins, as for IRQ_STATUS (Loudi-EMB interface specification,
        Gradient stream flush).
-     - Not yet written: LB top-level ``flush_end_race_lb`` (CTRL.FLUSH_END
-       at every offset around the end of a failed BACKWARD, STATUS.FLUSH
-       and QDENY checked).
+     - ``flush_end_race_lb`` passes. The write is swept over 37 cycles
+       around the status block. STATUS.FLUSH stays set for a write issued
+       up to 2 cycles after the block and is cleared from 3 cycles on, and
+       the next BACKWARD takes none of the failed job's packets. The
+       specification still gives no outcome for the cycle itself, so the
+       test requires only the order (``make test-lb``).
 
 We found no fault in these cases:
 

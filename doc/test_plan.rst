@@ -857,6 +857,16 @@ STATUS opcode, zero while a         ``status_opcode_fetch``
 descriptor is fetched
 Two read errors in one UPDATE, the  ``update_two_read_errors``
 lowest slot reported
+Abort with the gradient slice full  ``abort_slice_full_lb``
+Malformed packet with both bags     ``stream_tlast_early_full_lb``
+taken
+BACKWARD with START = B             ``backward_no_bags_lb``
+State word and row read of one row  ``update_state_then_row_error_lb``
+failing, the row read reported
+CTRL.FLUSH_END around the end of a  ``flush_end_race_lb``
+failed BACKWARD
+Index error with the accelerator    ``index_error_silent_lb`` (known issue)
+silent
 =================================== ==============================================
 
 Gaps
