@@ -391,8 +391,9 @@ LDM_TEST(update_state_then_row_error_lb, 864) {
 // cycle in which a failed BACKWARD sets STATUS.FLUSH. We sweep the write over
 // the cycles around the job's status block and require only what it does
 // define: a write that completed before the status block leaves FLUSH set,
-// a write issued well after it clears FLUSH, and the next BACKWARD never
-// takes a packet of the failed job. The outcome in between is printed.
+// a write issued well after it clears FLUSH, the port takes none of the
+// failed job's packets while FLUSH is clear, and the next BACKWARD never
+// takes one. The outcome in between is printed.
 namespace {
 
 // A BACKWARD that fails on an index of bag 4 with every packet of the job
@@ -462,10 +463,16 @@ LDM_TEST(flush_end_race_lb, 865) {
       bench.check(bench.qactive(), "%s: QACTIVE low with FLUSH set", what);
       end_flush(bench);
     } else {
-      // Software restarts the accelerator, so the failed job's packets are gone
+      // The failed job's packets wait at the port. A BACKWARD that fails its
+      // checks sets FLUSH again, and they are dropped under that flush.
       bench.flush_end();
-      bench.source.reset();
-      bench.source.resume();
+      Gather refused = bad;
+      refused.start = bad.bags() + 1;
+      write_backward(bench, bench.model.regs.cmd_prod, refused);
+      run_jobs(bench, 1);
+      expect_failure(bench, ldm::kBadField, "BACKWARD with START above B");
+      clear_and_resume(bench);
+      end_flush(bench);
     }
     bench.check(bench.source.idle(), "%s: %zu packets of the failed job left", what, bench.source.queued());
 
