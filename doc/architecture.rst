@@ -223,6 +223,9 @@ row, not when the response arrives. Row and state word responses come back
 on separate clients, so a later row's read error can arrive first, and only
 the decision sees the rows in entry order. An entry records whether its row
 read failed, so the report can name the row client or the state word client.
+The decision takes a row only after the last beat of its row read and its
+state word have both arrived, so a row whose state word fails first and
+whose row read fails later is still reported with the row client.
 A write error of a row ahead of the failing one always arrives before the
 failing row leaves its entry, so it is reported first.
 

@@ -329,8 +329,11 @@ none of them needed a change.
        starts. The adapter's checker now asserts an empty slice at
        ``gs_go`` and while STATUS.FLUSH is set (Microarchitecture, LB
        streams).
-     - LB top-level ``abort_slice_full_lb`` and
-       ``stream_tlast_early_full_lb`` pass (``make test-lb``).
+     - ``abort_slice_full_lb`` passes: three aborts at dims 128 and 64 with
+       the port stalled, then the continued job against the model and every
+       gate closed 16 cycles after it. ``stream_tlast_early_full_lb`` passes
+       with TLAST early on beat 0 or 1 of a dim-12 packet while both bags
+       are taken (``make test-lb``).
    * - T2
      - LB BACKWARD with START = B, for example B = 0, or the continuation
        at START = COUNT = B that the specification prescribes after an abort
@@ -343,7 +346,10 @@ none of them needed a change.
        count with B, and the count starts at START, so it is high from
        ``gs_go`` when START = B and no packet is owed (Microarchitecture, LB
        streams).
-     - LB top-level ``backward_no_bags_lb`` passes (``make test-lb``).
+     - ``backward_no_bags_lb`` passes: B = 0 and START = B = 6 complete
+       with COUNT = B, the abort before the packet of an empty last bag
+       reports COUNT = B, and the continuation at START = B completes
+       (``make test-lb``).
    * - T3
      - LB Adagrad UPDATE at dim 128. The state word read of row r returns
        SLVERR, and the last burst of r's misaligned row read returns SLVERR
@@ -355,8 +361,9 @@ none of them needed a change.
      - low
      - The decision takes a row with a read error only after the last beat
        of both its reads has arrived (Microarchitecture, Optimizer).
-     - Not yet written: ``update_two_read_errors`` extended with both reads
-       of one row failing, the state word first.
+     - ``update_state_then_row_error_lb`` passes: eight rows at dim 128,
+       the state word error returning first in seven of them, each
+       reported with client 4 and BASE + r * STRIDE (``make test-lb``).
    * - T4
      - LB Adagrad UPDATE at dim 128. The row read of r2 returns SLVERR while
        r1, the row ahead of it, is still being issued to the lanes, and
@@ -400,7 +407,12 @@ none of them needed a change.
        CTRL.FLUSH_END, as for IRQ_STATUS, so the flag stays set and the next
        BACKWARD fails its flush check (Microarchitecture, LB streams). The
        specification still gives no outcome for that cycle.
-     - LB top-level ``flush_end_race_lb`` passes (``make test-lb``).
+     - ``flush_end_race_lb`` passes. The write is swept over 37 cycles
+       around the status block. STATUS.FLUSH stays set for a write issued
+       up to 2 cycles after the block and is cleared from 3 cycles on, and
+       the next BACKWARD takes none of the failed job's packets. The
+       specification still gives no outcome for the cycle itself, so the
+       test requires only the order (``make test-lb``).
 
 We found no fault in these cases:
 
