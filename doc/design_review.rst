@@ -406,13 +406,14 @@ none of them needed a change.
      - No change needed. The command processor gives the set priority over
        CTRL.FLUSH_END, as for IRQ_STATUS, so the flag stays set and the next
        BACKWARD fails its flush check (Microarchitecture, LB streams). The
-       specification still gives no outcome for that cycle.
+       specification now states this outcome (Loudi-EMB interface
+       specification, Gradient stream flush).
      - ``flush_end_race_lb`` passes. The write is swept over 37 cycles
        around the status block. STATUS.FLUSH stays set for a write issued
        up to 2 cycles after the block and is cleared from 3 cycles on, and
        the next BACKWARD takes none of the failed job's packets. The
-       specification still gives no outcome for the cycle itself, so the
-       test requires only the order (``make test-lb``).
+       ports do not show the cycle in which the flag is set, so the test
+       requires only the order (``make test-lb``).
 
 We found no fault in these cases:
 

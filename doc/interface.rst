@@ -697,7 +697,10 @@ code. A failed job never waits for gradient beats: an incomplete bag is
 dropped with its lookups not applied. While STATUS.FLUSH is set,
 ``S_AXIS_TREADY`` is high and every beat is dropped. Software stops or
 restarts the accelerator so that nothing more of the failed job arrives, then
-writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. An LB BACKWARD that
+writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. A CTRL.FLUSH_END
+write that takes effect in the cycle in which a failed job sets STATUS.FLUSH
+leaves the flag set, so software writes it only after the job's status block
+has been written. An LB BACKWARD that
 starts while STATUS.FLUSH is set fails with STREAM_ERROR (ITEM zero, ERR_TAG
 bits [31:24] zero) and reads nothing. This is its last check, after
 TABLE_MISMATCH. In LQ, STATUS.FLUSH stays low and CTRL.FLUSH_END has no effect.
