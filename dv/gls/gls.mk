@@ -16,6 +16,7 @@ $(GLS_MODELS): $(SYNTH_NETLIST)
 	@rm -f $@.tmp
 	@for file in $(GLS_CELLS) $(GLS_SRAM)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	    $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	    $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_ideal.v \
 	    $$(grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(SYNTH_NETLIST) | sort -u | sed 's|.*|$(GLS_SRAM)/&.v|'); do \
 	  test -f $$file || { echo "gls: no simulation model $$file"; exit 1; }; \
 	  echo $$file >> $@.tmp; \
@@ -67,6 +68,7 @@ $(GLS_LB_MODELS): $(LB_SYNTH_NETLIST)
 	@rm -f $@.tmp
 	@for file in $(GLS_CELLS) $(GLS_SRAM)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	    $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	    $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_ideal.v \
 	    $$(grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(LB_SYNTH_NETLIST) | sort -u | sed 's|.*|$(GLS_SRAM)/&.v|'); do \
 	  test -f $$file || { echo "gls-lb: no simulation model $$file"; exit 1; }; \
 	  echo $$file >> $@.tmp; \
