@@ -73,7 +73,8 @@ module tb_lb_gls (
     output logic         QDENY,
     output logic         QACTIVE,
     output logic [ 12:0] core_gate_en,      // unit clock gate enables
-    output logic         core_sram_sel_any  // any SRAM select
+    output logic         core_sram_sel_any,  // any SRAM select
+    output logic [  2:0] gacc_issue_tap     // wait for gradient, interlock hold, issue
 );
 
   ldm_lb_top u_dut (
@@ -156,5 +157,9 @@ module tb_lb_gls (
   // the power tests do not run on it.
   assign core_gate_en      = '0;
   assign core_sram_sel_any = 1'b0;
+
+  // SLOT PIPELINE TAPS
+  // Only the stream rate test reads them, and it does not run on the netlist.
+  assign gacc_issue_tap    = '0;
 
 endmodule
