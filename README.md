@@ -67,7 +67,8 @@ released as 1.0 (see Release 1.0 below); the LB build is not yet released.
   freed only once its write-back is acknowledged) and bags applied whole. LQ
   reads the pooled gradients from memory and adds in int32 with saturation.
   LB takes them from the AXI4-Stream gradient port, checks each packet's
-  length, adds in binary32 and flushes the stream after a failed job
+  length, holds them once in a two-bag buffer of the accumulator, adds in
+  binary32 and flushes the stream after a failed job
   (STATUS.FLUSH, CTRL.FLUSH_END).
 - UPDATE: ascending flush of every occupied slot through SGD or row-wise
   Adagrad, with the inverse square root from a table and one Newton step, and
@@ -93,9 +94,13 @@ make lint elab test
 
 `.ci/run` installs the packages it needs (the Python packages of the tests go
 under `build/pydeps`), runs the same steps and then `make coverage`,
-`make formal` and `make mutants`. In a fresh clone with an empty HOME on the
-eight-core build machine it took 29 minutes and reported 406 passed, 0 failed.
-Other targets are listed by `make help`.
+`make formal` and `make mutants`. In CI the two top-level test steps run on
+the open simulator's coverage build of each top, so one build per top serves
+both its tests and its coverage (`dv/coverage/README.rst`); every other run
+of the top-level tests uses the team's simulator. In a fresh clone with an
+empty HOME on the eight-core build machine it took 35 minutes of wall time
+and 2.3 hours of CPU time, with other runs on the machine beside it, and
+reported 470 passed, 0 failed. Other targets are listed by `make help`.
 The synthesis, layout, simulation and equivalence tools are named only in
 `tools/`, whose `README.rst` gives their versions and which tool runs each
 step.
@@ -103,11 +108,11 @@ step.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL (`core/`, `lq/`, `lb/`), file lists `ldm_lq.f` and `ldm_lb.f` (simulation), `ldm_lq_syn.f` and `ldm_lb_syn.f` (synthesis), include files, RAM and clock gate wrappers |
-| `dv/` | reference model, bus and stream models, top-level testbenches of both builds, unit testbenches, bound checkers and cover points, gate-level runs, mutation flow |
+| `dv/` | reference model, bus and stream models, one top-level testbench for both builds (`dv/tb`), unit testbenches, bound checkers and cover points, gate-level and power runs, mutation flow |
 | `doc/` | interface specification, arithmetic, microarchitecture, design review, test plan |
 | `model/` | Murphi models of the read engine and the slot pipeline (`make model`) |
 | `formal/` | formal proofs and bounded checks (`make formal`) |
-| `syn/` | timing constraints, and the unit-by-unit layout flow (`syn/pnr`) |
+| `syn/` | timing constraints, and the unit-by-unit layout flow of both builds (`syn/pnr`) |
 | `sw/` | C register header |
 | `tools/` | everything that names the team's tools |
 
@@ -131,39 +136,55 @@ of the release.
 
 ## Measured results on this tree
 
-The tree has moved on from the release: the LB build now runs BACKWARD,
-UPDATE and SELECT_PACK, and the shared units changed with it (the
-optimizer's pipeline, the flush path of the registers and the command
-processor, the selector's end of a cut stream). The targets below ran on this
-tree.
+The tree has moved on from the release. The LB build now runs every job with
+its gradients held once, in the accumulator's bag buffer. The power
+controller denies quiescence while STATUS.FLUSH is set, STATUS[11:8] reads
+zero during a descriptor fetch, an UPDATE with several read errors reports
+the first failing row in flush order, an SGD job reserves no reorder slot for
+state words, and an LB BACKWARD that fails outside the accumulator releases
+the gradient port. Both builds run one top-level testbench. The targets below
+ran on this tree unless the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| LQ top-level tests | all pass | 79 passed, 0 failed | `make test-top` |
-| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes and every BACKWARD and UPDATE write-back with SoftFloat | all pass | 76 passed, 0 failed: 73 tests, the NumPy check of 1,412 pooled vectors and of 47 SELECT_PACK jobs with 186 packets, and the SoftFloat check of 6,281 row write-backs, 0 differ in each | `make test-lb` |
-| Unit testbenches: read engine on both bus widths, top-k and packetizer on both builds, slot pipeline on both builds, binary32 units and LB optimizer arithmetic against SoftFloat | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 22 and 22, slot pipeline 43 and 32, binary32 units 13, LB optimizer arithmetic 9; 0 failed | `make test` |
-| AHB cycles with a data phase, LQ GATHER as above | at least 90% | 99.9% | `make bw-lq` |
+| LQ top-level tests | all pass | 88 passed, 0 failed (79 before the new tests of the design fixes, the quiescence resume and the shared harness) | `make test-top` |
+| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes and every BACKWARD and UPDATE write-back with SoftFloat | all pass | 113 passed, 0 failed: 110 tests, the NumPy check of 1,968 pooled vectors and of 48 SELECT_PACK jobs with 188 packets, and the SoftFloat check of 10,652 row write-backs, 0 differ in each | `make test-lb` |
+| Unit testbenches: read engine on both bus widths, top-k and packetizer on both builds, slot pipeline on both builds, binary32 units and LB optimizer arithmetic against SoftFloat | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 22 and 22, slot pipeline 45 and 48, binary32 units 13, LB optimizer arithmetic 9; 0 failed | `make test` |
+| AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
 | AXI R-channel cycles with a beat, LB GATHER of 32-lookup bags of 64-element rows, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned (at most 8 bursts in flight) | `make bw-lb` |
-| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | 10 points; worst ratio 0.899 (N 65,536, k 16); N 2^20 at 0.898 and 0.896; every point at most 4 passes | `make cost-lb` |
-| UPDATE cycles per row, 256 rows, doorbell to status block | no target in the requirements | LQ zero-wait: 8.37 (dim 8 SGD), 10.40 (dim 8 Adagrad), 129.5 and 131.5 (dim 128), AHB 97% to 99% busy. LB: 7.4 and 12.4 at dim 8 behind 40 cycles of read latency, 2.5 and 6.6 behind 4 cycles; 34.4 to 40.1 at dim 128 | `make opt-rate` |
-| Seeded LQ rounds as above | 200 pass | 200 passed, 0 failed (4.0 million cycles) | `make rounds` |
+| LB gradient stream, BACKWARD of 24 bags of 32 lookups of 64-element rows with a beat offered in every cycle | a beat taken in every offered cycle but for the stalls that the slot pipeline needs | 384 of 384 beats taken; 11,481 stall cycles, every one while the lanes issue, the interlock holds or before the first issue; no idle pipeline cycle; 12,925 cycles, as before the change (12,925) | `make stream-rate-lb` |
+| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | not run on this tree; on the previous landing 10 points, worst ratio 0.899 (N 65,536, k 16), every point at most 4 passes | `make cost-lb` |
+| UPDATE cycles per row, 256 rows, doorbell to status block | no target in the requirements | LQ zero-wait: 8.37 (dim 8 SGD), 10.40 (dim 8 Adagrad), 129.5 and 131.5 (dim 128), AHB 97% to 99% busy. LB: 6.5 (SGD, 7.4 before SGD gave every reorder slot to rows) and 12.4 (Adagrad) at dim 8 behind 40 cycles of read latency, 2.5 and 6.6 behind 4 cycles; 34.4 to 40.1 at dim 128 | `make opt-rate` |
+| Seeded LQ rounds of all four jobs, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.0 million cycles) | `make rounds` |
 | Seeded LB rounds of all four jobs, bit-exact, packets decoded with their CRC checked and recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.3 million cycles); NumPy check of 200 jobs and 620 packets, 0 differ | `make rounds-lb` |
-| Line and branch coverage of the LQ RTL, and the test plan's cover points | 90% each, every point hit or excluded | 99.0% lines, 98.5% branches; 111 plan points hit, 3 excluded with reasons | `make coverage` |
-| Formal proofs and bounded checks | pass | 27 tasks pass: 10 unbounded proofs (read-engine IDs and hazard on both bus widths, Q-channel, AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 3 covers, 14 bounded checks of depth 8 to 26 | `make formal` |
-| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 4 proved equivalent, 2 waived (M08, M18), 1 open (M43) | `make mutants` |
-| Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | as expected | `make model` |
-| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.04 ns; 327,001 cells, 61,337 registers | `make synth` |
-| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.10 ns; 531,838 cells, 89,939 registers | `make synth-lb` |
-| LQ synthesized netlist: rounds test and start from X | pass | both pass | `make gls` |
-| Unit-by-unit layout of the LQ build | as in the release | all 15 units pass; worst setup slack 3.16 ns (slow corner), worst hold slack 0.09 ns (fast corner); every routed netlist proved equal | `make pnr` |
+| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 99.1% lines, 98.5% branches, 111 plan points hit, 3 excluded with reasons; LB 95.1% lines, 99.2% branches, 57 plan points hit, none excluded | `make coverage` |
+| Formal proofs and bounded checks, each task under a time limit of 900 s | pass | 33 tasks pass: 19 unbounded proofs (read-engine IDs and hazard at full size, beats, order and slots at 3 slots and 4-beat bursts, each on both bus widths; Q-channel on both builds with the flush rule; slot interlock of both builds for the first job; AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 6 covers, 8 bounded checks of depth 10 to 24 | `make formal` |
+| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open | `make mutants` |
+| Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | not run on this tree; as expected on the previous landing | `make model` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.40 ns; 529,363 cells, 89,431 registers, 24 SRAM macros (28 before the gradients were held once) | `make synth-lb` |
+| LB synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (39,647 cycles; all 21 control outputs known in the 406 cycles after reset) | `make gls-lb` |
+| LB idle power: report_power on a VCD of the synthesized netlist, idle window 16 cycles after the last job against a gather window with the R channel busy (2,048 cycles each, typical corner) | under 3% | 0.39% (idle 0.360 mW, gather 91.91 mW); every pin of the netlist annotated from the VCD in both windows | `make power-lb` |
+| Unit-by-unit layout of the LB build | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 17 units pass; worst setup slack 2.36 ns (read engine, slow corner), worst hold slack 0.05 ns (accumulator, fast corner); every routed netlist proved equal at its parameters | `make pnr-lb` |
+| Unit-by-unit layout of the LQ build | as above | all 15 units pass; worst setup slack 3.16 ns (read engine, slow corner), worst hold slack 0.09 ns (optimizer, fast corner); every routed netlist proved equal | `make pnr-lq` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.15 ns; 326,574 cells, 61,354 registers, 16 SRAM macros | `make synth` |
+| LQ synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (120,329 cycles; all 12 control outputs known in the 404 cycles after reset) | `make gls` |
 | Unit clock gates and SRAM selects 16 cycles after the last job | all low | all low on both builds | `make test-top` (`idle_power`), `make test-lb` |
 
 Notes on the figures:
 
-- Synthesis timing is the tool's own estimate before placement. `make pnr`
-  lays out every unit of the LQ top alone, because the LQ netlist is far past
-  the 40,000 cells up to which a block is laid out whole
-  (`syn/pnr/README.rst`). Paths between units are timed only by `make synth`.
+- Synthesis timing is the tool's own estimate before placement. Both builds
+  are far past the 40,000 cells up to which a block is laid out whole, so
+  `make pnr` lays out every unit of each top alone, one by one, at the
+  parameters that `ldm_core` gives it in that build (`syn/pnr/units.txt`,
+  `syn/pnr/README.rst`). The LQ build has 15 units and the LB build 17 (the
+  LQ units with the AXI4 master, the AXI4-Lite slave and both stream
+  adapters in place of the AHB-Lite master and the APB slave). Paths between
+  units are timed only by `make synth` and `make synth-lb`.
+- A unit's layout was rerun on this tree where its RTL changed (the LB
+  stream input, and the accumulator, optimizer, read engine, command
+  processor and power controller of both builds). The other units' RTL is the same as in
+  the run of the whole list earlier the same day (LB) and on the previous
+  landing (LQ).
 - `make cost-lq` and `make cost-lb` run each point of the sweep in a process
   of its own, `JOBS` at a time. On the release tree `make cost-lq` took 1
   hour 52 minutes on a loaded machine.
@@ -171,22 +192,46 @@ Notes on the figures:
   with 4 cycles of read latency. Counted on the read channel alone, points
   from N 8,192 up would exceed the allowance (ratio up to about 1.3), because
   the engine overlaps few of its writes with its reads.
-- `make model` was run on the final slot pipeline of each build; the LB run
-  has five lookups instead of six to stay within its time limit.
+- The power figures use the cells' pin loads only, with no clock tree and no
+  wires, and the clock port's own net has no driver to price it (about 42 to
+  53 uW by hand, which would take the ratio to about 0.45%).
 
 ## Known issues
 
 Every line below is a failing check, a missed target or a feature that is
 not built, with its reason.
 
-- The LB build is not released. It has no layout and no gate-level run, its
-  RTL is outside the line and branch coverage, and it has no cover points of
-  its own. The idle power of the LB netlist is not compared with the LQ one.
-- The layout (`make pnr`) times each unit alone with port budgets of 30% of
-  the period. The glue of `ldm_core` and `ldm_lq_top` is not laid out, and
-  the PDK's DRC and LVS decks were run on no unit but the upload queue (DRC
-  only). Hold repair adds many input buffers, because the minimum input
-  delay is taken from an ideal clock edge.
+- Release 2.0 (LB) and release 3.0 are not stated. `make cost-lb` and
+  `make model` were not run on this tree, and the layouts of both builds were
+  not run as one `make pnr` on it (see the notes above).
+- Eight formal tasks stay bounded (`formal/README.rst`). The read engine's
+  per-client beat count is proved only to depth 13 and its response words to
+  depth 15, on both bus widths, at 3 slots and bursts of up to 4 beats: depth
+  13 reaches the last beat of the fastest 4-beat burst and depth 15 the last
+  word of the fastest request that fills one, and nothing slower. k-induction
+  did not finish in 10 minutes and abc pdr did not converge in 15 on either.
+  The write engine's hazard table stays bounded (depth 10 and 11), and so
+  does the slot pipeline's order (depth 24 LQ, 22 LB, which covers one whole
+  operation and part of the next). The slot interlock is proved by
+  k-induction only for the first job after reset; that a later job starts
+  with a drained pipeline is asserted in simulation. The simulation mirror
+  of the read-engine properties keeps the widths of 8 slots.
+- The SELECT_PACK test bodies are still written once per build
+  (`dv/tb/tests_select_lq.cpp` and `tests_select_lb.cpp`, with
+  `select_lb.cpp`), and so are the design-fix and quiescence-resume tests
+  (`tests_fixes_*`, `tests_quiesce_resume_*`) and small parts of the
+  training and rounds tests. `duplicates` reports 75 pairs in `dv/tb`, most
+  of them between these files.
+- The layout times each unit alone with port budgets of 30% of the period
+  (60% for the bus responses of either build). The glue of `ldm_core` and of
+  both tops is not laid out, and the PDK's DRC and LVS decks were run on no
+  unit but the LQ upload queue (DRC only). Hold repair adds many input
+  buffers, because the minimum input delay is taken from an ideal clock
+  edge. The unit parameter table is copied by hand from the `ldm_core`
+  instances, and nothing checks that the two agree.
+- 60% of the LB idle power is the AXI4-Lite slave's 149 registers on the
+  free-running clock. The target is met, and a clock gate that opens on a
+  register access would remove most of it.
 - An LB Adagrad UPDATE at dim 8 takes 6.6 cycles per row behind 4 cycles of
   read latency, with the read channel 47% busy, so it is not bus-bound. The
   write engine takes whichever queued request already has its data, so the
@@ -194,43 +239,28 @@ not built, with its reason.
   until the state word has been taken. The write engine's checker asserts
   that a row and its state word leave as one unit, but the engine itself
   does not enforce it.
-- UPDATE and BACKWARD reserve a reorder slot for the state-word client with
-  SGD as well, so seven of the eight read IDs carry rows. Behind 40 cycles of
-  read latency this bounds an LB SGD UPDATE at dim 8 to 7.4 cycles per row.
 - The LB selection cost counts read and write beats together. On the read
   channel alone, points from N 8,192 up would exceed the allowance.
-- STATUS.FLUSH is not a Q-channel busy condition. A power-off after RESUME
-  without CTRL.FLUSH_END loses the flag.
-- LB holds gradients twice: two bags in the stream adapter and four in the
-  accumulator, in eight 256 x 32 macros that are partly empty.
-- Fourteen formal tasks are bounded, not proved: the read engine's beats,
-  order, slots and words on both bus widths (depth 8 to 14), the write
-  engine's hazard table (depth 10 and 11) and the slot pipeline of both builds
-  (depth 24 and 26). None of the read and write engine depths covers a whole
-  16-beat burst from request to retire with a colliding write, which takes
-  about 25 cycles. k-induction with the invariants written so far did not
-  finish in 10 minutes, abc pdr did not converge in 15, and the bounded runs
-  slow steeply past depth 10 (`formal/README.rst`).
-- Mutant M43 (LB pooling reciprocal for a bag count of 0 or above 32, which
-  no bag reaches) survives and is open in `dv/mutants/known_issues.tsv`;
-  equivalence cannot be proved on the unit alone, whose ports allow such a
-  count. M19 was taken out of the table, because its line now chooses
-  between the LQ and LB quantizers and the mutant no longer builds. A
-  `MUTANTS_ROWS` filter that names no row runs every row.
-- `make formal` sets no time limit on a task, so a proof that never closes
-  holds the target until it is stopped.
-- The LB testbench repeats parts of the LQ one instead of sharing them: its
-  `main.cpp`, scenario helpers and parts of the bench class, and much of the
-  SELECT_PACK and training test code (`dv/tb_lb/tests_select.cpp`,
-  `select_lb.*` and `tests_train.cpp` against their `dv/tb_top`
-  counterparts). The LB slot and optimizer benches repeat parts of the LQ
-  slot and binary32 benches in the same way.
+- With bags of one or two lookups the LB lanes stall between bags, because
+  the bag buffer holds two bags (design review T5): at most 67% of cycles
+  issue at dim 8 and 97% at dim 128. No requirement sets a gradient stream
+  rate, and `make stream-rate-lb` measures 32-lookup bags only. Review row T4
+  (an abort a few cycles after an UPDATE read error, where either report is
+  allowed) has no test.
+- `S_AXIS_TREADY` depends on the core's stop through logic in the stream
+  adapter. The LB synthesis estimate of its margin, and the design's worst
+  slack, moved between runs on untouched paths (from +0.45 ns down to a few
+  picoseconds).
+- On LQ the AHB-Lite returns reads in order, so `update_two_read_errors`
+  never places the later row's error first there; LB does. Cover points
+  bound in units with a gated clock may miss events while that clock is
+  closed (the flush points were moved to the top's clock for this reason).
 - The deduplication window is smaller than 256 rows for rows of more than 32
   elements: it is min(256, 8192 / P) rows with P the dimension rounded up to a
   power of two, so 128 rows at 64 elements and 64 rows at 128. The slot
   buffer is 32 KB, and 256 rows of 128 elements at 32 bits would need 128 KB.
   We keep the 32 KB figure and state the smaller window.
-- `make rounds` (over an hour on a loaded machine), `make rounds-lb`,
+- `make rounds` (25 minutes on a lightly loaded machine), `make rounds-lb`,
   `make cost-lq`, `make cost-lb` and `make regions-lq` run outside CI.
   `make regions-lq` (two regions of 2^20 elements, about an hour) was last run
   before the write engine's four-beat bursts and not on the release tree; the
@@ -242,15 +272,11 @@ not built, with its reason.
   index word instead of sharing its barrier, which costs one write round trip
   per job (design review R12), so that a failed producer index write shows in
   the status block.
-- STATUS[11:8] still shows the previous job's opcode while the next
-  descriptor is fetched.
-- In an UPDATE where a later row's read fails before an earlier row's state
-  word read fails, the job reports the failure that came first in time, while
-  write-backs stop at the earlier row. No test places two read errors so.
 - In LB the testbench accepts ITEM and ERR_ADDR of a SELECT_PACK bus error
   anywhere in the failing AXI burst, because the whole burst fails. No test
   wraps UPQ_PROD at 2^16 or counts NaNs near 2^20.
-- The gate-level run uses one seed, no bound checkers and no power tests, and
-  its start from X checks the control outputs only.
-- `select_leb_boundary` runs close to the 600 s wall-clock limit of a
-  top-level test on a heavily loaded machine.
+- The gate-level runs use one seed, no bound checkers and no power tests, and
+  their start from X checks the control outputs only. M19 was taken out of
+  the mutant table, because its line now chooses between the LQ and LB
+  quantizers and the mutant no longer builds. A `MUTANTS_ROWS` filter that
+  names no row runs every row.
