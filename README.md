@@ -182,9 +182,13 @@ Notes on the figures:
   units are timed only by `make synth` and `make synth-lb`.
 - A unit's layout was rerun on this tree where its RTL changed (the LB
   stream input, and the accumulator, optimizer, read engine, command
-  processor and power controller of both builds). The other units' RTL is the same as in
-  the run of the whole list earlier the same day (LB) and on the previous
-  landing (LQ).
+  processor and power controller of both builds). The other units' own
+  files are unchanged since the run of the whole list earlier the same day
+  (LB) and on the previous landing (LQ). The RAM wrapper has since gained
+  the 64 x 32 macro for arrays of up to 64 words, which maps no array of
+  those units differently: the macro counts of `make synth` (16) and
+  `make synth-lb` (24, the 8 fewer 256 x 32 macros being the two gradient
+  buffers) account for every change.
 - `make cost-lq` and `make cost-lb` run each point of the sweep in a process
   of its own, `JOBS` at a time. On the release tree `make cost-lq` took 1
   hour 52 minutes on a loaded machine.
