@@ -153,14 +153,14 @@ ran on this tree unless the row says otherwise.
 | AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
 | AXI R-channel cycles with a beat, LB GATHER of 32-lookup bags of 64-element rows, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned (at most 8 bursts in flight) | `make bw-lb` |
 | LB gradient stream, BACKWARD of 24 bags of 32 lookups of 64-element rows with a beat offered in every cycle | a beat taken in every offered cycle but for the stalls that the slot pipeline needs | 384 of 384 beats taken; 11,481 stall cycles, every one while the lanes issue, the interlock holds or before the first issue; no idle pipeline cycle; 12,925 cycles, as before the change (12,925) | `make stream-rate-lb` |
-| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | not run on this tree; on the previous landing 10 points, worst ratio 0.899 (N 65,536, k 16), every point at most 4 passes | `make cost-lb` |
+| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | not run on this tree; on commit `d041830` 10 points, worst ratio 0.899 (N 65,536, k 16), every point at most 4 passes | `make cost-lb` |
 | UPDATE cycles per row, 256 rows, doorbell to status block | no target in the requirements | LQ zero-wait: 8.37 (dim 8 SGD), 10.40 (dim 8 Adagrad), 129.5 and 131.5 (dim 128), AHB 97% to 99% busy. LB: 6.5 (SGD, 7.4 before SGD gave every reorder slot to rows) and 12.4 (Adagrad) at dim 8 behind 40 cycles of read latency, 2.5 and 6.6 behind 4 cycles; 34.4 to 40.1 at dim 128 | `make opt-rate` |
 | Seeded LQ rounds of all four jobs, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.0 million cycles) | `make rounds` |
 | Seeded LB rounds of all four jobs, bit-exact, packets decoded with their CRC checked and recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.3 million cycles); NumPy check of 200 jobs and 620 packets, 0 differ | `make rounds-lb` |
 | Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 99.1% lines, 98.5% branches, 111 plan points hit, 3 excluded with reasons; LB 95.1% lines, 99.2% branches, 57 plan points hit, none excluded | `make coverage` |
 | Formal proofs and bounded checks, each task under a time limit of 900 s | pass | 33 tasks pass: 19 unbounded proofs (read-engine IDs and hazard at full size, beats, order and slots at 3 slots and 4-beat bursts, each on both bus widths; Q-channel on both builds with the flush rule; slot interlock of both builds for the first job; AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 6 covers, 8 bounded checks of depth 10 to 24 | `make formal` |
 | One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open | `make mutants` |
-| Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | not run on this tree; as expected on the previous landing | `make model` |
+| Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | not run on this tree; as expected on commit `d041830` | `make model` |
 | LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.40 ns; 529,363 cells, 89,431 registers, 24 SRAM macros (28 before the gradients were held once) | `make synth-lb` |
 | LB synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (39,647 cycles; all 21 control outputs known in the 406 cycles after reset) | `make gls-lb` |
 | LB idle power: report_power on a VCD of the synthesized netlist, idle window 16 cycles after the last job against a gather window with the R channel busy (2,048 cycles each, typical corner) | under 3% | 0.39% (idle 0.360 mW, gather 91.91 mW); every pin of the netlist annotated from the VCD in both windows | `make power-lb` |
@@ -183,8 +183,8 @@ Notes on the figures:
 - A unit's layout was rerun on this tree where its RTL changed (the LB
   stream input, and the accumulator, optimizer, read engine, command
   processor and power controller of both builds). The other units' own
-  files are unchanged since the run of the whole list earlier the same day
-  (LB) and on the previous landing (LQ). The RAM wrapper has since gained
+  files are unchanged since the LB run of the whole list and the LQ run on
+  commit `d041830`. The RAM wrapper has since gained
   the 64 x 32 macro for arrays of up to 64 words, which maps no array of
   those units differently: the macro counts of `make synth` (16) and
   `make synth-lb` (24, the 8 fewer 256 x 32 macros being the two gradient
