@@ -363,6 +363,58 @@ puts the client's number in ERR_TAG[27:24]. Any other failure leaves bits
 [31:24] zero and ERR_ADDR zero. ERR_TAG[23:0] always equals the status block's
 ITEM.
 
+Write bursts
+~~~~~~~~~~~~
+
+A bus error on a write is reported for the burst that met it. The engine cuts
+every write request into bursts from the request's first bus word. A burst
+ends after four words in LQ and sixteen in LB, at the last word of the request
+or at a 1 KB (LQ) or 4 KB (LB) address boundary, whichever comes first. In LB
+a burst is one AXI4 burst and its BRESP is its outcome. In LQ it is the run of
+AHB transfers that carries those words, a half-covered first or last word
+included, and an ERROR response on any of them fails the whole burst.
+
+A failed burst gives these two values:
+
+- ERR_ADDR is the address of the first byte that the burst writes, that is
+  the lowest byte of its first beat with WSTRB set (LB) or the HADDR of its
+  first transfer (LQ). It equals the burst's AWADDR unless the burst is the
+  first of a request that starts inside a bus word.
+- ITEM is the item of that byte, as the table gives it for each write client.
+
+====== ================================= ============================================
+Client Request                           ITEM of a failed burst
+====== ================================= ============================================
+0      status block of a job             the block's own ITEM
+1      pooled vector of bag b (LQ)       b
+2      row r written back                r
+3      state word of row r               r
+4      residual-out words, delta pass    ``(ERR_ADDR - RES_OUT) / 4``
+5      packet                            region index of the packet's first entry
+5      residual correction run           ``(ERR_ADDR - RES_OUT) / 4``
+6      producer index word               zero
+====== ================================= ============================================
+
+The status block, a state word and the producer index word always go out as
+a single burst, so their ERR_ADDR is the address of the request. A row, a
+pooled vector, a run of residual words or a packet can take several bursts,
+and ERR_ADDR then names the failing one of them. For example, an LB row of 64 elements at
+``BASE + r * STRIDE = 0x1006`` goes out as two bursts at AWADDR 0x1000 and
+0x1080. A failure of the first reports ERR_ADDR 0x1006 and of the second
+0x1080, with ITEM r in both cases. For residual words, whether of the delta
+pass or of a correction run, ITEM is the region index i of the word at
+ERR_ADDR. A packet is identified by its first entry, so every burst of it
+reports that entry's region index, although ERR_ADDR names the burst within
+the slot.
+
+When several bursts of a job fail, ERR_TAG and ERR_ADDR report the one whose
+error response reached the engine first, within the rules of each job below.
+The bursts of one request share an AWID, so their responses come back in
+order and a request reports its lowest failing burst. Bursts of different
+requests can be answered in any order in LB, and the report then follows the
+response order. The AHB master answers in bus order. ERR_COUNT counts a
+request once, however many of its bursts fail.
+
 Table descriptor
 ----------------
 
@@ -483,10 +535,10 @@ A bus error on the bag list is charged to the first bag that uses a word of
 the failing burst. Offset word *k* is first used by bag *k* - 1, or by bag
 START when *k* is START.
 
-ERR_ADDR holds the start address of the client request that met the
-failure: the row address for a row, the vector's write request for a pooled
-vector, and for the bag list the start of a read request of at most 256 bytes
-that contains the failing word.
+For a read, ERR_ADDR holds the start address of the client request that met
+the failure: the row address for a row, and for the bag list the start of a
+read request of at most 256 bytes that contains the failing word. A failed
+write of a pooled vector reports as given in Write bursts.
 
 FENCE
 -----
@@ -806,10 +858,11 @@ gradient packet of bag b malformed (LB)     STREAM_ERROR   b     0x00
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
-ERR_ADDR holds the start address of the failing request, as in GATHER. When
-reads or write-backs of several victims fail, the report follows the rule of
-UPDATE, with the victims in the order of the lookups that evict them in place
-of the slot order.
+For a read, ERR_ADDR holds the start address of the failing request, as in
+GATHER, and a failed write reports as given in Write bursts. When reads or
+write-backs of several victims fail, the report follows the rule of UPDATE,
+with the victims in the order of the lookups that evict them in place of the
+slot order.
 
 Deduplication
 -------------
@@ -917,8 +970,8 @@ whatever the order in which the errors arrived:
 
 A failed write-back always belongs to a row in a lower slot than the first
 failing read, because no row from that one on is written back. The job then
-reports WRITE_ERROR for the first write request that failed, as in the table
-below, and none of its read errors.
+reports WRITE_ERROR for the first write burst that failed, as in the table
+below and in Write bursts, and none of its read errors.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -1103,8 +1156,8 @@ bus error writing the producer index        WRITE_ERROR    0     0xC6
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
-Here i is the region index of the first element that the failing request
-carries, and for a packet the region index of its first entry.
+For a read, i is the region index of the first element that the failing
+request carries. A failed write reports as given in Write bursts.
 
 Ordering
 --------
