@@ -247,6 +247,7 @@ module ldm_core #(
   wire [      NWC*32-1:0] wr_req_addr;
   wire [       NWC*9-1:0] wr_req_bytes;
   wire [      NWC*24-1:0] wr_req_item;
+  wire [         NWC-1:0] wr_req_word_item;
   wire [         NWC-1:0] wr_req_more;
   wire [         NWC-1:0] wr_req_barrier;
   wire [         NWC-1:0] wr_dat_valid;
@@ -1415,6 +1416,10 @@ module ldm_core #(
   );
 
   // WRITE ENGINE
+  // Residual words carry one region index each. The packetizer shares its client between
+  // packets and correction runs and does not mark which is which, so its items stay whole.
+  assign wr_req_word_item = {{(NWC - 1) {1'b0}}, 1'b1} << LDM_WC_RES;
+
   ldm_wr #(
       .NWC        (NWC),
       .BUS_BYTES  (BUS_BYTES),
@@ -1422,45 +1427,46 @@ module ldm_core #(
       .NHAZ       (LDM_NHAZ),
       .BURST_BEATS(WR_BURST)
   ) u_wr (
-      .clk           (clk_wr),
-      .rst_n         (rst_n),
-      .wr_stop       (job_stop),
-      .wr_req_valid  (wr_req_valid),
-      .wr_req_ready  (wr_req_ready),
-      .wr_req_addr   (wr_req_addr),
-      .wr_req_bytes  (wr_req_bytes),
-      .wr_req_item   (wr_req_item),
-      .wr_req_more   (wr_req_more),
-      .wr_req_barrier(wr_req_barrier),
-      .wr_dat_valid  (wr_dat_valid),
-      .wr_dat_ready  (wr_dat_ready),
-      .wr_dat_data   (wr_dat_data),
-      .wr_dat_last   (wr_dat_last),
-      .wr_ack_valid  (wr_ack_valid),
-      .wr_ack_err    (wr_ack_err),
-      .haz_valid     (haz_valid),
-      .haz_lo        (haz_lo),
-      .haz_hi        (haz_hi),
-      .wr_err_clear  (wr_err_clear),
-      .wr_err_valid  (wr_err_valid),
-      .wr_err_tag    (wr_err_tag),
-      .wr_err_addr   (wr_err_addr),
-      .wr_err_count  (wr_err_count),
-      .mem_aw_valid  (mem_aw_valid),
-      .mem_aw_ready  (mem_aw_ready),
-      .mem_aw_id     (mem_aw_id),
-      .mem_aw_addr   (mem_aw_addr),
-      .mem_aw_len    (mem_aw_len),
-      .mem_w_valid   (mem_w_valid),
-      .mem_w_ready   (mem_w_ready),
-      .mem_w_data    (mem_w_data),
-      .mem_w_strb    (mem_w_strb),
-      .mem_w_last    (mem_w_last),
-      .mem_b_valid   (mem_b_valid),
-      .mem_b_ready   (mem_b_ready),
-      .mem_b_id      (mem_b_id),
-      .mem_b_err     (mem_b_err),
-      .wr_busy       (wr_busy)
+      .clk             (clk_wr),
+      .rst_n           (rst_n),
+      .wr_stop         (job_stop),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req_ready    (wr_req_ready),
+      .wr_req_addr     (wr_req_addr),
+      .wr_req_bytes    (wr_req_bytes),
+      .wr_req_item     (wr_req_item),
+      .wr_req_word_item(wr_req_word_item),
+      .wr_req_more     (wr_req_more),
+      .wr_req_barrier  (wr_req_barrier),
+      .wr_dat_valid    (wr_dat_valid),
+      .wr_dat_ready    (wr_dat_ready),
+      .wr_dat_data     (wr_dat_data),
+      .wr_dat_last     (wr_dat_last),
+      .wr_ack_valid    (wr_ack_valid),
+      .wr_ack_err      (wr_ack_err),
+      .haz_valid       (haz_valid),
+      .haz_lo          (haz_lo),
+      .haz_hi          (haz_hi),
+      .wr_err_clear    (wr_err_clear),
+      .wr_err_valid    (wr_err_valid),
+      .wr_err_tag      (wr_err_tag),
+      .wr_err_addr     (wr_err_addr),
+      .wr_err_count    (wr_err_count),
+      .mem_aw_valid    (mem_aw_valid),
+      .mem_aw_ready    (mem_aw_ready),
+      .mem_aw_id       (mem_aw_id),
+      .mem_aw_addr     (mem_aw_addr),
+      .mem_aw_len      (mem_aw_len),
+      .mem_w_valid     (mem_w_valid),
+      .mem_w_ready     (mem_w_ready),
+      .mem_w_data      (mem_w_data),
+      .mem_w_strb      (mem_w_strb),
+      .mem_w_last      (mem_w_last),
+      .mem_b_valid     (mem_b_valid),
+      .mem_b_ready     (mem_b_ready),
+      .mem_b_id        (mem_b_id),
+      .mem_b_err       (mem_b_err),
+      .wr_busy         (wr_busy)
   );
 
 endmodule

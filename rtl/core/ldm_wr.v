@@ -17,6 +17,7 @@ module ldm_wr #(
     input  wire [   NWC*32-1:0] wr_req_addr,
     input  wire [    NWC*9-1:0] wr_req_bytes,
     input  wire [   NWC*24-1:0] wr_req_item,
+    input  wire [      NWC-1:0] wr_req_word_item,
     input  wire [      NWC-1:0] wr_req_more,
     input  wire [      NWC-1:0] wr_req_barrier,
     input  wire [      NWC-1:0] wr_dat_valid,
@@ -102,6 +103,8 @@ module ldm_wr #(
   reg [31:0] entry_lo_q[0:NHAZ-1];
   reg [31:0] entry_hi_q[0:NHAZ-1];
   reg [23:0] entry_item_q[0:NHAZ-1];
+  reg [NHAZ-1:0] entry_word_item_q;
+  reg [31:0] entry_answer_q[0:NHAZ-1];  // first byte of the oldest burst still owed a response
   reg [CLIENT_W-1:0] entry_client_q[0:NHAZ-1];
   reg [WORDS_W-1:0] entry_words_q[0:NHAZ-1];
   reg [WORDS_W-1:0] entry_beats_q[0:NHAZ-1];
@@ -136,6 +139,7 @@ module ldm_wr #(
   reg [31:0] accept_addr;
   reg [8:0] accept_bytes;
   reg [23:0] accept_item;
+  reg accept_word_item;
   reg accept_more;
   reg accept_barrier;
   reg [NWC-1:0] accept_candidates;
@@ -172,7 +176,6 @@ module ldm_wr #(
   wire word_needed = (former_words_q != {WORDS_W{1'b0}});
   reg [BUS_W-1:0] beat_data;
   reg [BUS_BYTES-1:0] beat_strobe;
-  reg [BOUND_W-1:0] beats_to_bound;
   reg [4:0] burst_len;
   wire burst_start = (former_left_q == 5'd0);
   wire [4:0] burst_left = burst_start ? burst_len : former_left_q;
@@ -229,21 +232,30 @@ module ldm_wr #(
   reg [27:0] err_tag_q;
   reg [31:0] err_addr_q;
   reg [15:0] err_count_q;
+  wire [31:0] answer_addr = entry_answer_q[b_entry];
+  wire [31:0] answer_word = {answer_addr[31:OFFSET_W], {OFFSET_W{1'b0}}};
+  wire [4:0] answer_len;
+  wire [31:0] answer_next;
+  wire [8:0] answer_offset = answer_addr[8:0] - entry_lo_q[b_entry][8:0];
+  wire [6:0] answer_words;
+  wire [23:0] answer_item;
 
   // ACCEPTED REQUEST FIELDS
   always @* begin
-    accept_client  = {CLIENT_W{1'b0}};
-    accept_addr    = 32'd0;
-    accept_bytes   = 9'd0;
-    accept_item    = 24'd0;
-    accept_more    = 1'b0;
-    accept_barrier = 1'b0;
+    accept_client    = {CLIENT_W{1'b0}};
+    accept_addr      = 32'd0;
+    accept_bytes     = 9'd0;
+    accept_item      = 24'd0;
+    accept_word_item = 1'b0;
+    accept_more      = 1'b0;
+    accept_barrier   = 1'b0;
     for (i = 0; i < NWC; i = i + 1) begin
       if (req_fire[i]) begin
         accept_client  = i[CLIENT_W-1:0];
         accept_addr    = wr_req_addr[i*32+:32];
         accept_bytes   = wr_req_bytes[i*9+:9];
         accept_item    = wr_req_item[i*24+:24];
+        accept_word_item = wr_req_word_item[i];
         accept_more    = wr_req_more[i];
         accept_barrier = wr_req_barrier[i];
       end
@@ -254,7 +266,7 @@ module ldm_wr #(
   wire [9:0] accept_beats_sum = accept_words_sum + {{(10 - OFFSET_W) {1'b0}}, accept_addr[OFFSET_W-1:0]};
   wire [WORDS_W-1:0] accept_words = accept_words_sum[9:OFFSET_W];
   wire [WORDS_W-1:0] accept_beats = accept_beats_sum[9:OFFSET_W];
-  wire unused_bits = &{1'b0, aw_in_ready, accept_beats_sum[OFFSET_W-1:0]};
+  wire unused_bits = &{1'b0, aw_in_ready, accept_beats_sum[OFFSET_W-1:0], answer_offset[1:0]};
   wire [31:0] accept_hi = accept_addr + {23'd0, accept_bytes};
 
   // ORDER QUEUE HEADS
@@ -276,11 +288,20 @@ module ldm_wr #(
   end
 
   // BURST LENGTH
-  // A burst ends at BURST_BEATS, at the end of the request or at the burst boundary.
+  // A burst ends at BURST_BEATS, at the end of the request or at the burst boundary. The
+  // response side applies the same cut to find the burst that a response answers.
+  function [4:0] burst_cut;
+    input [BOUND_LOG-OFFSET_W-1:0] word_index;  // bus word within the boundary
+    reg [BOUND_W-1:0] to_bound;
+    begin
+      to_bound  = BOUND_BEATS[BOUND_W-1:0] - {1'b0, word_index};
+      burst_cut = BURST_BEATS[4:0];
+      if ({{(BOUND_W - 5) {1'b0}}, burst_cut} > to_bound) burst_cut = to_bound[4:0];
+    end
+  endfunction
+
   always @* begin
-    beats_to_bound = BOUND_BEATS[BOUND_W-1:0] - {1'b0, former_addr_q[BOUND_LOG-1:OFFSET_W]};
-    burst_len = BURST_BEATS[4:0];
-    if ({{(BOUND_W - 5) {1'b0}}, burst_len} > beats_to_bound) burst_len = beats_to_bound[4:0];
+    burst_len = burst_cut(former_addr_q[BOUND_LOG-1:OFFSET_W]);
     if ({{(WORDS_W - 5) {1'b0}}, burst_len} > former_beats_q) burst_len = former_beats_q[4:0];
   end
 
@@ -458,14 +479,29 @@ module ldm_wr #(
   // Request fields are data and need no reset.
   always @(posedge clk) begin
     if (accept_fire) begin
-      entry_lo_q[accept_entry_q]     <= accept_addr;
-      entry_hi_q[accept_entry_q]     <= accept_hi;
-      entry_item_q[accept_entry_q]   <= accept_item;
-      entry_client_q[accept_entry_q] <= accept_client;
-      entry_more_q[accept_entry_q]   <= accept_more;
-      entry_words_q[accept_entry_q]  <= accept_words;
-      entry_beats_q[accept_entry_q]  <= accept_beats;
+      entry_lo_q[accept_entry_q]        <= accept_addr;
+      entry_hi_q[accept_entry_q]        <= accept_hi;
+      entry_item_q[accept_entry_q]      <= accept_item;
+      entry_word_item_q[accept_entry_q] <= accept_word_item;
+      entry_client_q[accept_entry_q]    <= accept_client;
+      entry_more_q[accept_entry_q]      <= accept_more;
+      entry_words_q[accept_entry_q]     <= accept_words;
+      entry_beats_q[accept_entry_q]     <= accept_beats;
     end
+  end
+
+  // RESPONSE BURSTS
+  // The bursts of one entry share its ID and are answered in order, so each response moves
+  // the entry on to the start of its next burst. A failing burst reports its first byte, and
+  // the item of that byte for clients that carry one item per 32-bit word.
+  assign answer_len   = burst_cut(answer_addr[BOUND_LOG-1:OFFSET_W]);
+  assign answer_next  = answer_word + {{(27 - OFFSET_W) {1'b0}}, answer_len, {OFFSET_W{1'b0}}};
+  assign answer_words = entry_word_item_q[b_entry] ? answer_offset[8:2] : 7'd0;
+  assign answer_item  = entry_item_q[b_entry] + {17'd0, answer_words};
+
+  always @(posedge clk) begin
+    if (b_fire) entry_answer_q[b_entry] <= answer_next;
+    if (accept_fire) entry_answer_q[accept_entry_q] <= accept_addr;
   end
 
   // ORDER QUEUES AND UNITS
@@ -652,10 +688,8 @@ module ldm_wr #(
         end
         if (wr_err_clear || !err_valid_q) begin
           err_valid_q <= 1'b1;
-          err_tag_q <= {
-            {(LDM_CLIW - CLIENT_W) {1'b0}}, entry_client_q[b_entry], entry_item_q[b_entry]
-          };
-          err_addr_q <= entry_lo_q[b_entry];
+          err_tag_q   <= {{(LDM_CLIW - CLIENT_W) {1'b0}}, entry_client_q[b_entry], answer_item};
+          err_addr_q  <= answer_addr;
         end
       end
     end
