@@ -29,7 +29,8 @@ module ldm_wr_fv #(
     input logic        mem_b_valid,
     input logic        mem_b_ready,
     input logic [ 2:0] mem_b_id,
-    input logic        wr_err_clear
+    input logic        wr_err_clear,
+    input logic [31:0] answer_addr
 );
 
   localparam int BOFF = $clog2(BUS_BYTES);
@@ -134,6 +135,8 @@ module ldm_wr_fv #(
   logic [NHAZ-1:0] entry_match;
   logic aw_mark;
   logic b_mark;
+  logic [  31:0] mark_aw_q[2];  // addresses of the tracked write's unanswered bursts
+  logic [   1:0] mark_aw_count;
 
   always_comb begin
     accept_addr  = '0;
@@ -179,6 +182,16 @@ module ldm_wr_fv #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_aw_count <= '0;
+    end else begin
+      mark_aw_count <= mark_aw_count + 2'(aw_mark) - 2'(b_mark);
+      if (b_mark) mark_aw_q[0] <= mark_aw_q[1];
+      if (aw_mark) mark_aw_q[mark_aw_count-2'(b_mark)] <= mem_aw_addr;
+    end
+  end
+
   // PROPERTIES
   logic checking;
 
@@ -205,6 +218,11 @@ module ldm_wr_fv #(
         ap_beats_of_write : assert (beats_left <= 6'd17 && mark_out <= 4'd2);
       end
       if (open) ap_write_covered : assert (covered);
+      if (b_mark) begin
+        ap_answer_count : assert (mark_aw_count != 2'd0);
+        ap_answer_first_byte :
+        assert (answer_addr == ((mark_aw_q[0] < mark_lo) ? mark_lo : mark_aw_q[0]));
+      end
     end
   end
 `endif

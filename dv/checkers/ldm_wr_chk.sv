@@ -15,6 +15,7 @@ module ldm_wr_chk #(
     input wire [      NWC*32-1:0] wr_req_addr,
     input wire [       NWC*9-1:0] wr_req_bytes,
     input wire [      NWC*24-1:0] wr_req_item,
+    input wire [         NWC-1:0] wr_req_word_item,
     input wire [         NWC-1:0] wr_req_more,
     input wire [         NWC-1:0] wr_req_barrier,
     input wire [         NWC-1:0] wr_dat_valid,
@@ -40,6 +41,11 @@ module ldm_wr_chk #(
     input wire                    mem_b_ready,
     input wire [             2:0] mem_b_id,
     input wire                    mem_b_err,
+    input wire                    wr_err_clear,
+    input wire                    wr_err_valid,
+    input wire [            27:0] wr_err_tag,
+    input wire [            31:0] wr_err_addr,
+    input wire [            31:0] answer_addr,
     input wire [$clog2(NHAZ)-1:0] accept_entry,
     input wire [            31:0] burst_addr,
     input wire                    aw_push,
@@ -181,6 +187,12 @@ module ldm_wr_chk #(
   a_w_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_w_valid |-> mem_w_strb != '0);
 
+  // A response is matched to a burst start inside its request
+  a_answer_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      mem_b_valid && mem_b_ready |-> answer_addr >= haz_lo[mem_b_id*32+:32] &&
+      answer_addr < haz_hi[mem_b_id*32+:32]);
+
   a_b_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_b_valid |-> haz_valid[mem_b_id]);
 
@@ -206,6 +218,14 @@ module ldm_wr_chk #(
   int               entry_expected  [NHAZ];
   bit [   NHAZ-1:0] open_set;
   bit [   NHAZ-1:0] haz_before;
+  bit [       31:0] entry_addr      [NHAZ];
+  bit [       23:0] entry_item      [NHAZ];
+  bit               entry_word_item [NHAZ];
+  int               entry_client    [NHAZ];
+  bit [       31:0] entry_aw_q      [NHAZ] [$];
+  bit               report_due;
+  bit [       27:0] report_tag;
+  bit [       31:0] report_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,11 +242,20 @@ module ldm_wr_chk #(
       unit_count = 0;
       open_set = '0;
       haz_before = '0;
+      report_due = 1'b0;
       for (int e = 0; e < NHAZ; e++) begin
         entry_bursts_out[e] = 0;
         entry_wait[e] = '0;
+        entry_aw_q[e].delete();
       end
     end else begin
+      // the first failing burst since the clear is reported by its first byte
+      if (report_due) begin
+        a_err_burst :
+        assert (wr_err_valid && wr_err_tag == report_tag && wr_err_addr == report_addr);
+        report_due = 1'b0;
+      end
+
       // hazard entries stay visible while a response is owed
       for (int e = 0; e < NHAZ; e++) begin
         if (haz_before[e] && !haz_valid[e]) begin
@@ -257,8 +286,20 @@ module ldm_wr_chk #(
 
       // write responses
       if (mem_b_valid && mem_b_ready) begin
+        bit [31:0] first_byte;
         a_b_expected : assert (entry_bursts_out[mem_b_id] > 0);
         entry_bursts_out[mem_b_id]--;
+        if (entry_aw_q[mem_b_id].size() > 0) begin
+          first_byte = entry_aw_q[mem_b_id].pop_front();
+          if (first_byte < entry_addr[mem_b_id]) first_byte = entry_addr[mem_b_id];
+          if (mem_b_err && !entry_error[mem_b_id] && (wr_err_clear || !wr_err_valid)) begin
+            report_due  = 1'b1;
+            report_addr = first_byte;
+            report_tag  = {4'(entry_client[mem_b_id]), entry_item[mem_b_id]};
+            if (entry_word_item[mem_b_id])
+              report_tag[23:0] = entry_item[mem_b_id] + 24'((first_byte - entry_addr[mem_b_id]) / 4);
+          end
+        end
         if (mem_b_err) entry_error[mem_b_id] = 1'b1;
       end
 
@@ -272,6 +313,7 @@ module ldm_wr_chk #(
         if (!entry_continues[e]) unit_started[entry_unit[e]] = 1'b1;
         entry_seen_aw[e] = 1'b1;
         entry_bursts_out[e]++;
+        entry_aw_q[e].push_back(mem_aw_addr);
         aw_len_q.push_back(mem_aw_len + 1);
         w_owner_q.push_back(e);
       end
@@ -318,6 +360,11 @@ module ldm_wr_chk #(
           end
           entry_seen_aw[e] = 1'b0;
           entry_error[e] = 1'b0;
+          entry_addr[e] = wr_req_addr[c*32+:32];
+          entry_item[e] = wr_req_item[c*24+:24];
+          entry_word_item[e] = wr_req_word_item[c];
+          entry_client[e] = c;
+          entry_aw_q[e].delete();
           entry_bursts_out[e] = 0;
           entry_beats[e] = 0;
           entry_expected[e] = (off + bytes + BUS_BYTES - 1) / BUS_BYTES;
@@ -339,43 +386,49 @@ bind ldm_wr ldm_wr_chk #(
     .BURST_BEATS(BURST_BEATS),
     .BUS_W      (BUS_W)
 ) u_ldm_wr_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .wr_stop       (wr_stop),
-    .wr_req_valid  (wr_req_valid),
-    .wr_req_ready  (wr_req_ready),
-    .wr_req_addr   (wr_req_addr),
-    .wr_req_bytes  (wr_req_bytes),
-    .wr_req_item   (wr_req_item),
-    .wr_req_more   (wr_req_more),
-    .wr_req_barrier(wr_req_barrier),
-    .wr_dat_valid  (wr_dat_valid),
-    .wr_dat_ready  (wr_dat_ready),
-    .wr_dat_data   (wr_dat_data),
-    .wr_dat_last   (wr_dat_last),
-    .wr_ack_valid  (wr_ack_valid),
-    .wr_ack_err    (wr_ack_err),
-    .haz_valid     (haz_valid),
-    .haz_lo        (haz_lo),
-    .haz_hi        (haz_hi),
-    .mem_aw_valid  (mem_aw_valid),
-    .mem_aw_ready  (mem_aw_ready),
-    .mem_aw_id     (mem_aw_id),
-    .mem_aw_addr   (mem_aw_addr),
-    .mem_aw_len    (mem_aw_len),
-    .mem_w_valid   (mem_w_valid),
-    .mem_w_ready   (mem_w_ready),
-    .mem_w_data    (mem_w_data),
-    .mem_w_strb    (mem_w_strb),
-    .mem_w_last    (mem_w_last),
-    .mem_b_valid   (mem_b_valid),
-    .mem_b_ready   (mem_b_ready),
-    .mem_b_id      (mem_b_id),
-    .mem_b_err     (mem_b_err),
-    .accept_entry  (accept_entry_q),
-    .burst_addr    (former_addr_q),
-    .aw_push       (burst_end),
-    .aw_room       (aw_in_ready),
-    .beat_push     (beat_push),
-    .beat_room     (buffer_count_q != BUFFER_FULL)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_stop         (wr_stop),
+    .wr_req_valid    (wr_req_valid),
+    .wr_req_ready    (wr_req_ready),
+    .wr_req_addr     (wr_req_addr),
+    .wr_req_bytes    (wr_req_bytes),
+    .wr_req_item     (wr_req_item),
+    .wr_req_word_item(wr_req_word_item),
+    .wr_req_more     (wr_req_more),
+    .wr_req_barrier  (wr_req_barrier),
+    .wr_dat_valid    (wr_dat_valid),
+    .wr_dat_ready    (wr_dat_ready),
+    .wr_dat_data     (wr_dat_data),
+    .wr_dat_last     (wr_dat_last),
+    .wr_ack_valid    (wr_ack_valid),
+    .wr_ack_err      (wr_ack_err),
+    .haz_valid       (haz_valid),
+    .haz_lo          (haz_lo),
+    .haz_hi          (haz_hi),
+    .mem_aw_valid    (mem_aw_valid),
+    .mem_aw_ready    (mem_aw_ready),
+    .mem_aw_id       (mem_aw_id),
+    .mem_aw_addr     (mem_aw_addr),
+    .mem_aw_len      (mem_aw_len),
+    .mem_w_valid     (mem_w_valid),
+    .mem_w_ready     (mem_w_ready),
+    .mem_w_data      (mem_w_data),
+    .mem_w_strb      (mem_w_strb),
+    .mem_w_last      (mem_w_last),
+    .mem_b_valid     (mem_b_valid),
+    .mem_b_ready     (mem_b_ready),
+    .mem_b_id        (mem_b_id),
+    .mem_b_err       (mem_b_err),
+    .wr_err_clear    (wr_err_clear),
+    .wr_err_valid    (wr_err_valid),
+    .wr_err_tag      (wr_err_tag),
+    .wr_err_addr     (wr_err_addr),
+    .answer_addr     (answer_addr),
+    .accept_entry    (accept_entry_q),
+    .burst_addr      (former_addr_q),
+    .aw_push         (burst_end),
+    .aw_room         (aw_in_ready),
+    .beat_push       (beat_push),
+    .beat_room       (buffer_count_q != BUFFER_FULL)
 );
