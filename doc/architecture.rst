@@ -119,6 +119,19 @@ beats (``WR_BURST``). AHB-Lite runs every write burst as INCR, so the shorter
 bursts cost no data phases. The LB build keeps 16 beats, because AXI pays
 per burst.
 
+A failed write is reported by its burst, not by its request. All bursts of a
+request carry the entry number as ID and come back in order, so each entry
+keeps the address of the first byte of its oldest unanswered burst and steps
+it on at every response with the same cut rule that the burst former uses.
+No burst record is stored. The first error response of a job captures that
+address and the item of that byte, which is the request's item, or for a
+client that sets ``wr_req_word_item`` the item plus the 32-bit words between
+the request's start and that byte. The delta pass sets it for residual-out.
+The packetizer leaves it low on client 5, because its packets and correction
+runs share the client and a correction run does not yet mark itself, so a
+correction run reports the region index of its first word whichever burst
+fails.
+
 The optimizer holds a row from its read until its write-back is
 acknowledged, and a read-out of a row that it already holds waits, so one row
 is never held twice. No other client reads table rows during BACKWARD or
@@ -879,23 +892,24 @@ Write client port
 
 Every write goes through ``ldm_wr``. Client *c* uses slice *c* of ``wr_*``.
 
-=================== ======= ===========================================================
-Signal              Width   Meaning
-=================== ======= ===========================================================
-``wr_req_valid``    1       request
-``wr_req_ready``    1       request accepted
-``wr_req_addr``     32      byte address, bit 0 zero
-``wr_req_bytes``    9       length in bytes, even, 2 to 256
-``wr_req_item``     24      row, bag or element number, kept for error capture
-``wr_req_more``     1       the next request of this client belongs to the same unit
-``wr_req_barrier``  1       issue only after every earlier write of any client is acknowledged
-``wr_dat_valid``    1       data word
-``wr_dat_ready``    1       data word accepted
-``wr_dat_data``     BUS_W   packed data: byte *i* of word *k* goes to ``addr + k * BUS_BYTES + i``
-``wr_dat_last``     1       last data word of the request
-``wr_ack_valid``    1       one pulse per request, in the client's request order
-``wr_ack_err``      1       the request failed on the bus or was dropped after a stop
-=================== ======= ===========================================================
+==================== ======= ===========================================================
+Signal               Width   Meaning
+==================== ======= ===========================================================
+``wr_req_valid``     1       request
+``wr_req_ready``     1       request accepted
+``wr_req_addr``      32      byte address, bit 0 zero
+``wr_req_bytes``     9       length in bytes, even, 2 to 256
+``wr_req_item``      24      row, bag or element number, kept for error capture
+``wr_req_word_item`` 1       the item counts the 32-bit words of the request
+``wr_req_more``      1       the next request of this client belongs to the same unit
+``wr_req_barrier``   1       issue only after every earlier write of any client is acknowledged
+``wr_dat_valid``     1       data word
+``wr_dat_ready``     1       data word accepted
+``wr_dat_data``      BUS_W   packed data: byte *i* of word *k* goes to ``addr + k * BUS_BYTES + i``
+``wr_dat_last``      1       last data word of the request
+``wr_ack_valid``     1       one pulse per request, in the client's request order
+``wr_ack_err``       1       the request failed on the bus or was dropped after a stop
+==================== ======= ===========================================================
 
 A request of *n* bytes carries ``ceil(n / BUS_BYTES)`` data words, sent after
 or together with the request. A client must deliver the data of an accepted
