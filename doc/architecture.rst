@@ -126,11 +126,9 @@ it on at every response with the same cut rule that the burst former uses.
 No burst record is stored. The first error response of a job captures that
 address and the item of that byte, which is the request's item, or for a
 client that sets ``wr_req_word_item`` the item plus the 32-bit words between
-the request's start and that byte. The delta pass sets it for residual-out.
-The packetizer leaves it low on client 5, because its packets and correction
-runs share the client and a correction run does not yet mark itself, so a
-correction run reports the region index of its first word whichever burst
-fails.
+the request's start and that byte. The delta pass sets it for residual-out,
+and the packetizer for each correction run but not for a packet chunk, whose
+item stays the region index of the packet's first entry.
 
 The optimizer holds a row from its read until its write-back is
 acknowledged, and a read-out of a row that it already holds waits, so one row

@@ -1174,6 +1174,7 @@ module ldm_core #(
           .pkt_req_item    (wr_req_item[LDM_WC_PKT*24+:24]),
           .pkt_req_more    (wr_req_more[LDM_WC_PKT]),
           .pkt_req_barrier (wr_req_barrier[LDM_WC_PKT]),
+          .pkt_req_word_item(wr_req_word_item[LDM_WC_PKT]),
           .pkt_dat_valid   (wr_dat_valid[LDM_WC_PKT]),
           .pkt_dat_ready   (wr_dat_ready[LDM_WC_PKT]),
           .pkt_dat_data    (wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]),
@@ -1270,6 +1271,7 @@ module ldm_core #(
       assign wr_req_item[LDM_WC_PKT*24+:24]       = 24'd0;
       assign wr_req_more[LDM_WC_PKT]              = 1'b0;
       assign wr_req_barrier[LDM_WC_PKT]           = 1'b0;
+      assign wr_req_word_item[LDM_WC_PKT]         = 1'b0;
       assign wr_dat_valid[LDM_WC_PKT]             = 1'b0;
       assign wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W] = {BUS_W{1'b0}};
       assign wr_dat_last[LDM_WC_PKT]              = 1'b0;
@@ -1416,9 +1418,14 @@ module ldm_core #(
   );
 
   // WRITE ENGINE
-  // Residual words carry one region index each. The packetizer shares its client between
-  // packets and correction runs and does not mark which is which, so its items stay whole.
-  assign wr_req_word_item = {{(NWC - 1) {1'b0}}, 1'b1} << LDM_WC_RES;
+  // Residual words carry one region index each, so their items step by word. The
+  // packetizer marks its correction runs the same way and its packet chunks not.
+  assign wr_req_word_item[LDM_WC_CMD]    = 1'b0;
+  assign wr_req_word_item[LDM_WC_POOL]   = 1'b0;
+  assign wr_req_word_item[LDM_WC_OROW]   = 1'b0;
+  assign wr_req_word_item[LDM_WC_OSTATE] = 1'b0;
+  assign wr_req_word_item[LDM_WC_RES]    = 1'b1;
+  assign wr_req_word_item[LDM_WC_UPQ]    = 1'b0;
 
   ldm_wr #(
       .NWC        (NWC),

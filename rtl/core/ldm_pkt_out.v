@@ -40,6 +40,7 @@ module ldm_pkt_out #(
     output reg  [     23:0] out_req_item,
     output wire             out_req_more,
     output wire             out_req_barrier,
+    output wire             out_req_word_item,
     output wire             out_dat_valid,
     input  wire             out_dat_ready,
     output wire [BUS_W-1:0] out_dat_data,
@@ -253,6 +254,9 @@ module ldm_pkt_out #(
   assign rd_pop = load && !load_chunk;
   assign out_req_more = 1'b0;
   assign out_req_barrier = 1'b0;
+
+  // A correction run carries one region index per word, a packet chunk only its first entry's
+  assign out_req_word_item = !req_chunk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
