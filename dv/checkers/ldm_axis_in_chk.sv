@@ -1,14 +1,18 @@
 // Bound checker for the gradient stream port: what it takes and the beats it hands on.
 module ldm_axis_in_chk (
     input wire         clk,
+    input wire         clk_free,
     input wire         rst_n,
     input wire         job_go,
+    input wire         job_stop,
     input wire         flush,
     input wire         s_axis_tvalid,
     input wire         s_axis_tready,
     input wire         take,
+    input wire         intake,
     input wire         owed,
     input wire         malformed,
+    input wire         bag_in,
     input wire         failed,
     input wire         stream_err,
     input wire         slice_valid,
@@ -35,14 +39,41 @@ module ldm_axis_in_chk (
   end
 
   // INTAKE
-  a_ready_only_when_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> owed || flush);
+  // A beat is taken for the job only while the slice has room and the bag is
+  // owed, and never in the cycle of a stop or after a malformed beat.
+  a_intake_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) intake && !job_stop |-> owed);
+
+  a_intake_room :
+  assert property (@(posedge clk) disable iff (!rst_n) intake |-> slice_ready);
 
   a_nothing_past_last_bag :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> in_bag != bags);
 
+  a_nothing_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) job_stop |-> !take);
+
   a_nothing_after_failure :
   assert property (@(posedge clk) disable iff (!rst_n) failed |-> !take);
+
+  // READY
+  // TREADY is a flop on the ungated clock. It agrees with the intake flop,
+  // and it is low in the cycle after the last owed beat, a malformed beat or
+  // a stop unless the flush raises it.
+  a_ready_with_intake :
+  assert property (@(posedge clk_free) disable iff (!rst_n) intake |-> s_axis_tready);
+
+  a_closed_after_last_bag :
+  assert property (@(posedge clk_free) disable iff (!rst_n)
+      bag_in && (in_bag + 16'd1 == bags) && !job_go && !flush |=> !s_axis_tready);
+
+  a_closed_after_stop :
+  assert property (@(posedge clk_free) disable iff (!rst_n)
+      job_stop && !job_go && !flush |=> !s_axis_tready);
+
+  a_closed_after_malformed :
+  assert property (@(posedge clk_free) disable iff (!rst_n)
+      malformed && !job_go && !flush |=> !s_axis_tready);
 
   a_error_once :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid || job_go)

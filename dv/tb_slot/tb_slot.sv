@@ -254,6 +254,7 @@ module tb_slot #(
     if (ELEM_FMT != 0) begin : g_stream
       ldm_axis_in u_axis_in (
           .clk           (clk),
+          .clk_free      (clk),
           .rst_n         (rst_n),
           .job_go        (gs_go),
           .job_stop      (gs_stop),

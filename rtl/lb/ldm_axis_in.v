@@ -1,6 +1,7 @@
 // AXI4-Stream slave for pooled gradients: packet checks, a register slice and the flush.
 module ldm_axis_in (
     input wire clk,
+    input wire clk_free,  // ungated, for the ready flop
     input wire rst_n,
 
     // JOB
@@ -13,7 +14,7 @@ module ldm_axis_in (
 
     // AXI4-STREAM SLAVE
     input  wire         s_axis_tvalid,
-    output wire         s_axis_tready,
+    output reg          s_axis_tready,
     input  wire [127:0] s_axis_tdata,
     input  wire         s_axis_tlast,
 
@@ -50,13 +51,13 @@ module ldm_axis_in (
 
   // INTAKE
   // Gradients are taken only for bags still owed and only while the slice
-  // has room. The accumulator holds the only bag buffer.
+  // has room. The accumulator holds the only bag buffer. TREADY is a flop, so
+  // a beat offered in the cycle in which the job stops can still be taken at
+  // the port. It is dropped, and counts neither as a beat nor as an error.
+  reg intake;  // a beat offered now belongs to the job
   wire owed = active && !failed && !job_stop && (in_bag != bags);
-  wire slice_ready;
 
-  assign s_axis_tready = flush || (owed && slice_ready);
-
-  wire take = s_axis_tvalid && s_axis_tready && !flush;
+  wire take = s_axis_tvalid && intake && !job_stop;
   wire early_last = s_axis_tlast && !in_last_beat;
   wire missing_last = !s_axis_tlast && in_last_beat;
   wire malformed = take && (early_last || missing_last);
@@ -96,7 +97,8 @@ module ldm_axis_in (
   // A malformed beat is passed on without its last flag, so its bag never
   // closes in the accumulator and none of its gradient is applied. TLAST
   // then reaches only the slice data, not its load enables.
-  wire slice_valid = s_axis_tvalid && owed && !flush;
+  wire slice_valid = take;
+  wire slice_ready;
   wire slice_last = s_axis_tlast && in_last_beat;
   wire [SLICE_W-1:0] slice_out;
 
@@ -117,8 +119,39 @@ module ldm_axis_in (
   assign grad_bag  = slice_out[DATA_W+:16];
   assign grad_last = slice_out[SLICE_W-1];
 
-  // Dropping beats under the flush needs no clock, so it does not count as busy.
-  assign in_busy   = owed || grad_valid;
-  assign in_done   = (in_bag == bags);
+  // READY
+  // The intake of the next cycle comes from the next job state and the
+  // slice's next room, which is its own ready flop's input. The last owed beat,
+  // a malformed beat and a stop close it in the cycle after.
+  wire [15:0] bag_after = in_bag + 16'd1;
+  wire still_owed = bag_in ? (bag_after != bags) : (in_bag != bags);
+  wire owed_next = job_go ? (cfg_start != cfg_bags) :
+      active && !failed && !malformed && !job_stop && still_owed;
+  wire slice_room_next = grad_ready || !grad_valid || (slice_ready && !slice_valid);
+  wire intake_next = owed_next && slice_room_next && !flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake <= 1'b0;
+    end else begin
+      intake <= intake_next;
+    end
+  end
+
+  // TREADY runs on the ungated clock, because the flush must raise and lower
+  // it while the accumulator's clock is stopped. Whenever that clock is
+  // stopped the adapter owes nothing and intake_next is low, so the two flops
+  // agree.
+  always @(posedge clk_free or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axis_tready <= 1'b0;
+    end else begin
+      s_axis_tready <= intake_next || flush;
+    end
+  end
+
+  // Dropping beats under the flush needs no accumulator clock, so it does not count as busy.
+  assign in_busy = owed || grad_valid;
+  assign in_done = (in_bag == bags);
 
 endmodule

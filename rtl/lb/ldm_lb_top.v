@@ -377,6 +377,7 @@ module ldm_lb_top (
   // GRADIENT STREAM
   ldm_axis_in u_axis_in (
       .clk           (clk_gs),
+      .clk_free      (clk),
       .rst_n         (core_rst_n),
       .job_go        (gs_go),
       .job_stop      (gs_stop),

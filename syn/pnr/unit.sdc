@@ -1,7 +1,10 @@
 # One unit of the LQ or LB build, 64 MHz on clk, SG13G2.
 
 set period 15.625
-create_clock -name clk -period $period [get_ports clk]
+
+# The LB gradient port has its ready flop on the ungated clock (clk_free) and
+# the rest on the accumulator's gated clock, both from the one clock of the top.
+create_clock -name clk -period $period [get_ports -quiet {clk clk_free}]
 
 # Jitter only, since the layout times the clock tree it builds
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
