@@ -677,10 +677,13 @@ START[20:16]. A packet has ``ceil(dim / 4)`` beats with the layout of the
 pooled-vector stream. Elements past dim in the last beat are ignored.
 
 A packet whose TLAST comes before its last beat, or is missing on it, fails
-the job with STREAM_ERROR and ITEM = b. ``S_AXIS_TREADY`` is high only while a
-BACKWARD needs gradients or while STATUS.FLUSH is set. The engine may take the
-gradients of later bags before it applies earlier ones, and it takes nothing
-beyond the packet of bag B - 1.
+the job with STREAM_ERROR and ITEM = b. ``S_AXIS_TREADY`` is driven from a
+flop. It is high while a BACKWARD needs gradients and the port has room for a
+beat, and it is low in the cycle after the last beat of bag B - 1 or a
+malformed beat has been taken. It is high at no other time, except in the
+cycle of a stop and during the flush, as described below. The engine may take
+the gradients of later bags before it applies earlier ones, and it takes
+nothing beyond the packet of bag B - 1.
 
 The packet of a bag with no lookup to apply is taken and dropped, and no
 lookup waits for it. A BACKWARD that succeeds ends only after it has taken
@@ -689,13 +692,23 @@ arrives after the last bag was released but before the packet of bag B - 1
 has been taken fails the job with ABORTED. COUNT and LOOKUP then name the
 first lookup not applied, as for every failure, which can be bag B.
 
+A job that fails or is aborted stops the port in the cycle in which the
+engine records the stop. ``S_AXIS_TREADY`` was set in the cycle before, so a
+beat offered in the cycle of the stop may be taken. That beat is dropped as
+under the flush and does not count as taken. If it is the last beat of bag
+B - 1, the packet has not been taken, and an abort fails the job with
+ABORTED as above. If it is malformed, it reports no STREAM_ERROR. From the
+next cycle on ``S_AXIS_TREADY`` is low until STATUS.FLUSH raises it.
+
 Gradient stream flush
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every failed LB BACKWARD sets STATUS.FLUSH when it ends, whatever its status
 code. A failed job never waits for gradient beats: an incomplete bag is
-dropped with its lookups not applied. While STATUS.FLUSH is set,
-``S_AXIS_TREADY`` is high and every beat is dropped. Software stops or
+dropped with its lookups not applied. While STATUS.FLUSH is set, every beat
+is dropped and ``S_AXIS_TREADY`` is high, from the cycle after the flag is
+set to the cycle after it is cleared. A beat taken in that last cycle is
+dropped too. Software stops or
 restarts the accelerator so that nothing more of the failed job arrives, then
 writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. A CTRL.FLUSH_END
 write that takes effect in the cycle in which a failed job sets STATUS.FLUSH
