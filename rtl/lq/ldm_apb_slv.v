@@ -62,9 +62,11 @@ module ldm_apb_slv (
   end
 
   // COMPLETION
+  // The register block answers only an access issued here, so its done and
+  // error flops drive the bus directly.
   assign rg_sel  = psel;
-  assign pready  = issued && rg_done;
-  assign pslverr = issued && rg_done && rg_err;
+  assign pready  = rg_done;
+  assign pslverr = rg_err;
   assign prdata  = rg_rdata;
 
   wire unused_ok = &{1'b0, penable, pprot};
