@@ -528,15 +528,32 @@ counted.
 ``ldm_axis_in`` sits in the top level on the accumulator's clock. It holds
 no gradient of its own. It checks TLAST against ``ceil(dim / 4)`` and passes
 each beat with its bag number and last flag through a two-entry register
-slice (``ldm_skid_buffer``) to the core, so ``S_AXIS_TREADY`` comes from the
-slice's flops and the job state, and the core sees a valid from a flop. It
-keeps dim and B from the job's start, takes beats only for bags below B and
-only while the slice has room, and while ``flush`` (STATUS.FLUSH) is high it
-takes and drops every beat, which needs no clock. A malformed packet pulses
+slice (``ldm_skid_buffer``) to the core, so the core sees a valid from a
+flop. It keeps dim and B from the job's start and takes beats only for bags
+below B and only while the slice has room. A malformed packet pulses
 ``stream_err`` with its bag, and the adapter takes nothing more of that job.
 The malformed beat is passed on without its last flag, so its bag never
 closes in the core, and TLAST reaches only the slice's data. The command
 processor turns the pulse into STREAM_ERROR with ITEM = b and stops the job.
+
+``S_AXIS_TREADY`` is a flop, so no path runs from the core's stop to the
+port. Its input is the intake of the next cycle, computed from the next job
+state (the bag count after this cycle's beat, a malformed beat, ``gs_go``
+and ``gs_stop``) and from the slice's next room, which is the input of the
+slice's own ready flop, or ``flush`` (STATUS.FLUSH). An internal flop
+``intake`` holds the same intake on the accumulator's clock and marks the
+beats that belong to the job. So the port is low in the cycle after the last
+owed beat or a malformed one, and the stream rate is that of a combinational
+ready. The stop reaches the flop one cycle late, and a beat taken in the
+cycle of ``gs_stop`` is dropped without being counted. The same holds for
+the flush, which raises TREADY in the cycle after STATUS.FLUSH is set and
+lowers it in the cycle after the flag is cleared. Beats taken while
+``intake`` is low are dropped.
+
+The TREADY flop alone runs on the free-running clock, because the flush
+must move it while the accumulator's clock is stopped. That clock stops
+only when the adapter owes nothing, and then the next intake is low, so the
+two flops never disagree. Dropping beats needs no other clock.
 
 In the core, ``ldm_gacc_stream`` takes the place of the memory fetch of LQ
 and fills the accumulator's bag buffer, the only copy of the gradients on
@@ -713,6 +730,45 @@ logic uses it. A 16 x 16 multiply takes two stages and a binary32 add three.
 Wider products are built from 16 x 16 pieces with one stage per adder level.
 No path runs from a bus input to a bus output without a register, and every
 internal channel output comes from a flop.
+
+Top-level outputs
+~~~~~~~~~~~~~~~~~
+
+Every output of ``ldm_lq_top`` and ``ldm_lb_top`` is driven straight from a
+flop or is a constant, so the partner's input delay budget sees only the
+clock-to-output time and the wire. We checked this by reading the output
+stages and by tracing every output bit to its driver in a flattened Yosys
+elaboration of each top (``proc``, ``flatten`` and ``opt``).
+
+============== ====================================== ========= ===============================================
+Group          Outputs                                From flop Source
+============== ====================================== ========= ===============================================
+APB            ``PREADY``, ``PSLVERR``, ``PRDATA``    yes       ``rg_done``, ``rg_err`` and ``rg_rdata`` of
+                                                                ``ldm_regs``
+AHB-Lite       ``HADDR``, ``HTRANS``, ``HWRITE``,     yes       address and data phase flops of ``ldm_ahb_mst``
+               ``HSIZE``, ``HBURST``, ``HWDATA``
+AHB-Lite       ``HPROT``, ``HMASTLOCK``               constant  fixed by the interface specification
+AXI4-Lite      every ready, valid, response and data  yes       ``ldm_axil_slv``
+AXI4           ``AWVALID``, ``AWID``, ``AWADDR``,     yes       output entries of the channel slices of
+               ``AWLEN[3:0]``, ``WVALID``, ``WDATA``,           ``ldm_axi_mst``
+               ``WSTRB``, ``WLAST``, ``ARVALID``,
+               ``ARID``, ``ARADDR``, ``ARLEN[3:0]``
+AXI4           ``RREADY``, ``BREADY``                 yes       ready flops of the R and B slices
+AXI4           ``AWLEN[7:4]``, ``ARLEN[7:4]``,        constant  fixed by the interface specification
+               size, burst, lock, cache and prot
+M_AXIS         ``TVALID``, ``TDATA``, ``TKEEP``,      yes       output register of ``ldm_axis_out``
+               ``TLAST``, ``TUSER``
+S_AXIS         ``TREADY``                             yes       ready flop of ``ldm_axis_in``
+Interrupts     ``irq_done``, ``irq_error``            yes       ``ldm_regs``
+Q-channel      ``QACCEPTn``, ``QDENY``, ``QACTIVE``   yes       ``ldm_pwr``
+============== ====================================== ========= ===============================================
+
+Three outputs needed a change. ``S_AXIS_TREADY`` was the OR of the flush with
+the adapter's owed state and the slice's ready, and the owed state took the
+core's stop (see LB streams). ``PREADY`` and ``PSLVERR`` were gated with the
+APB slave's own ``issued`` flag. The register block answers only an access
+that the slave has issued, which its checker asserts, so that gate was
+redundant and was removed.
 
 Binary32 units
 ~~~~~~~~~~~~~~
