@@ -402,7 +402,9 @@ class Bench : public tb::UnitBench<Vtb_slot> {
   }
 
   // GRADIENT FLUSH WITHOUT A JOB
-  // Beats offered while the flush is high are taken at once and go nowhere.
+  // Beats offered while the flush is high are taken and go nowhere. TREADY is
+  // a flop, so it rises in the cycle after the flush and falls in the cycle
+  // after the flush ends, and a beat taken in that cycle is dropped as well.
   void flush_beats(uint32_t beats) {
     dut_->flush = 1;
     for (uint32_t n = 0; n < beats; n++) {
@@ -411,17 +413,21 @@ class Bench : public tb::UnitBench<Vtb_slot> {
       for (uint32_t w = 0; w < kStreamWords; w++) dut_->s_axis_tdata[w] = draw(0, 0xFFFFFFFFu);
       sim_.edge(false);
       dut_->eval();
-      if (!dut_->s_axis_tready) fail("TREADY low while the flush is set");
+      if (n > 0 && !dut_->s_axis_tready) fail("TREADY low while the flush is set");
+      sim_.edge(true);
+      cycle_++;
+    }
+    dut_->flush = 0;
+    for (int n = 0; n < 2; n++) {
+      dut_->s_axis_tvalid = n == 0 ? percent(70) : 0;
+      sim_.edge(false);
+      dut_->eval();
+      if (n == 0 && beats > 0 && !dut_->s_axis_tready) fail("TREADY low in the cycle after the flush");
+      if (n == 1 && dut_->s_axis_tready) fail("TREADY high with no job and no flush");
       sim_.edge(true);
       cycle_++;
     }
     dut_->s_axis_tvalid = 0;
-    dut_->flush = 0;
-    sim_.edge(false);
-    dut_->eval();
-    if (dut_->s_axis_tready) fail("TREADY high with no job and no flush");
-    sim_.edge(true);
-    cycle_++;
   }
 
  private:
