@@ -23,6 +23,7 @@ rtl/core/ldm_cmd_fence.v
 rtl/core/ldm_cmd_fetch.v
 rtl/core/ldm_cmd_report.v
 rtl/core/ldm_core.v
+rtl/core/ldm_crc32.v
 rtl/core/ldm_dfb.v
 rtl/core/ldm_dfb_lane_i16.v
 rtl/core/ldm_dfb_rows.v

@@ -2,6 +2,7 @@
 dv/checkers/ldm_ahb_mst_chk.sv
 dv/checkers/ldm_apb_slv_chk.sv
 dv/checkers/ldm_cmd_chk.sv
+dv/checkers/ldm_crc32_chk.sv
 dv/checkers/ldm_dfb_chk.sv
 dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_gacc_chk.sv

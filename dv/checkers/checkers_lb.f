@@ -4,6 +4,7 @@ dv/checkers/ldm_axil_slv_chk.sv
 dv/checkers/ldm_axis_in_chk.sv
 dv/checkers/ldm_axis_out_chk.sv
 dv/checkers/ldm_cmd_chk.sv
+dv/checkers/ldm_crc32_chk.sv
 dv/checkers/ldm_dfb_chk.sv
 dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_dfb_lane_f32_chk.sv
