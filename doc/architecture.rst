@@ -383,6 +383,19 @@ words. ``ldm_upq`` keeps the slot address as a running sum, checks room
 against UPQ_CONS, advances UPQ_PROD after each packet's acknowledgements and
 writes the producer index at the end.
 
+The CRC-32 unit ``ldm_crc32`` takes one bus word a cycle with the count of its
+valid low bytes (1 to the bus width in bytes), in the byte order of the packet
+in memory. It XORs the running remainder into the first four bytes of the
+word, moves the valid bytes to the top of the word behind zero bytes and
+applies one XOR matrix of the whole word. Zero bytes leave a zero remainder
+unchanged, so every byte count takes the same logic depth, and a word of fewer
+than four bytes adds the remainder bytes that it does not reach, shifted down.
+The matrix is computed at elaboration from the polynomial. The framer feeds
+each full word as it is pushed and the partial last word as the packet
+closes, and forms the tail (CRC and zero padding) from the registered result
+one cycle later, so the tail costs one cycle more per packet. A receiver
+checking at one word a cycle can use the same unit.
+
 In LB a beat of the 64-bit bus holds four row elements and two residual
 words, so the delta pass runs two key lanes and each row stream regroups a
 four-element word into two groups. The binary32 lane subtracts the widened

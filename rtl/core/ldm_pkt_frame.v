@@ -38,48 +38,28 @@ module ldm_pkt_frame #(
 );
 
   localparam integer LB = $clog2(BUS_BYTES);
+  localparam integer COUNT_W = LB + 1;
   localparam integer IN_MAX = 5;
   localparam integer CAP = BUS_BYTES + IN_MAX - 1;  // packer bytes
   localparam integer CAPW = CAP * 8;
   localparam integer TAIL_W = 128;  // tail bytes, CRC and padding, at most 16 bytes
   localparam integer INFO_W = 56;
-  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [3:0] BUS_B = BUS_BYTES[3:0];
 
   // STATES
-  localparam F_RUN = 1'b0;
-  localparam F_TAIL = 1'b1;
+  localparam [1:0] F_RUN = 2'd0;
+  localparam [1:0] F_CRC = 2'd1;  // last word in the CRC
+  localparam [1:0] F_TAIL = 2'd2;
 
-  // CRC-32 OF THE LOW nbytes BYTES
-  function [31:0] crc_step;
-    input [31:0] crc_in;
-    input [BUS_W-1:0] data;
-    input [3:0] nbytes;
-    integer b;
-    integer k;
-    reg [31:0] c;
-    begin
-      c = crc_in;
-      for (b = 0; b < BUS_BYTES; b = b + 1) begin
-        if (b < nbytes) begin
-          c = c ^ {24'd0, data[b*8+:8]};
-          for (k = 0; k < 8; k = k + 1) c = c[0] ? ((c >> 1) ^ CRC_POLY) : (c >> 1);
-        end
-      end
-      crc_step = c;
-    end
-  endfunction
-
-  reg               state;
+  reg  [       1:0] state;
   reg  [  CAPW-1:0] hold;
   reg  [       3:0] hold_count;
   reg               end_seen;
-  reg  [      31:0] crc;
   reg  [      10:0] pos;  // bytes of the packet pushed so far
   reg  [      10:0] chunk_start;
   reg  [TAIL_W-1:0] tail;
   reg  [       2:0] tail_left;
+  reg  [       2:0] tail_offset;  // payload bytes in the first tail word
 
   // PACKET INFO QUEUE
   wire [INFO_W-1:0] info_head;
@@ -112,7 +92,7 @@ module ldm_pkt_frame #(
   // PACKER
   wire            room = word_room && desc_room;
   wire            emit_full = (state == F_RUN) && (hold_count >= BUS_B) && room;
-  wire            emit_tail = (state == F_RUN) && end_seen && (hold_count < BUS_B) && room;
+  wire            close = (state == F_RUN) && end_seen && (hold_count < BUS_B);
   wire [     3:0] count_after = hold_count - (emit_full ? BUS_B : 4'd0);
   wire            accept = in_valid && in_ready;
   wire [CAPW-1:0] in_wide = {{(CAPW - 40) {1'b0}}, in_bytes};
@@ -123,17 +103,43 @@ module ldm_pkt_frame #(
 
   // TAIL
   // The CRC goes right after the payload, then zeros up to the next multiple of 8.
-  wire [31:0] crc_final = ~crc_step(crc, hold[BUS_W-1:0], hold_count);
-  wire [11:0] pkt_bytes = ({1'b0, pos} + {8'd0, hold_count} + 12'd11) & 12'hFF8;
-  wire [11:0] tail_bytes = pkt_bytes - {1'b0, pos};
+  wire [       11:0] pkt_bytes = ({1'b0, pos} + {8'd0, hold_count} + 12'd11) & 12'hFF8;
+  wire [       11:0] tail_bytes = pkt_bytes - {1'b0, pos};
   // The tail is at most 16 bytes, so only the low bits of its word count matter.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0] tail_words = tail_bytes >> LB;
+  wire [       11:0] tail_words = tail_bytes >> LB;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [TAIL_W-1:0] tail_load = ({{(TAIL_W - BUS_W) {1'b0}}, hold[BUS_W-1:0]} |
-                                 ({{(TAIL_W - 32) {1'b0}}, crc_final} << (hold_count * 8)));
-  wire tail_word = (state == F_TAIL) && room;
-  wire tail_done = tail_word && (tail_left == 3'd1);
+  wire               tail_word = (state == F_TAIL) && room;
+  wire               tail_done = tail_word && (tail_left == 3'd1);
+
+  // CRC
+  // The partial last word enters the CRC as the packet closes, and the tail
+  // takes the result one cycle later, so no byte count reaches the tail
+  // through the CRC.
+  wire [       31:0] crc_value;
+  // The running remainder is for a receiver that checks as it goes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       31:0] crc_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               crc_start = flush || tail_done;
+  wire               crc_valid = !flush && (emit_full || (close && (hold_count != 4'd0)));
+  wire [COUNT_W-1:0] crc_bytes = emit_full ? BUS_BYTES[COUNT_W-1:0] : hold_count[COUNT_W-1:0];
+
+  ldm_crc32 #(
+      .BUS_BYTES(BUS_BYTES),
+      .BUS_W    (BUS_W)
+  ) u_crc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (crc_start),
+      .word_valid(crc_valid),
+      .word_data (hold[BUS_W-1:0]),
+      .word_bytes(crc_bytes),
+      .crc_state (crc_state),
+      .crc_value (crc_value)
+  );
+
+  wire [TAIL_W-1:0] tail_crc = {{(TAIL_W - 32) {1'b0}}, crc_value} << {tail_offset, 3'b000};
 
   // WRITE CHUNKS
   wire [10:0] pos_next = pos + {7'd0, BUS_B};
@@ -154,34 +160,38 @@ module ldm_pkt_frame #(
       hold        <= {CAPW{1'b0}};
       hold_count  <= 4'd0;
       end_seen    <= 1'b0;
-      crc         <= CRC_INIT;
       pos         <= 11'd0;
       chunk_start <= 11'd0;
       tail        <= {TAIL_W{1'b0}};
       tail_left   <= 3'd0;
+      tail_offset <= 3'd0;
     end else if (flush) begin
       state       <= F_RUN;
       hold        <= {CAPW{1'b0}};
       hold_count  <= 4'd0;
       end_seen    <= 1'b0;
-      crc         <= CRC_INIT;
       pos         <= 11'd0;
       chunk_start <= 11'd0;
       tail_left   <= 3'd0;
+      tail_offset <= 3'd0;
     end else begin
-      if (emit_tail) begin
-        hold       <= {CAPW{1'b0}};
-        hold_count <= 4'd0;
-        end_seen   <= 1'b0;
-        tail       <= tail_load;
-        tail_left  <= tail_words[2:0];
-        state      <= F_TAIL;
+      if (close) begin
+        hold        <= {CAPW{1'b0}};
+        hold_count  <= 4'd0;
+        end_seen    <= 1'b0;
+        tail        <= {{(TAIL_W - BUS_W) {1'b0}}, hold[BUS_W-1:0]};
+        tail_left   <= tail_words[2:0];
+        tail_offset <= hold_count[2:0];
+        state       <= F_CRC;
       end else begin
         hold       <= hold_shift | (accept ? (in_wide << (count_after * 8)) : {CAPW{1'b0}});
         hold_count <= count_after + (accept ? {1'b0, in_count} : 4'd0);
         if (accept && in_end) end_seen <= 1'b1;
       end
-      if (emit_full) crc <= crc_step(crc, hold[BUS_W-1:0], BUS_B);
+      if (state == F_CRC) begin
+        tail  <= tail | tail_crc;
+        state <= F_TAIL;
+      end
       if (word_push) pos <= pos_next;
       if (desc_push) chunk_start <= pos_next;
       if (tail_word) begin
@@ -190,7 +200,6 @@ module ldm_pkt_frame #(
       end
       if (tail_done) begin
         state       <= F_RUN;
-        crc         <= CRC_INIT;
         pos         <= 11'd0;
         chunk_start <= 11'd0;
       end
