@@ -43,6 +43,14 @@ test-topk-lb``, ``make test-pkt-lb``), with binary32 lanes, a 64-bit bus and
 expected values from the model's LB arithmetic. They run the same tests, and
 ``pkt:scale_clamp`` takes its scales to the LB limits of -24 and 15.
 
+The packetizer bench also holds the CRC-32 unit alone, once with 32-bit and
+once with 64-bit words, in both builds. ``pkt:crc_word32`` and
+``pkt:crc_word64`` run packets of random bytes through it, a word a cycle with
+random gaps and random bytes above the count, and compare the result with
+zlib's crc32 after every word. Every byte count of the last word comes up at
+several lengths, and packets start from reset, from a start of their own and
+with start beside their first word, with one reset in mid-packet.
+
 Both top-level benches are built from one harness in ``dv/tb``. The bench
 core, the scenario library and the tests in ``tests_*.cpp`` compile into both
 binaries. Each build adds its port adapter (``bus_ahb.cpp`` with APB, or

@@ -10,6 +10,8 @@
 #include <string>
 #include <vector>
 
+#include <zlib.h>
+
 #include "Vtb_pkt.h"
 #include "client_port.h"
 #include "ldm_select.h"
@@ -102,6 +104,8 @@ class Bench : public tb::UnitBench<Vtb_pkt> {
     hold_reset();
     dut_->se_valid = 0;
     drive_idle();
+    crc_drive(false, CrcWord());
+    crc_drive(true, CrcWord());
     for (uint32_t n = 0; n < cycles; n++) tick();
     pkt_w.clear();
     upq_w.clear();
@@ -213,6 +217,39 @@ class Bench : public tb::UnitBench<Vtb_pkt> {
   }
 
   const std::vector<sel::Packet>& packets() const { return packets_; }
+
+  // CRC UNITS ALONE
+  // wide picks the unit of 64-bit words, otherwise the one of 32-bit words.
+  struct CrcWord {
+    bool start = false;
+    bool valid = false;
+    uint64_t data = 0;
+    uint32_t bytes = 0;
+  };
+
+  void crc_drive(bool wide, const CrcWord& word) {
+    if (wide) {
+      dut_->crc_lb_start = word.start;
+      dut_->crc_lb_valid = word.valid;
+      dut_->crc_lb_data = word.data;
+      dut_->crc_lb_bytes = word.bytes;
+    } else {
+      dut_->crc_lq_start = word.start;
+      dut_->crc_lq_valid = word.valid;
+      dut_->crc_lq_data = static_cast<uint32_t>(word.data);
+      dut_->crc_lq_bytes = word.bytes;
+    }
+  }
+
+  uint32_t crc_state(bool wide) const { return wide ? dut_->crc_lb_state : dut_->crc_lq_state; }
+  uint32_t crc_value(bool wide) const { return wide ? dut_->crc_lb_value : dut_->crc_lq_value; }
+
+  // One clock with the word driven, then the inputs fall idle.
+  void crc_cycle(bool wide, const CrcWord& word) {
+    crc_drive(wide, word);
+    tick();
+    crc_drive(wide, CrcWord());
+  }
 
   // Packets whose padded bytes are all written by acknowledged writes, counted from the first.
   uint32_t complete_packets() const {
@@ -979,6 +1016,82 @@ void test_grant_hold(Bench& bench) {
   }
 }
 
+// CRC UNIT ALONE
+// Packets of random bytes run through one width of the CRC unit, a word a
+// cycle with random gaps, and zlib's crc32 of the bytes so far is compared
+// after every word. Every byte count of the last word comes up at several
+// lengths, and the bytes above the count are random.
+void crc_packets(Bench& bench, bool wide) {
+  const uint32_t word_bytes = wide ? 8 : 4;
+  std::vector<uint32_t> lengths;
+  for (uint32_t length = 1; length <= 3 * word_bytes; length++) lengths.push_back(length);
+  for (uint32_t last = 1; last <= word_bytes; last++)
+    for (int n = 0; n < 8; n++) lengths.push_back(bench.draw(3, 260) * word_bytes + last);
+  for (int n = 0; n < 16; n++) lengths.push_back(bench.draw(1, 1100));
+  std::shuffle(lengths.begin(), lengths.end(), bench.rng);
+  const size_t reset_at = bench.draw(1, static_cast<uint32_t>(lengths.size() - 1));
+
+  if (bench.crc_state(wide) != 0xFFFFFFFFu) bench.fail("CRC remainder not initial after reset");
+  uint32_t expected_state = 0xFFFFFFFFu;
+  for (size_t p = 0; p < lengths.size() && bench.ok(); p++) {
+    std::vector<uint8_t> data(lengths[p]);
+    for (uint8_t& byte : data) byte = static_cast<uint8_t>(bench.draw(0, 255));
+
+    // A packet starts from the reset value, from a start of its own, or with
+    // start beside its first word.
+    uint32_t how = (p == 0 || p == reset_at) ? 0 : bench.draw(1, 2);
+    if (p == reset_at) {
+      uint32_t taken = bench.draw(1, static_cast<uint32_t>(data.size()));
+      for (uint32_t at = 0; at < taken; at += word_bytes) {
+        Bench::CrcWord word;
+        word.valid = true;
+        word.bytes = std::min(word_bytes, taken - at);
+        word.data = bench.draw(0, UINT32_MAX) | uint64_t(bench.draw(0, UINT32_MAX)) << 32;
+        bench.crc_cycle(wide, word);
+      }
+      bench.reset(bench.draw(1, 5));
+      if (bench.crc_state(wide) != 0xFFFFFFFFu) bench.fail("CRC remainder not initial after a reset in mid-packet");
+    }
+    if (how == 1) {
+      Bench::CrcWord word;
+      word.start = true;
+      bench.crc_cycle(wide, word);
+      if (bench.crc_state(wide) != 0xFFFFFFFFu) bench.fail("CRC remainder not initial after start");
+    }
+    expected_state = bench.crc_state(wide);
+
+    for (uint32_t at = 0; at < data.size() && bench.ok(); at += word_bytes) {
+      while (bench.draw(0, 99) < 20) {
+        bench.crc_cycle(wide, Bench::CrcWord());
+        if (bench.crc_state(wide) != expected_state) bench.fail("CRC remainder moved without a word");
+      }
+      Bench::CrcWord word;
+      word.start = how == 2 && at == 0;
+      word.valid = true;
+      word.bytes = std::min<uint32_t>(word_bytes, static_cast<uint32_t>(data.size()) - at);
+      word.data = bench.draw(0, UINT32_MAX) | uint64_t(bench.draw(0, UINT32_MAX)) << 32;
+      for (uint32_t b = 0; b < word.bytes; b++) {
+        word.data &= ~(uint64_t(0xFF) << (8 * b));
+        word.data |= uint64_t(data[at + b]) << (8 * b);
+      }
+      bench.crc_cycle(wide, word);
+
+      uint32_t want = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), data.data(), at + word.bytes));
+      expected_state = ~want;
+      if (bench.crc_value(wide) != want || bench.crc_state(wide) != expected_state) {
+        char text[160];
+        std::snprintf(text, sizeof text, "packet %zu of %zu bytes, after byte %u of a %u-byte word: CRC %08x, zlib %08x",
+                      p, data.size(), at + word.bytes, word.bytes, bench.crc_value(wide), want);
+        bench.fail(text);
+      }
+    }
+  }
+}
+
+void test_crc_word32(Bench& bench) { crc_packets(bench, false); }
+
+void test_crc_word64(Bench& bench) { crc_packets(bench, true); }
+
 const std::vector<tb::Test<Bench>>& tests() {
   static const std::vector<tb::Test<Bench>> list = {
       {"random_int8", test_random_int8},
@@ -1003,6 +1116,8 @@ const std::vector<tb::Test<Bench>>& tests() {
       {"abort_ring_full", test_abort_ring_full},
       {"reset_mid_job", test_reset_mid_job},
       {"grant_hold", test_grant_hold},
+      {"crc_word32", test_crc_word32},
+      {"crc_word64", test_crc_word64},
   };
   return list;
 }

@@ -68,7 +68,21 @@ module tb_pkt #(
     output [15:0] upq_count,
     output        upq_busy,
     output        upq_full,
-    output reg [15:0] grant_drops
+    output reg [15:0] grant_drops,
+
+    // CRC ALONE, 32-BIT AND 64-BIT WORDS
+    input         crc_lq_start,
+    input         crc_lq_valid,
+    input  [31:0] crc_lq_data,
+    input  [ 2:0] crc_lq_bytes,
+    output [31:0] crc_lq_state,
+    output [31:0] crc_lq_value,
+    input         crc_lb_start,
+    input         crc_lb_valid,
+    input  [63:0] crc_lb_data,
+    input  [ 3:0] crc_lb_bytes,
+    output [31:0] crc_lb_state,
+    output [31:0] crc_lb_value
 );
 
   localparam integer BUS_W = BUS_BYTES * 8;
@@ -171,6 +185,34 @@ module tb_pkt #(
       .upq_addr        (upq_addr),
       .upq_count       (upq_count),
       .upq_busy        (upq_busy)
+  );
+
+  // CRC UNITS
+  // Both bus widths sit in every build of the bench, beside the packetizer.
+  ldm_crc32 #(
+      .BUS_BYTES(4)
+  ) u_crc_lq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (crc_lq_start),
+      .word_valid(crc_lq_valid),
+      .word_data (crc_lq_data),
+      .word_bytes(crc_lq_bytes),
+      .crc_state (crc_lq_state),
+      .crc_value (crc_lq_value)
+  );
+
+  ldm_crc32 #(
+      .BUS_BYTES(8)
+  ) u_crc_lb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (crc_lb_start),
+      .word_valid(crc_lb_valid),
+      .word_data (crc_lb_data),
+      .word_bytes(crc_lb_bytes),
+      .crc_state (crc_lb_state),
+      .crc_value (crc_lb_value)
   );
 
   // CHANNEL RULES
