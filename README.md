@@ -161,17 +161,23 @@ ran on this tree unless the row says otherwise.
 | Formal proofs and bounded checks, each task under a time limit of 900 s | pass | 33 tasks pass: 19 unbounded proofs (read-engine IDs and hazard at full size, beats, order and slots at 3 slots and 4-beat bursts, each on both bus widths; Q-channel on both builds with the flush rule; slot interlock of both builds for the first job; AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 6 covers, 8 bounded checks of depth 10 to 24 | `make formal` |
 | One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open | `make mutants` |
 | Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | not run on this tree; as expected on commit `d041830` | `make model` |
-| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.40 ns; 529,363 cells, 89,431 registers, 24 SRAM macros (28 before the gradients were held once) | `make synth-lb` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.80 ns, layout estimate 0.37 ns to spare; 529,170 cells, 89,396 registers, 24 SRAM macros (28 before the gradients were held once) | `make synth-lb` |
 | LB synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (39,647 cycles; all 21 control outputs known in the 406 cycles after reset) | `make gls-lb` |
 | LB idle power: report_power on a VCD of the synthesized netlist, idle window 16 cycles after the last job against a gather window with the R channel busy (2,048 cycles each, typical corner) | under 3% | 0.39% (idle 0.360 mW, gather 91.91 mW); every pin of the netlist annotated from the VCD in both windows | `make power-lb` |
 | Unit-by-unit layout of the LB build | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 17 units pass; worst setup slack 2.36 ns (read engine, slow corner), worst hold slack 0.05 ns (accumulator, fast corner); every routed netlist proved equal at its parameters | `make pnr-lb` |
 | Unit-by-unit layout of the LQ build | as above | all 15 units pass; worst setup slack 3.16 ns (read engine, slow corner), worst hold slack 0.09 ns (optimizer, fast corner); every routed netlist proved equal | `make pnr-lq` |
-| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.15 ns; 326,574 cells, 61,354 registers, 16 SRAM macros | `make synth` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.41 ns, layout estimate 0.05 ns to spare; 326,115 cells, 61,318 registers, 16 SRAM macros | `make synth` |
 | LQ synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (120,329 cycles; all 12 control outputs known in the 404 cycles after reset) | `make gls` |
 | Unit clock gates and SRAM selects 16 cycles after the last job | all low | all low on both builds | `make test-top` (`idle_power`), `make test-lb` |
 
 Notes on the figures:
 
+- `make synth-lb` gave +0.40 ns in its timing report and 0.04 ns to spare in
+  its layout estimate while the framer computed the CRC of a packet's last
+  word byte by byte (that path took 13.66 ns of the 15.62 ns period), and
+  gives +0.80 ns and 0.37 ns with the CRC-32 unit, whose latest path is now in
+  the LB optimizer. Synthesis trades the estimate's spare time for area, so
+  both figures also move on paths that did not change.
 - Synthesis timing is the tool's own estimate before placement. Both builds
   are far past the 40,000 cells up to which a block is laid out whole, so
   `make pnr` lays out every unit of each top alone, one by one, at the
@@ -188,7 +194,10 @@ Notes on the figures:
   the 64 x 32 macro for arrays of up to 64 words, which maps no array of
   those units differently: the macro counts of `make synth` (16) and
   `make synth-lb` (24, the 8 fewer 256 x 32 macros being the two gradient
-  buffers) account for every change.
+  buffers) account for every change. The packetizer of both builds has
+  since taken the CRC-32 unit, and its layout was not rerun. Neither were
+  `make gls`, `make gls-lb` and `make power-lb`, whose rows give the
+  netlists from before that change.
 - `make cost-lq` and `make cost-lb` run each point of the sweep in a process
   of its own, `JOBS` at a time. On the release tree `make cost-lq` took 1
   hour 52 minutes on a loaded machine.
