@@ -35,7 +35,7 @@ module ldm_crc32_chk #(
 
   a_byte_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word_valid |-> (word_bytes >= 1) && (word_bytes <= BUS_BYTES));
+      word_valid |-> (word_bytes != 0) && (32'(word_bytes) <= BUS_BYTES));
 
   // REMAINDER
   a_start_clears :
