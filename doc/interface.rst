@@ -374,6 +374,21 @@ a burst is one AXI4 burst and its BRESP is its outcome. In LQ it is the run of
 AHB transfers that carries those words, a half-covered first or last word
 included, and an ERROR response on any of them fails the whole burst.
 
+The clients cut their writes into requests as follows:
+
+- A status block, a state word and the producer index word are one request
+  each, and so is each row written back.
+- A pooled vector (LQ) is written in requests of 64 elements (256 bytes) from
+  its first element, and the delta pass writes residual-out in requests of 64
+  words from the region's first element. The last request of each holds the
+  rest.
+- A packet is written in requests of 64 bytes from the start of its slot, the
+  last one holding the rest of the packet.
+- The residual corrections of a packet are written in runs, one request a
+  run. A run starts at the packet's first entry and at every entry whose
+  region index does not follow the one before it by exactly 1, and it holds
+  at most 16 corrections.
+
 A failed burst gives these two values:
 
 - ERR_ADDR is the address of the first byte that the burst writes, that is
