@@ -890,6 +890,14 @@ CTRL.FLUSH_END around the end of a  ``flush_end_race_lb``
 failed BACKWARD
 Index error with the accelerator    ``index_error_silent_lb``
 silent
+Gradient port at a job's last beat, ``grad_ready_last_beat_lb``
+a beat of the next BACKWARD or junk
+offered in the next cycle
+Gradient port stopped by a full bag ``grad_ready_stop_full_lb``
+buffer with a beat in every cycle
+Index error, missing TLAST or abort ``grad_ready_failure_lb``
+with beats in every cycle, then
+the flush and a clean BACKWARD
 =================================== ==============================================
 
 Gaps
