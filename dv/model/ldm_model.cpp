@@ -214,6 +214,18 @@ bool Model::write_fault(uint32_t addr, uint32_t bytes, uint32_t* first) const {
   return hit;
 }
 
+bool Model::write_burst_fault(uint32_t addr, uint32_t bytes, FaultKind kind, WriteBurst* hit) const {
+  for (const WriteBurst& burst : write_bursts(addr, bytes, lb_))
+    for (const BusFault& fault : faults) {
+      if (!fault.write || (kind == FaultKind::kDelta && fault.emit_only) || (kind == FaultKind::kEmit && !fault.emit_only))
+        continue;
+      if (!burst_hit(burst, fault.addr, fault.bytes, lb_)) continue;
+      *hit = burst;
+      return true;
+    }
+  return false;
+}
+
 void Model::set_undefined(uint32_t addr, uint32_t bytes) {
   for (uint32_t i = 0; i < bytes; i++) undefined_.insert(addr + i);
 }
@@ -640,13 +652,13 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
     }
 
     uint32_t vector_addr = pooled + b * dim * 4;
-    if (!lb_ && write_fault(vector_addr, dim * 4, &fault_at)) {
+    WriteBurst burst;
+    if (!lb_ && write_burst_fault(vector_addr, dim * 4, FaultKind::kAll, &burst)) {
       result.code = kWriteError;
       result.item = b;
       expect.tag_high = 0xC1;
-      uint32_t chunk = vector_addr + ((fault_at - vector_addr) / 256) * 256;
-      expect.err_addr_low = chunk;
-      expect.err_addr_high = chunk;
+      expect.err_addr_low = burst.first;
+      expect.err_addr_high = burst.first;
       expect.err_count = 1;
       stop = Stop::kBus;
       stop_bag = b;
@@ -887,9 +899,14 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
         add(0, kReadError, 0x88, low, i, job.res_in + 4 * low, in);
         res_done = true;
       }
-      if (!out_done && delta_write_fault(out)) {
-        uint32_t low = back(i, words);
-        add(0, kWriteError, 0xC4, low, i, job.res_out + 4 * low, out);
+      // The region's residual-out words are taken as one request, so its
+      // bursts lie on the grid of RES_OUT, and ITEM is the element at the
+      // failing burst's first byte.
+      WriteBurst burst;
+      if (!out_done && delta_write_fault(out) &&
+          write_burst_fault(job.res_out, 4 * job.count, FaultKind::kDelta, &burst)) {
+        uint32_t item = (burst.first - job.res_out) / 4;
+        add(0, kWriteError, 0xC4, item, item, burst.first, burst.first);
         out_done = true;
       }
       if (!pass_done && plan.selection.m > 0 && read_fault(out, 4)) {
@@ -908,23 +925,34 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
     for (uint32_t p = 0; p < packets; p++) {
       uint32_t slot = select::slot_address(ring, (ring.prod + p) & 0xFFFF);
       uint32_t bytes = static_cast<uint32_t>(select::slot_image(plan.packets[p]).size());
-      if (write_fault(slot, bytes, &fault_at)) {
+      WriteBurst burst;
+      if (write_burst_fault(slot, bytes, FaultKind::kAll, &burst)) {
         uint32_t item = plan.packets[p].entries[0].index;
-        SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, slot, fault_at & ~3u);
+        SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
         failure->count_low = failure->count_high = p;
         break;
       }
     }
+    // A correction run is taken as the residual-out words of consecutive
+    // region indices sent in one packet.
+    bool found = false;
     for (const select::Packet& packet : plan.packets) {
-      bool found = false;
-      for (const select::Entry& entry : packet.entries) {
-        if (!emit_fault(job.res_out + 4 * entry.index)) continue;
-        uint32_t low = back(entry.index, words);
-        SelectFailure* failure =
-            add(2, kWriteError, 0xC5, low, entry.index, job.res_out + 4 * low, job.res_out + 4 * entry.index);
-        failure->count_high = packets;
-        found = true;
-        break;
+      const std::vector<select::Entry>& entries = packet.entries;
+      for (size_t e = 0; e < entries.size() && !found;) {
+        size_t last = e;
+        while (last + 1 < entries.size() && entries[last + 1].index == entries[last].index + 1) last++;
+        uint32_t run = job.res_out + 4 * entries[e].index;
+        uint32_t run_bytes = 4 * static_cast<uint32_t>(last - e + 1);
+        WriteBurst burst;
+        bool hit = false;
+        for (size_t n = e; n <= last && !hit; n++) hit = emit_fault(job.res_out + 4 * entries[n].index);
+        if (hit && write_burst_fault(run, run_bytes, FaultKind::kEmit, &burst)) {
+          uint32_t item = (burst.first - job.res_out) / 4;
+          SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
+          failure->count_high = packets;
+          found = true;
+        }
+        e = last + 1;
       }
       if (found) break;
     }

@@ -7,6 +7,7 @@
 #include <unordered_set>
 #include <vector>
 
+#include "ldm_bursts.h"
 #include "ldm_train.h"
 #include "sparse_mem.h"
 
@@ -248,6 +249,10 @@ class Model {
 
   bool read_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
   bool write_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
+  // The first burst of a write request that an injected error fails, from
+  // the faults of the given kind
+  enum class FaultKind { kAll, kDelta, kEmit };
+  bool write_burst_fault(uint32_t addr, uint32_t bytes, FaultKind kind, WriteBurst* hit) const;
   void store32(uint32_t addr, uint32_t value);
 
   void run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect);

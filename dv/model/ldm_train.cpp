@@ -1,5 +1,7 @@
 #include "ldm_train.h"
 
+#include "ldm_bursts.h"
+
 #include <cmath>
 #include <cstdio>
 
@@ -433,7 +435,9 @@ bool Trainer::write_back(SparseMem& mem, const Table& table, uint32_t slot, bool
   // WRITE
   for (uint32_t e = 0; e < table.dim; e++) mem.write16(row_addr + 2 * e, static_cast<uint16_t>(wb.after[e]));
   if (table.adagrad()) mem.write32(state_addr, wb.state_after);
-  if (fault(row_addr, row_bytes, true)) return fail(kWriteError, kTagWriteRow, row_addr);
+  // A row that takes several bursts reports the first one that fails.
+  for (const WriteBurst& burst : write_bursts(row_addr, row_bytes, lb))
+    if (fault(burst.first, burst.end - burst.first, true)) return fail(kWriteError, kTagWriteRow, burst.first);
   if (table.adagrad() && fault(state_addr, 4, true)) return fail(kWriteError, kTagWriteState, state_addr);
   out.writebacks.push_back(wb);
   return true;

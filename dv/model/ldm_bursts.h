@@ -1,0 +1,53 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace ldm {
+
+// One burst of a write request, cut as the interface specification's Write
+// bursts section gives it: from the request's first bus word, after four
+// words (LQ) or sixteen (LB), at the request's last word or at a 1 KB (LQ)
+// or 4 KB (LB) boundary, whichever comes first.
+struct WriteBurst {
+  uint32_t first = 0;     // first byte that the burst writes, its ERR_ADDR
+  uint32_t end = 0;       // one past its last byte
+  uint32_t word = 0;      // its first bus word (AWADDR in LB)
+  uint32_t word_end = 0;  // one past its last bus word
+};
+
+inline std::vector<WriteBurst> write_bursts(uint32_t addr, uint32_t bytes, bool lb) {
+  const uint64_t width = lb ? 8 : 4;
+  const uint64_t words = lb ? 16 : 4;
+  const uint64_t boundary = lb ? 4096 : 1024;
+  const uint64_t end = static_cast<uint64_t>(addr) + bytes;
+  std::vector<WriteBurst> bursts;
+  uint64_t word = addr & ~(width - 1);
+  while (word < end) {
+    uint64_t stop = word + words * width;
+    uint64_t next_boundary = (word / boundary + 1) * boundary;
+    if (stop > next_boundary) stop = next_boundary;
+    uint64_t last_word = (end + width - 1) & ~(width - 1);
+    if (stop > last_word) stop = last_word;
+    WriteBurst burst;
+    burst.first = static_cast<uint32_t>(word > addr ? word : addr);
+    burst.end = static_cast<uint32_t>(stop < end ? stop : end);
+    burst.word = static_cast<uint32_t>(word);
+    burst.word_end = static_cast<uint32_t>(stop);
+    bursts.push_back(burst);
+    word = stop;
+  }
+  return bursts;
+}
+
+// Whether an error injected on [fault, fault + fault_bytes) fails the burst.
+// The AXI4 memory answers a whole burst, so in LB any of its bus words
+// counts. On AHB each transfer is answered alone, and only the bytes that the
+// burst carries count.
+inline bool burst_hit(const WriteBurst& burst, uint32_t fault, uint32_t fault_bytes, bool lb) {
+  uint64_t low = lb ? burst.word : burst.first;
+  uint64_t high = lb ? burst.word_end : burst.end;
+  return fault < high && low < static_cast<uint64_t>(fault) + fault_bytes;
+}
+
+}  // namespace ldm
