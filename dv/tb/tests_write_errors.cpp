@@ -1,0 +1,299 @@
+#include <cstdio>
+#include <vector>
+
+#include "select_runs.h"
+#include "write_error_check.h"
+
+// Each test injects one write error on a burst in the middle of a write
+// request of several bursts, or on a request that the specification sends as
+// a single burst, and checks ITEM, ERR_TAG, ERR_ADDR and ERR_COUNT exactly:
+// ERR_ADDR is the first byte that the failing burst writes, with the bursts
+// cut as the specification's Write bursts section gives it.
+
+namespace {
+
+// The burst of the request that a test makes fail, and a fault of two
+// bytes in the middle of it
+struct Target {
+  uint32_t request = 0;
+  uint32_t bytes = 0;
+  size_t burst = 0;
+  uint32_t fault = 0;
+};
+
+Target target_in(uint32_t request, uint32_t bytes, size_t burst) {
+  std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, bytes, Bench::lb());
+  Target target;
+  target.request = request;
+  target.bytes = bytes;
+  target.burst = burst < bursts.size() ? burst : bursts.size() - 1;
+  const ldm::WriteBurst& hit = bursts[target.burst];
+  target.fault = (hit.first + (hit.end - hit.first) / 2) & ~1u;
+  return target;
+}
+
+uint32_t expected_address(const Target& target) {
+  return failing_burst_address(target.request, target.bytes, target.fault, 2);
+}
+
+// Rows in slots of the table through one BACKWARD with gradients from the
+// build's own source
+void backward_rows(Bench& bench, const Table& table, uint32_t slot, const std::vector<std::vector<uint32_t>>& bags) {
+  Gather lists = lists_in(slot, table, ldm::kPoolSum);
+  bags_of_rows(bench, lists, bags);
+  if (!Bench::lb()) write_gradients(bench, lists, table.dim);
+  uint32_t index = bench.producer();
+  write_backward(bench, index, lists, bench.rng());
+  if (Bench::lb()) send_gradients(bench, index, lists, table.dim);
+  run_jobs(bench, 1);
+}
+
+// Lets the engine drop what the gradient source still sends after a failed
+// LB BACKWARD, then ends the flush.
+void drop_gradients(Bench& bench) {
+  bench.source.resume();
+  bench.wait_until([&] { return bench.source.idle(); }, 20000, "the engine to drop the rest of the gradient stream");
+  bench.tick(4);
+  bench.sync_model();
+  bench.reg_write(ldm::kRegCtrl, ldm::kCtrlEnable | ldm::kCtrlFlushEnd);
+}
+
+// Restores what the failure left undefined and empties the slot buffer.
+void clean_update(Bench& bench, const Table& table, const char* what) {
+  clear_and_resume(bench);
+  restore_undefined(bench, table);
+  write_update(bench, bench.producer(), table.number, bench.rng());
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE after the failure: status 0x%08x", what, last_word(bench, 3));
+  compare_images(bench, what);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+}
+
+}  // namespace
+
+// OPTIMIZER ROW AND STATE WORD IN UPDATE
+// Adagrad rows of 128 elements 6 bytes past a bus word, so a row has 17
+// bursts in LQ and 3 in LB. The error falls on the middle burst, then on the
+// last one, then on the state word, which is a single burst. Only even rows
+// hold slots, because the AXI4 memory fails a whole beat and the beat of a
+// state word also holds the word of its odd neighbour.
+LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  memory_waits(bench, 20, 3);
+  Table table = train_table(bench, 1, 128, 64, 1, 6, 2 * 128 + 8);
+  fill_train(bench, table);
+  for (uint32_t round = 0; round < 3; round++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
+    backward_rows(bench, table, round, {bag});
+    bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+
+    uint32_t row = bag[2 + round];
+    uint32_t bytes = 2 * table.dim;
+    size_t bursts = burst_count(table.row_address(row), bytes);
+    char what[96];
+    uint32_t client = 2;
+    uint32_t err_addr = 0;
+    if (round < 2) {
+      Target target = target_in(table.row_address(row), bytes, round == 0 ? bursts / 2 : bursts - 1);
+      bench.inject_write_error(target.fault, 2);
+      err_addr = expected_address(target);
+      std::snprintf(what, sizeof what, "row %u, burst %zu of %zu", row, target.burst, bursts);
+    } else {
+      client = 3;
+      err_addr = table.state_address(row);
+      bench.inject_write_error(err_addr, 4);
+      std::snprintf(what, sizeof what, "state word of row %u", row);
+    }
+    write_update(bench, bench.producer(), table.number, bench.rng());
+    run_jobs(bench, 1);
+    expect_write_error(bench, client, row, err_addr, 1, what);
+    expect_failure(bench, ldm::kWriteError, what);
+    compare_images(bench, what);
+    clean_update(bench, table, what);
+  }
+  bench.finish();
+}
+
+// VICTIM ROW IN BACKWARD
+// Five rows of one set at 128 elements: the fifth evicts the first, whose
+// write-back fails on its middle burst. BACKWARD then reports the victim.
+LDM_TEST_BOTH(werr_evict_row_burst, 952, 962) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  memory_waits(bench, 20, 3);
+  Table table = train_table(bench, 2, 128, 256, 0, 2, 2 * 128 + 4);
+  fill_train(bench, table);
+  for (uint32_t round = 0; round < 2; round++) {
+    std::vector<uint32_t> set = rows_in_set(table, 3 + 5 * round, 5);
+    uint32_t victim = set[0];
+    uint32_t bytes = 2 * table.dim;
+    size_t bursts = burst_count(table.row_address(victim), bytes);
+    Target target = target_in(table.row_address(victim), bytes, round == 0 ? bursts / 2 : 1);
+    bench.inject_write_error(target.fault, 2);
+    char what[96];
+    std::snprintf(what, sizeof what, "victim row %u, burst %zu of %zu", victim, target.burst, bursts);
+    backward_rows(bench, table, round, {{set[0], set[1], set[2], set[3]}, {set[4]}});
+    expect_write_error(bench, 2, victim, expected_address(target), 1, what);
+    expect_failure(bench, ldm::kWriteError, what);
+    compare_images(bench, what);
+    if (Bench::lb()) drop_gradients(bench);
+    clean_update(bench, table, what);
+  }
+  bench.finish();
+}
+
+// SELECT_PACK WRITE CLIENTS
+// A region of 2,048 elements whose acc is its residual-in, all non-zero, and
+// k = N, so every element is sent in INT8 packets of up to 1,024 bytes and
+// every packet's corrections are one run of consecutive words. RES_OUT sits
+// on a 4 KB boundary and the ring's slots are 1,048 bytes apart, so the
+// packet bursts start off the 128-byte grid. Each case fails one burst in
+// the middle of its request: residual-out of the delta pass, packet 1 in its
+// slot, and packet 1's correction run (armed once packet 0 is on the bus),
+// then the producer index word and a status block, which are single bursts.
+namespace {
+
+void fill_select(Bench& bench, const SelectTable& table, const SelectJob& job) {
+  for (uint32_t i = 0; i < job.count; i++) {
+    uint32_t flat = job.first + i;
+    uint32_t offset = (flat / table.dim) * table.stride + 2 * (flat % table.dim);
+    uint16_t value = Bench::lb() ? random_bf16(bench) : static_cast<uint16_t>(bench.rng() % 8001 - 4000);
+    bench.poke16(table.base + offset, value);
+    bench.poke16(table.snap + offset, value);
+    uint32_t residual = 0;
+    if (Bench::lb()) {
+      residual = random_f32(bench);
+    } else {
+      int32_t magnitude = 1 + static_cast<int32_t>(bench.rng() % 20000);
+      residual = static_cast<uint32_t>(bench.rng() % 2 ? magnitude : -magnitude);
+    }
+    bench.poke32(job.res_in + 4 * i, residual);
+  }
+}
+
+}  // namespace
+
+LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  observe_writes(bench);
+  memory_waits(bench, 15, 3);
+  SelectTable table = select_table(0, 16, 128);
+  write_select_table(bench, table);
+  SelectJob job;
+  job.count = 2048;
+  job.k = 2048;
+  job.payload = 1024;
+  fill_select(bench, table, job);
+  Consumer consumer(ring);
+  uint32_t words[16];
+  descriptor_words(job, words);
+  uint32_t tdesc[16];
+  for (int i = 0; i < 16; i++) tdesc[i] = bench.model.mem.read32(kTdescBase + 4 * i);
+  sel::Result plan = sel::plan(bench.model.mem, words, tdesc, bench.model.regs.upq_slot, Bench::lb());
+  bench.check(plan.packets.size() >= 3, "%zu packets, the test needs three", plan.packets.size());
+  if (plan.packets.size() < 3) {
+    bench.finish();
+    return;
+  }
+
+  // Delta pass: residual-out
+  {
+    Target target = target_in(job.res_out, 4 * job.count, burst_count(job.res_out, 4 * job.count) / 2 + 1);
+    bench.inject_write_error(target.fault, 2);
+    Run failed = run_select(bench, consumer, job);
+    uint32_t addr = expected_address(target);
+    expect_write_error(bench, 4, (addr - job.res_out) / 4, addr, 1, "residual-out");
+    expect_failed(bench, failed, ldm::kWriteError, 0xC4);
+    clear_and_resume(bench);
+  }
+
+  // Packet 1 in its slot
+  {
+    uint32_t slot = slot_of(ring, bench.model.regs.upq_prod + 1);
+    uint32_t bytes = static_cast<uint32_t>(sel::slot_image(plan.packets[1]).size());
+    Target target = target_in(slot, bytes, burst_count(slot, bytes) / 2);
+    bench.inject_write_error(target.fault, 2);
+    Run failed = run_select(bench, consumer, job);
+    char what[96];
+    std::snprintf(what, sizeof what, "packet 1, burst %zu of %zu", target.burst, burst_count(slot, bytes));
+    expect_write_error(bench, 5, plan.packets[1].entries[0].index, expected_address(target), 1, what);
+    expect_failed(bench, failed, ldm::kWriteError, 0xC5);
+    clear_and_resume(bench);
+  }
+
+  // Correction run of packet 1
+  {
+    const std::vector<sel::Entry>& entries = plan.packets[1].entries;
+    uint32_t run = job.res_out + 4 * entries.front().index;
+    uint32_t bytes = 4 * static_cast<uint32_t>(entries.size());
+    bench.check(entries.back().index - entries.front().index + 1 == entries.size(),
+                "packet 1 does not hold consecutive elements");
+    Target target = target_in(run, bytes, burst_count(run, bytes) / 2);
+    bool armed = false;
+    auto arm = [&](uint32_t addr) {
+      if (armed || addr < ring.base || addr >= ring.base + (ring.slot << ring.count_log2)) return;
+      if (Bench::lb())
+        bench.axi.inject_write_error(target.fault, 2);
+      else
+        bench.ahb.inject_write_error(target.fault, 2);
+      ldm::BusFault fault{target.fault, 2, true};
+      fault.emit_only = true;
+      bench.model.faults.push_back(fault);
+      armed = true;
+    };
+    bench.write_hook = [&](const axi::WriteBeat& beat) {
+      for (uint32_t i = 0; i < 8; i++)
+        if ((beat.strb >> i) & 1) bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
+      arm(beat.addr);
+    };
+    bench.beat_hook = [&](const ahb::Beat& beat) {
+      if (!beat.write) return;
+      bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
+      arm(beat.addr);
+    };
+    Run failed = run_select(bench, consumer, job);
+    observe_writes(bench);
+    bench.check(armed, "no packet write was seen");
+    uint32_t addr = expected_address(target);
+    char what[96];
+    std::snprintf(what, sizeof what, "correction run of packet 1, burst %zu of %zu", target.burst,
+                  burst_count(run, bytes));
+    expect_write_error(bench, 5, (addr - job.res_out) / 4, addr, 1, what);
+    expect_failed(bench, failed, ldm::kWriteError, 0xC5);
+    clear_and_resume(bench);
+  }
+
+  // Producer index word
+  {
+    bench.inject_write_error(ring.paddr, 4);
+    Run failed = run_select(bench, consumer, job);
+    expect_write_error(bench, 6, 0, ring.paddr, 1, "producer index");
+    expect_failed(bench, failed, ldm::kWriteError, 0xC6);
+    clear_and_resume(bench);
+  }
+
+  // Status block of a job that would succeed
+  {
+    uint32_t block = bench.model.entry_address(bench.producer()) + ldm::kStatusOffset;
+    bench.inject_write_error(block + 8, 2);
+    run_select(bench, consumer, job);
+    const Bench::StatusWrite& written = bench.status_writes().back();
+    bench.tick(4);
+    uint32_t tag = bench.reg_read(ldm::kRegErrTag);
+    uint32_t want = 0xC0000000u | (written.words[0] & 0xFFFFFF);
+    bench.check(tag == want, "status block: ERR_TAG 0x%08x, expected 0x%08x", tag, want);
+    uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
+    bench.check(addr == block, "status block: ERR_ADDR 0x%08x, expected 0x%08x", addr, block);
+    bench.check_error_registers();
+    clear_and_resume(bench);
+  }
+
+  // The same job once more, clean
+  Run clean = run_select(bench, consumer, job);
+  bench.check(clean.code() == ldm::kOk, "clean run: status 0x%08x", clean.status[3]);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.finish();
+}
