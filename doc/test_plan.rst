@@ -291,6 +291,24 @@ Client Write client                     Tests                                   
 6      upload ring producer index       ``select_bus_error``                         ``c_wr_err_upq``
 ====== ================================ ============================================ ===================
 
+The tests below inject one write error on a burst in the middle of a request
+of several bursts, or on a request that goes out as a single burst, and check
+ITEM, ERR_TAG, ERR_ADDR and ERR_COUNT exactly against the burst rules of the
+specification. They run on both builds unless the table says LQ.
+
+================================== ==============================================
+Write client                       Tests
+================================== ==============================================
+Optimizer rows and state words in  ``werr_update_row_burst``
+UPDATE
+Victim row in BACKWARD             ``werr_evict_row_burst``
+Residual-out of the delta pass,    ``werr_select_bursts``
+a packet, a residual correction
+run, the producer index and a
+status block
+Pooled vectors (LQ)                ``werr_pooled_burst``
+================================== ==============================================
+
 Reset
 -----
 
