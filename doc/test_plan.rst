@@ -299,6 +299,24 @@ Client Write client                     Tests                                   
 6      upload ring producer index       ``select_bus_error``                         ``c_wr_err_upq``
 ====== ================================ ============================================ ===================
 
+The tests below inject one write error on a burst in the middle of a request
+of several bursts, or on a request that goes out as a single burst, and check
+ITEM, ERR_TAG, ERR_ADDR and ERR_COUNT exactly against the burst rules of the
+specification. They run on both builds unless the table says LQ.
+
+================================== ==============================================
+Write client                       Tests
+================================== ==============================================
+Optimizer rows and state words in  ``werr_update_row_burst``
+UPDATE
+Victim row in BACKWARD             ``werr_evict_row_burst``
+Residual-out of the delta pass,    ``werr_select_bursts``
+a packet, a residual correction
+run, the producer index and a
+status block
+Pooled vectors (LQ)                ``werr_pooled_burst``
+================================== ==============================================
+
 Reset
 -----
 
@@ -898,6 +916,14 @@ CTRL.FLUSH_END around the end of a  ``flush_end_race_lb``
 failed BACKWARD
 Index error with the accelerator    ``index_error_silent_lb``
 silent
+Gradient port at a job's last beat, ``grad_ready_last_beat_lb``
+a beat of the next BACKWARD or junk
+offered in the next cycle
+Gradient port stopped by a full bag ``grad_ready_stop_full_lb``
+buffer with a beat in every cycle
+Index error, missing TLAST or abort ``grad_ready_failure_lb``
+with beats in every cycle, then
+the flush and a clean BACKWARD
 =================================== ==============================================
 
 Gaps
