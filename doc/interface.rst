@@ -777,7 +777,10 @@ is dropped and ``S_AXIS_TREADY`` is high, from the cycle after the flag is
 set to the cycle after it is cleared. A beat taken in that last cycle is
 dropped too. Software stops or
 restarts the accelerator so that nothing more of the failed job arrives, then
-writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. A CTRL.FLUSH_END
+writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. Software lets the
+accelerator send gradients of a later BACKWARD only after it has read
+STATUS.FLUSH as 0. The port closes in the cycle after the flag clears, which
+is before the response of that read can arrive. A CTRL.FLUSH_END
 write that takes effect in the cycle in which a failed job sets STATUS.FLUSH
 leaves the flag set, so software writes it only after the job's status block
 has been written. An LB BACKWARD that
