@@ -430,3 +430,71 @@ We found no fault in these cases:
 - Reservation in an SGD BACKWARD whose evictions meet a bag-list client
   holding slots, an Adagrad job after it, and descriptor prefetch during
   both.
+
+Review of the registered gradient ready and the write reports
+-------------------------------------------------------------
+
+Driving ``S_AXIS_TREADY`` from a flop, and reporting a failed write by its
+burst, changed what the ports show. We worked the cases below through the
+changed specification and RTL, and the tests written for them found U3 and
+U4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - U1
+     - LB BACKWARD with a beat offered in every cycle. CTRL.ABORT, a bus
+       error or an index error stops the job in the cycle in which the last
+       beat of bag B - 1 is offered. The ready flop was set a cycle earlier,
+       so the beat is taken although the job has stopped.
+     - medium
+     - The beat of the stop cycle is dropped and does not count as taken,
+       as under the flush. An abort that meets the last beat of bag B - 1
+       therefore still ends with ABORTED, and a malformed beat in that cycle
+       reports nothing (Loudi-EMB interface specification, Gradient stream).
+     - ``grad_ready_failure_lb`` and ``grad_ready_last_beat_lb`` pass with
+       the stop and the last owed beat swept over the offered beats
+       (``make test-lb``).
+   * - U2
+     - Software writes CTRL.FLUSH_END and restarts the accelerator on the
+       next BACKWARD at once. The port closes one cycle after the flag
+       clears, so a beat of the next job offered in that cycle is dropped and
+       the next BACKWARD waits for a beat that never comes.
+     - low
+     - Software lets the accelerator send the next job's gradients only after
+       it has read STATUS.FLUSH as 0, whose response cannot arrive before the
+       port has closed (Loudi-EMB interface specification, Gradient stream
+       flush).
+     - ``grad_ready_failure_lb`` runs the next BACKWARD after FLUSH_END and
+       checks it against the model (``make test-lb``). A test that breaks
+       the software rule is not written, because the outcome is then
+       undefined.
+   * - U3
+     - An LQ pooled vector starts 8 bytes below a 1 KB boundary. Cut as one
+       request, its bursts after the boundary start at 0x...400 + 16k, but
+       the engine writes it in requests of 256 bytes, whose bursts start
+       at the vector's start + 256 + 16k. A verifier reading only the burst
+       rules predicts another ERR_ADDR. The same holds for LB packets and
+       correction runs.
+     - medium
+     - The specification lists how each write client cuts its writes into
+       requests (Loudi-EMB interface specification, Write bursts).
+     - ``werr_select_bursts`` on both builds, ``werr_pooled_burst`` (LQ)
+       and the request-boundary cases of the write-error tests
+       (``make test-top``, ``make test-lb``).
+   * - U4
+     - An LQ correction run of 16 words fails in its third burst. The
+       specification gives ITEM as the region index of the word at ERR_ADDR,
+       but the packetizer did not mark its correction runs, so the engine
+       reported the run's first index.
+     - low
+     - The packetizer marks correction runs so that their item steps by
+       word, and packet chunks not (Microarchitecture, Write engine).
+     - ``werr_select_bursts`` on both builds (``make test-top``,
+       ``make test-lb``).
