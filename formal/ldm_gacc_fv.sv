@@ -116,39 +116,31 @@ module ldm_gacc_fv #(
     if (so_wait_q) assume (so_valid && so_payload == so_payload_q);
   end
 
-`ifdef FV_ONE_JOB
-  // ONE JOB
-  // The proofs run one BACKWARD or UPDATE from reset, with any number of
-  // operations. The lock is cleared at a job start, so between jobs the
-  // interlock rests on the drained pipeline, which ldm_gacc_chk asserts in
-  // simulation.
+`ifdef FV_INTERLOCK
+  // JOB INVARIANTS
+  // The lock is cleared at a job start, so between jobs the interlock rests
+  // on the drained pipeline. These tie the job state, the pipeline and both
+  // queues together, for any number of jobs (mirrored in ldm_gacc_chk).
   localparam int LANEW = $clog2(LANES);
 
-  logic job_seen;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) job_seen <= 1'b0;
-    else if (ldm_gacc.go) job_seen <= 1'b1;
-  end
-
-  always_comb if (ldm_gacc.go) assume (!job_seen);
-
-  // INDUCTION INVARIANTS
-  // Nothing moves before the job, and the job keeps the slot geometry of its
-  // row size (mirrored in ldm_gacc_chk).
   wire [6:0] dim_m1 = cfg_dim[6:0] - 7'd1;
   wire [2:0] dim_shift = ((cfg_dim <= 8'd8) ? 3'd3 : (cfg_dim <= 8'd16) ? 3'd4 :
       (cfg_dim <= 8'd32) ? 3'd5 : (cfg_dim <= 8'd64) ? 3'd6 : 3'd7) - 3'(LANEW);
+  wire end_issued = ldm_gacc.end_issued;
+  wire end_out = ldm_gacc.end_out;
+  wire drained = x_valid == '0 && ldm_gacc.lock_valid == '0;
+  wire [4:0] ro_count = ldm_gacc.u_ro_queue.count;
 
   always_comb begin
     if (checking) begin
-      if (!job_seen) begin
-        ap_inv_before_job : assert (!active && x_valid == '0 && ldm_gacc.lock_valid == '0);
+      if (!active) begin
+        ap_inv_idle : assert (drained && ro_count == '0);
       end else begin
         ap_inv_cfg_dim : assert (cfg_dim >= 8'd8 && cfg_dim <= 8'd128);
         ap_inv_cfg_shift : assert (ldm_gacc.cfg_shift == dim_shift);
         ap_inv_cfg_groups : assert (cfg_groups_m1 == dim_m1[LANEW+:GGW]);
         ap_inv_group : assert (ldm_gacc.grp <= cfg_groups_m1);
+        if (end_out) ap_inv_drained : assert (end_issued && drained && ro_count == '0);
       end
     end
   end
@@ -169,6 +161,41 @@ module ldm_gacc_fv #(
       if (queue_count != 3'd0) begin
         ap_inv_op_head : assert (ldm_gacc.u_op_queue.out_data ==
             ldm_gacc.u_op_queue.storage[queue_rd_ptr]);
+      end
+    end
+  end
+
+  // The read-out queue holds the end entry only as its last entry, after the
+  // pipeline has drained, and its head's end flag is that of the entry at
+  // the read pointer.
+  localparam int RO_DEPTH = 16;
+  localparam int RO_END = LANES * 32 + 27;
+
+  wire [3:0] ro_rd_ptr = ldm_gacc.u_ro_queue.rd_ptr;
+  wire [3:0] ro_wr_ptr = ldm_gacc.u_ro_queue.wr_ptr;
+  logic [RO_DEPTH-1:0] ro_held_end;
+
+  always_comb begin
+    for (int place = 0; place < RO_DEPTH; place++) begin
+      logic [3:0] distance;
+      distance = 4'(place) - ro_rd_ptr;
+      ro_held_end[place] = {1'b0, distance} < ro_count &&
+          ldm_gacc.u_ro_queue.storage[place][RO_END];
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      ap_inv_ro_queue : assert (ro_count <= 5'(RO_DEPTH) &&
+          ldm_gacc.u_ro_queue.out_valid == (ro_count != 5'd0) &&
+          ldm_gacc.u_ro_queue.in_ready == (ro_count != 5'(RO_DEPTH)) &&
+          ro_wr_ptr == ro_rd_ptr + ro_count[3:0]);
+      if (ro_count != 5'd0) begin
+        ap_inv_ro_head : assert (ro_end == ldm_gacc.u_ro_queue.storage[ro_rd_ptr][RO_END]);
+      end
+      if (ro_held_end != '0) begin
+        ap_inv_ro_end : assert (ro_held_end == RO_DEPTH'(1) << (ro_wr_ptr - 4'd1) && active &&
+            end_issued && !end_out && x_valid == '0);
       end
     end
   end
