@@ -50,6 +50,7 @@ module ldm_gacc_chk #(
     input wire [GBUF-1:0] buf_filled,
     input wire [ GSW-1:0] use_ptr,
     input wire            ro_push,
+    input wire [     1:0] out_kind,
     input wire            ro_in_ready,
     input wire            end_issued,
     input wire            fetch_drain,
@@ -161,8 +162,9 @@ module ldm_gacc_chk #(
 
   // JOB GEOMETRY
   // A running job keeps the slot size and group count of its row size. The
-  // pipeline is empty once the end entry has been read out and between jobs.
-  // The slot proofs use both as induction invariants.
+  // pipeline and the read-out queue are empty once the end entry has been
+  // read out and between jobs. The slot proofs use these and the end entry's
+  // place below as induction invariants.
   localparam integer LANEW = $clog2(LANES);
   localparam integer GGW = $clog2(128 / LANES);
 
@@ -176,10 +178,31 @@ module ldm_gacc_chk #(
       cfg_groups_m1 == dim_m1[LANEW+:GGW] && grp <= cfg_groups_m1);
   a_drained_after_end :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      active && end_out |-> end_issued && x_valid == '0 && lock_valid == '0);
+      active && end_out |-> end_issued && x_valid == '0 && lock_valid == '0 && !ro_valid);
   a_idle_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      !active |-> x_valid == '0 && lock_valid == '0);
+      !active |-> x_valid == '0 && lock_valid == '0 && !ro_valid);
+
+  // The end entry is the last one in the read-out queue, and nothing is
+  // in the pipeline behind it.
+  reg end_queued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_queued <= 1'b0;
+    end else if (ro_push && (out_kind == 2'd2)) begin
+      end_queued <= 1'b1;
+    end else if (ro_take && ro_end) begin
+      end_queued <= 1'b0;
+    end
+  end
+
+  a_end_queued_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      end_queued |-> active && end_issued && !end_out && x_valid == '0);
+  a_end_head_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      ro_valid && ro_end |-> end_queued);
 
   // WORK CONSERVATION
   // Every contribution taken is written once, every read-out taken leaves
