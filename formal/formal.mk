@@ -17,7 +17,7 @@ FORMAL_GATHER := ids hazard beats count order slots words reach \
   lb_ids lb_hazard lb_beats lb_count lb_order lb_slots lb_words lb_reach
 FORMAL_WR     := writes bursts
 FORMAL_QCH    := qchannel reach qchannel_lb reach_lb
-FORMAL_GACC   := interlock order interlock_lb order_lb
+FORMAL_GACC   := interlock order interlock_lb order_lb reach reach_lb
 
 GATHER_FV_SRC := formal/ldm_gather.sby formal/ldm_gather_fv.sv formal/ldm_macro_2p_256x32.v rtl/wrap/ldm_ram_2p.v \
   rtl/core/ldm_gather.v rtl/core/ldm_gather_req.v rtl/core/ldm_gather_align.v

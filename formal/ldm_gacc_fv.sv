@@ -244,6 +244,29 @@ module ldm_gacc_fv #(
   end
 `endif
 
+`ifdef FV_REACH
+  // LATER JOBS
+  // A job after the first one issues an operation, and the lock holds the
+  // first group of an operation behind one on the same slot.
+  logic [1:0] jobs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) jobs <= '0;
+    else if (ldm_gacc.go && jobs != 2'd3) jobs <= jobs + 2'd1;
+  end
+
+  wire slot_issue = ldm_gacc.issue_slot && ldm_gacc.group_first;
+  wire slot_held = active && ldm_gacc.op_valid && !ldm_gacc.op_end && ldm_gacc.group_first &&
+      ldm_gacc.slot_locked;
+
+  always_comb begin
+    if (checking) begin
+      cp_later_job : cover (jobs >= 2'd2 && slot_issue);
+      cp_later_hold : cover (jobs >= 2'd2 && slot_held);
+    end
+  end
+`endif
+
 `ifdef FV_ORDER
   // OPERATION ORDER
   // An operation chosen at acceptance leaves the pipeline after every
