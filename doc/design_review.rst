@@ -56,7 +56,7 @@ First review
        flight.
      - Top-level ``train_repeat_evict`` at dims 8, 16, 32 and 128; slot bench
        repeat and thrash tests; formal proofs ``gacc interlock`` and
-       ``interlock_lb`` over one job (``make formal``).
+       ``interlock_lb`` over any number of jobs (``make formal``).
    * - R4
      - Keys alternating between bins 5 and 9. The histogram forwarded only
        from the adjacent increment, and with the registered macro output
