@@ -34,7 +34,7 @@ LB_SDC := syn/ldm_lb.sdc
 # (syn/pnr/README.rst).
 PNR_TABLE := syn/pnr/units.txt
 
-.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls gls-lb pnr pnr-lq pnr-lb pnr-eq mutants coverage formal clean
+.PHONY: all help lint lint-verilator lint-slang elab test test-fragments pydeps model synth gls gls-lb pnr pnr-lq pnr-lb pnr-eq pnr-table mutants coverage formal clean
 
 all: lint elab test
 
@@ -53,6 +53,7 @@ help:
 	@echo "make pnr      layout and equivalence of each unit of both builds, or UNIT=name alone (not in CI)"
 	@echo "make pnr-lq, pnr-lb      the same for the units of one build (BUILD_NAME=lq or lb)"
 	@echo "make pnr-eq   equivalence of the routed netlist of UNIT=name"
+	@echo "make pnr-table  unit table of the layout against the elaborated tops (run by elab and pnr)"
 	@echo "make opt-rate UPDATE cycles per row at dims 8 and 128, LQ then LB"
 	@echo "make bw-lq, bw-lb        GATHER bus occupancy of each build"
 	@echo "make stream-rate-lb      BACKWARD gradient stream rate and its stalls (LB)"
@@ -82,6 +83,21 @@ lint-slang: $(SLANG_WAIVERS)
 	  -f $(SLANG_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
 	$(SLANG) --top $(LB_TOP) -I $(INCLUDE) -Wextra -Werror \
 	  -f $(SLANG_WAIVERS) -f $(LB_RTL_F) -f $(LB_CHECKERS_F)
+
+# LAYOUT UNIT TABLE
+# Each row of the unit table must give its unit exactly the parameters that the
+# elaborated top of its build gives it. The layout and the elaboration step run
+# this check first.
+PNR_TABLE_DIR := $(BUILD)/pnr/table
+
+.PHONY: pnr-table
+pnr-table: $(PNR_TABLE)
+	$(PYTHON) syn/pnr/check_units.py --table $(PNR_TABLE) --include $(INCLUDE) \
+	  --build lq $(LQ_TOP) $(LQ_SYN_F) --build lb $(LB_TOP) $(LB_SYN_F) \
+	  --glue ldm_core --glue ldm_reset_sync --slang $(SLANG) \
+	  --work $(PNR_TABLE_DIR) --jobs $(JOBS)
+
+elab pnr pnr-eq: pnr-table
 
 # PYTHON PACKAGES
 # Pinned in dv/requirements.txt and installed under the build tree with no
