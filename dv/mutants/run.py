@@ -4,8 +4,9 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import ThreadPoolExecutor
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 BUILD_TIMEOUT_S = 900
@@ -227,44 +228,99 @@ def verdict_of(bench, copy, test, log):
     return "no verdict", last
 
 
-def check_row(root, work, row, make, jobs):
-    """Applies one row to its own copy, builds the bench of its catching test and runs that test."""
+# SLOTS
+# Each worker keeps one copy of the tree at a fixed path and builds every row
+# there. A row changes one RTL line, so the simulator rebuilds the design and
+# the harness objects stay current, which saves most of a bench build. The
+# changed file is written back from the tree before the next task, and the
+# bench's binary is deleted before each build, so a stale binary never runs.
+class Slot:
+    def __init__(self, root, work, number):
+        self.root = root
+        self.copy = os.path.join(work, f"slot{number}")
+        self.ready = False
+        self.built = set()
+        self.unmutated = set()
+        self.changed = []
+
+    def prepare(self):
+        if not self.ready:
+            copy_tree(self.root, self.copy)
+            self.ready = True
+            self.built = set()
+            self.unmutated = set()
+        for name in self.changed:
+            shutil.copyfile(os.path.join(self.root, name), os.path.join(self.copy, name))
+        self.changed = []
+
+    def discard(self):
+        shutil.rmtree(self.copy, ignore_errors=True)
+        self.ready = False
+        self.built = set()
+        self.unmutated = set()
+        self.changed = []
+
+
+def bench_key(test):
+    bench_name, _, name = test.partition(":")
+    return bench_name, tuple(BENCHES[bench_name]["build"](name))
+
+
+def build_in(slot, test, make, jobs, log):
+    bench_name, _, name = test.partition(":")
+    bench = BENCHES[bench_name]
+    key = bench_key(test)
+    slot.unmutated.discard(key)
+    for target in bench["build"](name):
+        path = os.path.join(slot.copy, target)
+        if os.path.isfile(path):
+            os.remove(path)
+    problem = build(slot.copy, bench, name, make, jobs, log)
+    if problem:
+        # A failed build may leave the bench half written, so the slot starts again.
+        slot.discard()
+    else:
+        slot.built.add(key)
+    return problem
+
+
+def check_row(slot, work, row, make, jobs):
+    """Applies one row in the slot's copy, builds the bench of its catching test and runs that test."""
     bench_name, _, test = row["test"].partition(":")
-    bench = BENCHES.get(bench_name)
-    if bench is None:
-        return "unknown bench", ""
-    copy = os.path.join(work, row["id"])
     log = os.path.join(work, row["id"] + ".log")
     if os.path.exists(log):
         os.remove(log)
-    copy_tree(root, copy)
-    problem = apply_row(copy, row)
+    slot.prepare()
+    problem = apply_row(slot.copy, row)
     if problem:
-        return problem, ""
-    problem = build(copy, bench, test, make, jobs, log)
+        return problem, "", 0.0, 0.0
+    slot.changed.append(row["file"])
+    begin = time.time()
+    problem = build_in(slot, row["test"], make, jobs, log)
+    built = time.time() - begin
     if problem:
-        return problem, ""
-    return verdict_of(bench, copy, test, log)
+        return problem, "", built, 0.0
+    begin = time.time()
+    verdict, detail = verdict_of(BENCHES[bench_name], slot.copy, test, log)
+    return verdict, detail, built, time.time() - begin
 
 
-def check_baseline(root, work, key, tests, make, jobs):
-    """Builds one unmutated bench and runs every catching test that it serves."""
-    bench_name, target = key
-    bench = BENCHES[bench_name]
-    label = "base." + "_".join(part.replace("/", "_") for part in target)
-    copy = os.path.join(work, label)
-    log = os.path.join(work, label + ".log")
+def check_baseline(slot, work, test, make, jobs):
+    """Runs one catching test on the unmutated bench of the slot, building it first where needed."""
+    bench_name, _, name = test.partition(":")
+    key = bench_key(test)
+    log = os.path.join(work, "base." + test.replace(":", ".").replace("/", "_") + ".log")
     if os.path.exists(log):
         os.remove(log)
-    copy_tree(root, copy)
-    problem = build(copy, bench, tests[0].partition(":")[2], make, jobs, log)
-    results = {}
-    for test in tests:
+    slot.prepare()
+    if key not in slot.unmutated:
+        problem = build_in(slot, test, make, jobs, log)
         if problem:
-            results[test] = (problem, "")
-        else:
-            results[test] = verdict_of(bench, copy, test.partition(":")[2], log)
-    return copy, results
+            return problem, "", 0.0
+        slot.unmutated.add(key)
+    begin = time.time()
+    verdict, detail = verdict_of(BENCHES[bench_name], slot.copy, name, log)
+    return verdict, detail, time.time() - begin
 
 
 def main():
@@ -273,7 +329,7 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--work", required=True, help="folder for the copies and logs")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
-    parser.add_argument("--jobs", type=int, default=0, help="rows run at once, default half the CPUs")
+    parser.add_argument("--jobs", type=int, default=0, help="rows run at once, default the CPUs")
     parser.add_argument("--build-jobs", type=int, default=0, help="jobs of each bench build, default the CPUs left over")
     parser.add_argument("--settled", default="", help="survivors proved equivalent or waived")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -288,7 +344,7 @@ def main():
     os.makedirs(work, exist_ok=True)
     rows = [row for row in read_table(args.table) if not args.ids or row["id"] in args.ids]
     cpus = os.cpu_count() or 2
-    parallel = args.jobs or max(1, cpus // 2)
+    parallel = args.jobs or cpus
     build_jobs = args.build_jobs or max(1, cpus // parallel)
     begin = time.time()
 
@@ -301,55 +357,102 @@ def main():
         if row["id"] in added:
             row["test"] = added[row["id"]]
 
-    # Every catching test must pass on the unmutated tree first, one build per bench.
-    groups = {}
-    for row in rows:
-        bench_name, _, test = row["test"].partition(":")
-        if bench_name not in BENCHES:
-            continue
-        key = (bench_name, tuple(BENCHES[bench_name]["build"](test)))
-        groups.setdefault(key, [])
-        if row["test"] not in groups[key]:
-            groups[key].append(row["test"])
-    baseline = {}
-    with ThreadPoolExecutor(max_workers=parallel) as pool:
-        futures = [pool.submit(check_baseline, root, work, key, tests, args.make, build_jobs)
-                   for key, tests in sorted(groups.items())]
-        for future in futures:
-            copy, results = future.result()
-            for test, (verdict, detail) in sorted(results.items()):
-                baseline[test] = verdict
-                print(f"baseline {test}: {'passes' if verdict == 'survived' else verdict} {detail}")
-            if not args.keep:
-                shutil.rmtree(copy, ignore_errors=True)
-    sys.stdout.flush()
-
-    def one(row):
-        if baseline.get(row["test"]) != "survived":
-            verdict = "unknown bench" if row["test"] not in baseline else "test fails unmutated"
-            return verdict, ""
-        verdict, detail = check_row(root, work, row, args.make, build_jobs)
-        if not args.keep:
-            shutil.rmtree(os.path.join(work, row["id"]), ignore_errors=True)
-        return verdict, detail
-
+    # SCHEDULE
+    # Every catching test must pass on the unmutated tree before its rows run.
+    # Those runs come first, one test of each bench before the second of any,
+    # so the benches with the most rows start in different slots. A free slot
+    # prefers a task of a bench that it has built, and among rows the one whose
+    # test took longest on the unmutated tree.
     counts = {}
-    with ThreadPoolExecutor(max_workers=parallel) as pool:
-        futures = {pool.submit(one, row): row for row in rows}
-        for future in as_completed(futures):
-            row = futures[future]
-            verdict, detail = future.result()
-            if verdict == "killed" and row["id"] in added:
-                verdict = "killed by an added test"
-            elif verdict == "survived" and row["id"] in settled:
-                verdict = f"survived, {settled[row['id']]}"
+    lock = threading.Condition()
+    known = [row for row in rows if row["test"].partition(":")[0] in BENCHES]
+    for row in rows:
+        if row["test"].partition(":")[0] not in BENCHES:
+            counts["unknown bench"] = counts.get("unknown bench", 0) + 1
+            print(f"{row['id']} {row['unit']} unknown bench ({row['test']})")
+    by_bench = {}
+    for row in known:
+        tests = by_bench.setdefault(bench_key(row["test"]), [])
+        if row["test"] not in tests:
+            tests.append(row["test"])
+    rows_of = {key: sum(1 for row in known if bench_key(row["test"]) == key) for key in by_bench}
+    benches = sorted(by_bench, key=lambda key: (-rows_of[key], key))
+    base_pending = [by_bench[key][rank] for rank in range(max(map(len, by_bench.values()), default=0))
+                    for key in benches if rank < len(by_bench[key])]
+    pending = list(known)
+    baseline = {}
+    seconds = {}
+    slots = [Slot(root, work, number) for number in range(max(1, min(parallel, len(known))))]
+
+    def prefer(slot, items, test_of):
+        for index, item in enumerate(items):
+            if bench_key(test_of(item)) in slot.built:
+                return index
+        return 0
+
+    def next_task(slot):
+        with lock:
+            while True:
+                if base_pending:
+                    return "base", base_pending.pop(prefer(slot, base_pending, lambda test: test))
+                ready = sorted((row for row in pending if row["test"] in baseline),
+                               key=lambda row: (-seconds.get(row["test"], 0.0), row["id"]))
+                if ready:
+                    row = ready[prefer(slot, ready, lambda row: row["test"])]
+                    pending.remove(row)
+                    return "row", row
+                if not pending:
+                    return None
+                lock.wait(timeout=10)
+
+    def report(row, verdict, detail, built, tested):
+        if verdict == "killed" and row["id"] in added:
+            verdict = "killed by an added test"
+        elif verdict == "survived" and row["id"] in settled:
+            verdict = f"survived, {settled[row['id']]}"
+        with lock:
             counts[verdict] = counts.get(verdict, 0) + 1
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']} {verdict} "
-                  f"({row['test']}) {detail}")
+                  f"({row['test']}, build {built:.0f} s, test {tested:.0f} s) {detail}")
             sys.stdout.flush()
 
+    def worker(number):
+        slot = slots[number]
+        while True:
+            task = next_task(slot)
+            if task is None:
+                return
+            kind, item = task
+            if kind == "base":
+                try:
+                    verdict, detail, elapsed = check_baseline(slot, work, item, args.make, build_jobs)
+                except Exception as error:  # the waiting rows must learn of it
+                    verdict, detail, elapsed = "runner error", str(error), 0.0
+                    slot.discard()
+                with lock:
+                    baseline[item] = verdict
+                    seconds[item] = elapsed
+                    print(f"baseline {item}: {'passes' if verdict == 'survived' else verdict} {detail} "
+                          f"({elapsed:.0f} s)")
+                    sys.stdout.flush()
+                    lock.notify_all()
+            elif baseline[item["test"]] != "survived":
+                report(item, "test fails unmutated", "", 0.0, 0.0)
+            else:
+                try:
+                    report(item, *check_row(slot, work, item, args.make, build_jobs))
+                except Exception as error:
+                    slot.discard()
+                    report(item, "runner error", str(error), 0.0, 0.0)
+
+    with ThreadPoolExecutor(max_workers=len(slots)) as pool:
+        list(pool.map(worker, range(len(slots))))
+    if not args.keep:
+        for slot in slots:
+            slot.discard()
+
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) or "no rows")
-    print(f"{len(rows)} rows in {time.time() - begin:.0f} s, {parallel} at once")
+    print(f"{len(rows)} rows in {time.time() - begin:.0f} s, {len(slots)} at once")
     return 0 if all(verdict.startswith(("killed", "survived, ")) for verdict in counts) else 1
 
 
