@@ -361,8 +361,8 @@ def main():
     # Every catching test must pass on the unmutated tree before its rows run.
     # Those runs come first, one test of each bench before the second of any,
     # so the benches with the most rows start in different slots. A free slot
-    # prefers a task of a bench that it has built, and among rows the one whose
-    # test took longest on the unmutated tree.
+    # takes a task of a bench that it has built before it builds another, and
+    # among rows the one whose test took longest on the unmutated tree.
     counts = {}
     lock = threading.Condition()
     known = [row for row in rows if row["test"].partition(":")[0] in BENCHES]
@@ -384,23 +384,27 @@ def main():
     seconds = {}
     slots = [Slot(root, work, number) for number in range(max(1, min(parallel, len(known))))]
 
-    def prefer(slot, items, test_of):
-        for index, item in enumerate(items):
-            if bench_key(test_of(item)) in slot.built:
-                return index
-        return 0
+    def built_here(slot, test):
+        return bench_key(test) in slot.built
 
     def next_task(slot):
         with lock:
             while True:
-                if base_pending:
-                    return "base", base_pending.pop(prefer(slot, base_pending, lambda test: test))
                 ready = sorted((row for row in pending if row["test"] in baseline),
                                key=lambda row: (-seconds.get(row["test"], 0.0), row["id"]))
+                for test in base_pending:
+                    if built_here(slot, test):
+                        base_pending.remove(test)
+                        return "base", test
+                for row in ready:
+                    if built_here(slot, row["test"]):
+                        pending.remove(row)
+                        return "row", row
+                if base_pending:
+                    return "base", base_pending.pop(0)
                 if ready:
-                    row = ready[prefer(slot, ready, lambda row: row["test"])]
-                    pending.remove(row)
-                    return "row", row
+                    pending.remove(ready[0])
+                    return "row", ready[0]
                 if not pending:
                     return None
                 lock.wait(timeout=10)
