@@ -40,6 +40,30 @@ inline std::vector<WriteBurst> write_bursts(uint32_t addr, uint32_t bytes, bool 
   return bursts;
 }
 
+// One write request of a client
+struct WriteRequest {
+  uint32_t addr = 0;   // its first byte
+  uint32_t bytes = 0;  // its length
+};
+
+// Request sizes of the clients that cut a long write into several requests
+constexpr uint32_t kPooledRequestBytes = 256;    // 64 elements of a pooled vector (LQ)
+constexpr uint32_t kResidualRequestBytes = 256;  // 64 residual-out words of the delta pass
+constexpr uint32_t kPacketRequestBytes = 64;     // from the start of the slot
+constexpr uint32_t kCorrectionRunLength = 16;    // corrections in one run at most
+
+// Requests of `size` bytes from addr, the last one holding the rest
+inline std::vector<WriteRequest> write_requests(uint32_t addr, uint32_t bytes, uint32_t size) {
+  std::vector<WriteRequest> requests;
+  for (uint32_t offset = 0; offset < bytes; offset += size) {
+    WriteRequest request;
+    request.addr = addr + offset;
+    request.bytes = bytes - offset < size ? bytes - offset : size;
+    requests.push_back(request);
+  }
+  return requests;
+}
+
 // Whether an error injected on [fault, fault + fault_bytes) fails the burst.
 // The AXI4 memory answers a whole burst, so in LB any of its bus words
 // counts. On AHB each transfer is answered alone, and only the bytes that the

@@ -214,15 +214,17 @@ bool Model::write_fault(uint32_t addr, uint32_t bytes, uint32_t* first) const {
   return hit;
 }
 
-bool Model::write_burst_fault(uint32_t addr, uint32_t bytes, FaultKind kind, WriteBurst* hit) const {
-  for (const WriteBurst& burst : write_bursts(addr, bytes, lb_))
-    for (const BusFault& fault : faults) {
-      if (!fault.write || (kind == FaultKind::kDelta && fault.emit_only) || (kind == FaultKind::kEmit && !fault.emit_only))
-        continue;
-      if (!burst_hit(burst, fault.addr, fault.bytes, lb_)) continue;
-      *hit = burst;
-      return true;
-    }
+bool Model::write_burst_fault(const std::vector<WriteRequest>& requests, FaultKind kind, WriteBurst* hit) const {
+  for (const WriteRequest& request : requests)
+    for (const WriteBurst& burst : write_bursts(request.addr, request.bytes, lb_))
+      for (const BusFault& fault : faults) {
+        if (!fault.write || (kind == FaultKind::kDelta && fault.emit_only) ||
+            (kind == FaultKind::kEmit && !fault.emit_only))
+          continue;
+        if (!burst_hit(burst, fault.addr, fault.bytes, lb_)) continue;
+        *hit = burst;
+        return true;
+      }
   return false;
 }
 
@@ -653,7 +655,7 @@ void Model::run_gather(const uint32_t* desc, const JobObservation& seen, Expect&
 
     uint32_t vector_addr = pooled + b * dim * 4;
     WriteBurst burst;
-    if (!lb_ && write_burst_fault(vector_addr, dim * 4, FaultKind::kAll, &burst)) {
+    if (!lb_ && write_burst_fault(write_requests(vector_addr, dim * 4, kPooledRequestBytes), FaultKind::kAll, &burst)) {
       result.code = kWriteError;
       result.item = b;
       expect.tag_high = 0xC1;
@@ -899,12 +901,11 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
         add(0, kReadError, 0x88, low, i, job.res_in + 4 * low, in);
         res_done = true;
       }
-      // The region's residual-out words are taken as one request, so its
-      // bursts lie on the grid of RES_OUT, and ITEM is the element at the
-      // failing burst's first byte.
+      // ITEM is the element at the failing burst's first byte.
       WriteBurst burst;
       if (!out_done && delta_write_fault(out) &&
-          write_burst_fault(job.res_out, 4 * job.count, FaultKind::kDelta, &burst)) {
+          write_burst_fault(write_requests(job.res_out, 4 * job.count, kResidualRequestBytes), FaultKind::kDelta,
+                            &burst)) {
         uint32_t item = (burst.first - job.res_out) / 4;
         add(0, kWriteError, 0xC4, item, item, burst.first, burst.first);
         out_done = true;
@@ -926,35 +927,27 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
       uint32_t slot = select::slot_address(ring, (ring.prod + p) & 0xFFFF);
       uint32_t bytes = static_cast<uint32_t>(select::slot_image(plan.packets[p]).size());
       WriteBurst burst;
-      if (write_burst_fault(slot, bytes, FaultKind::kAll, &burst)) {
+      if (write_burst_fault(write_requests(slot, bytes, kPacketRequestBytes), FaultKind::kAll, &burst)) {
         uint32_t item = plan.packets[p].entries[0].index;
         SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
         failure->count_low = failure->count_high = p;
         break;
       }
     }
-    // A correction run is taken as the residual-out words of consecutive
-    // region indices sent in one packet.
-    bool found = false;
     for (const select::Packet& packet : plan.packets) {
-      const std::vector<select::Entry>& entries = packet.entries;
-      for (size_t e = 0; e < entries.size() && !found;) {
-        size_t last = e;
-        while (last + 1 < entries.size() && entries[last + 1].index == entries[last].index + 1) last++;
-        uint32_t run = job.res_out + 4 * entries[e].index;
-        uint32_t run_bytes = 4 * static_cast<uint32_t>(last - e + 1);
-        WriteBurst burst;
+      std::vector<WriteRequest> runs;
+      for (const WriteRequest& run : select::correction_runs(packet, job.res_out)) {
         bool hit = false;
-        for (size_t n = e; n <= last && !hit; n++) hit = emit_fault(job.res_out + 4 * entries[n].index);
-        if (hit && write_burst_fault(run, run_bytes, FaultKind::kEmit, &burst)) {
-          uint32_t item = (burst.first - job.res_out) / 4;
-          SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
-          failure->count_high = packets;
-          found = true;
-        }
-        e = last + 1;
+        for (uint32_t at = run.addr; at < run.addr + run.bytes && !hit; at += 4) hit = emit_fault(at);
+        if (hit) runs.push_back(run);
       }
-      if (found) break;
+      WriteBurst burst;
+      if (write_burst_fault(runs, FaultKind::kEmit, &burst)) {
+        uint32_t item = (burst.first - job.res_out) / 4;
+        SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
+        failure->count_high = packets;
+        break;
+      }
     }
     if (write_fault(ring.paddr, 4)) {
       SelectFailure* failure = add(3, kWriteError, 0xC6, 0, 0, ring.paddr, ring.paddr);
@@ -1108,8 +1101,6 @@ void Model::train_outcome(const train::Table& table, const train::Outcome& out, 
     expect.err_addr_high = out.addr & ~3u;
   } else if (out.tag == train::kTagReadGradient) {
     expect.err_addr_high = out.addr + 4 * table.dim - 4;
-  } else if (out.tag == train::kTagWriteRow) {
-    expect.err_addr_high = out.addr + 2 * table.dim - 2;
   }
   // A failed optimizer read reports the start of the reported row's read,
   // BASE + r * STRIDE or STATE + r * 4, whichever of its requests failed.

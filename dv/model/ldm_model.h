@@ -249,10 +249,10 @@ class Model {
 
   bool read_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
   bool write_fault(uint32_t addr, uint32_t bytes, uint32_t* first = nullptr) const;
-  // The first burst of a write request that an injected error fails, from
-  // the faults of the given kind
+  // The first burst that an injected error of the given kind fails, taking
+  // the requests in order and the bursts of each from its own first word
   enum class FaultKind { kAll, kDelta, kEmit };
-  bool write_burst_fault(uint32_t addr, uint32_t bytes, FaultKind kind, WriteBurst* hit) const;
+  bool write_burst_fault(const std::vector<WriteRequest>& requests, FaultKind kind, WriteBurst* hit) const;
   void store32(uint32_t addr, uint32_t value);
 
   void run_gather(const uint32_t* desc, const JobObservation& seen, Expect& expect);

@@ -447,6 +447,26 @@ std::vector<uint8_t> slot_image(const Packet& packet) {
   return image;
 }
 
+std::vector<WriteRequest> correction_runs(const Packet& packet, uint32_t res_out) {
+  std::vector<WriteRequest> runs;
+  uint32_t length = 0;
+  for (size_t e = 0; e < packet.entries.size(); e++) {
+    uint32_t index = packet.entries[e].index;
+    bool follows = e > 0 && index == packet.entries[e - 1].index + 1;
+    if (follows && length < kCorrectionRunLength) {
+      runs.back().bytes += 4;
+      length++;
+      continue;
+    }
+    WriteRequest run;
+    run.addr = res_out + 4 * index;
+    run.bytes = 4;
+    runs.push_back(run);
+    length = 1;
+  }
+  return runs;
+}
+
 // UPLOAD RING
 
 uint32_t slot_address(const Ring& ring, uint32_t packet_number) {

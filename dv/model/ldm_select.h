@@ -5,6 +5,7 @@
 #include <utility>
 #include <vector>
 
+#include "ldm_bursts.h"
 #include "sparse_mem.h"
 
 namespace ldm {
@@ -169,6 +170,11 @@ void leb128_append(std::vector<uint8_t>& out, uint32_t value);
 std::vector<Packet> build_packets(const std::vector<Entry>& entries, const PacketParams& params);
 // Packet bytes followed by zero bytes up to the next multiple of 8.
 std::vector<uint8_t> slot_image(const Packet& packet);
+
+// Residual-out words that the packet's corrections write, one request a
+// run: a run starts at the first entry and wherever the region index does
+// not follow the one before it by exactly 1, and holds at most 16 entries.
+std::vector<WriteRequest> correction_runs(const Packet& packet, uint32_t res_out);
 
 // UPLOAD RING
 uint32_t slot_address(const Ring& ring, uint32_t packet_number);
