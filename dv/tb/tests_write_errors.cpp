@@ -147,12 +147,10 @@ LDM_TEST_BOTH(werr_evict_row_burst, 952, 962) {
 // SELECT_PACK WRITE CLIENTS
 // A region of 2,048 elements whose acc is its residual-in, all non-zero, and
 // k = N, so every element is sent in INT8 packets of up to 1,024 bytes and
-// every packet's corrections are one run of consecutive words. RES_OUT sits
-// on a 4 KB boundary and the ring's slots are 1,048 bytes apart, so the
-// packet bursts start off the 128-byte grid. Each case fails one burst in
-// the middle of its request: residual-out of the delta pass, packet 1 in its
-// slot, and packet 1's correction run (armed once packet 0 is on the bus),
-// then the producer index word and a status block, which are single bursts.
+// the corrections of a packet are consecutive words, cut into runs of 16.
+// Each case fails one burst of a request after the first of its write:
+// residual-out of the delta pass, packet 1 in its slot, and a correction run
+// of packet 1 (armed once packet 0 is on the bus).
 namespace {
 
 void fill_select(Bench& bench, const SelectTable& table, const SelectJob& job) {
@@ -173,65 +171,93 @@ void fill_select(Bench& bench, const SelectTable& table, const SelectJob& job) {
   }
 }
 
-}  // namespace
+// Whether the fault fails a burst of exactly one of the requests
+bool fails_one(const std::vector<ldm::WriteRequest>& requests, uint32_t fault) {
+  int failed = 0;
+  for (const ldm::WriteRequest& request : requests)
+    if (failing_burst_address(request.addr, request.bytes, fault, 2) != 0) failed++;
+  return failed == 1;
+}
 
-LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
-  UploadRing ring;
-  select_setup(bench, ring);
-  observe_writes(bench);
-  memory_waits(bench, 15, 3);
-  SelectTable table = select_table(0, 16, 128);
-  write_select_table(bench, table);
-  SelectJob job;
-  job.count = 2048;
-  job.k = 2048;
-  job.payload = 1024;
-  fill_select(bench, table, job);
-  Consumer consumer(ring);
+// A fault in burst `burst` of request `index`, or with split set, in the first
+// burst after request 0 that the whole write, taken as one request from
+// `whole`, would report at another address. Zero bytes when there is none.
+Target request_target(const std::vector<ldm::WriteRequest>& requests, size_t index, size_t burst, bool split,
+                      uint32_t whole) {
+  const ldm::WriteRequest& last = requests.back();
+  uint32_t whole_bytes = last.addr + last.bytes - whole;
+  if (!split) {
+    const ldm::WriteRequest& request = requests[index < requests.size() ? index : requests.size() - 1];
+    return target_in(request.addr, request.bytes, burst);
+  }
+  for (size_t n = 1; n < requests.size(); n++) {
+    for (size_t b = 0; b < burst_count(requests[n].addr, requests[n].bytes); b++) {
+      Target target = target_in(requests[n].addr, requests[n].bytes, b);
+      if (!fails_one(requests, target.fault)) continue;
+      if (failing_burst_address(whole, whole_bytes, target.fault, 2) != expected_address(target)) return target;
+    }
+  }
+  return Target();
+}
+
+// Residual-out, a packet and a correction run, each failing in a request
+// after the first. With split set, each case takes a burst that the whole
+// write, cut as one request, would report at another ERR_ADDR or ITEM.
+void select_request_cases(Bench& bench, const UploadRing& ring, Consumer& consumer, const SelectJob& job, bool split) {
   uint32_t words[16];
   descriptor_words(job, words);
   uint32_t tdesc[16];
   for (int i = 0; i < 16; i++) tdesc[i] = bench.model.mem.read32(kTdescBase + 4 * i);
   sel::Result plan = sel::plan(bench.model.mem, words, tdesc, bench.model.regs.upq_slot, Bench::lb());
   bench.check(plan.packets.size() >= 3, "%zu packets, the test needs three", plan.packets.size());
-  if (plan.packets.size() < 3) {
-    bench.finish();
-    return;
-  }
+  if (plan.packets.size() < 3) return;
+  char what[128];
 
   // Delta pass: residual-out
   {
-    Target target = target_in(job.res_out, 4 * job.count, burst_count(job.res_out, 4 * job.count) / 2 + 1);
-    bench.inject_write_error(target.fault, 2);
-    Run failed = run_select(bench, consumer, job);
-    uint32_t addr = expected_address(target);
-    expect_write_error(bench, 4, (addr - job.res_out) / 4, addr, 1, "residual-out");
-    expect_failed(bench, failed, ldm::kWriteError, 0xC4);
-    clear_and_resume(bench);
+    std::vector<ldm::WriteRequest> requests =
+        ldm::write_requests(job.res_out, 4 * job.count, ldm::kResidualRequestBytes);
+    Target target = request_target(requests, requests.size() / 2 + 1, 1, split, job.res_out);
+    bench.check(target.bytes != 0, "residual-out at 0x%08x: no burst that the request split decides", job.res_out);
+    if (target.bytes != 0) {
+      bench.inject_write_error(target.fault, 2);
+      Run failed = run_select(bench, consumer, job);
+      uint32_t addr = expected_address(target);
+      std::snprintf(what, sizeof what, "residual-out at 0x%08x, request at 0x%08x, burst %zu", job.res_out,
+                    target.request, target.burst);
+      expect_write_error(bench, 4, (addr - job.res_out) / 4, addr, 1, what);
+      expect_failed(bench, failed, ldm::kWriteError, 0xC4);
+      clear_and_resume(bench);
+    }
   }
 
   // Packet 1 in its slot
   {
     uint32_t slot = slot_of(ring, bench.model.regs.upq_prod + 1);
     uint32_t bytes = static_cast<uint32_t>(sel::slot_image(plan.packets[1]).size());
-    Target target = target_in(slot, bytes, burst_count(slot, bytes) / 2);
-    bench.inject_write_error(target.fault, 2);
-    Run failed = run_select(bench, consumer, job);
-    char what[96];
-    std::snprintf(what, sizeof what, "packet 1, burst %zu of %zu", target.burst, burst_count(slot, bytes));
-    expect_write_error(bench, 5, plan.packets[1].entries[0].index, expected_address(target), 1, what);
-    expect_failed(bench, failed, ldm::kWriteError, 0xC5);
-    clear_and_resume(bench);
+    std::vector<ldm::WriteRequest> requests = ldm::write_requests(slot, bytes, ldm::kPacketRequestBytes);
+    Target target = request_target(requests, requests.size() / 2, 0, split, slot);
+    bench.check(target.bytes != 0, "packet 1 at 0x%08x: no burst that the request split decides", slot);
+    if (target.bytes != 0) {
+      bench.inject_write_error(target.fault, 2);
+      Run failed = run_select(bench, consumer, job);
+      std::snprintf(what, sizeof what, "packet 1 at 0x%08x, request at 0x%08x, burst %zu", slot, target.request,
+                    target.burst);
+      expect_write_error(bench, 5, plan.packets[1].entries[0].index, expected_address(target), 1, what);
+      expect_failed(bench, failed, ldm::kWriteError, 0xC5);
+      clear_and_resume(bench);
+    }
   }
 
   // Correction run of packet 1
   {
     const std::vector<sel::Entry>& entries = plan.packets[1].entries;
-    uint32_t run = job.res_out + 4 * entries.front().index;
-    uint32_t bytes = 4 * static_cast<uint32_t>(entries.size());
     bench.check(entries.back().index - entries.front().index + 1 == entries.size(),
                 "packet 1 does not hold consecutive elements");
-    Target target = target_in(run, bytes, burst_count(run, bytes) / 2);
+    std::vector<ldm::WriteRequest> runs = sel::correction_runs(plan.packets[1], job.res_out);
+    Target target = request_target(runs, runs.size() / 2, 0, split, runs.front().addr);
+    bench.check(target.bytes != 0, "corrections of packet 1: no burst that the request split decides");
+    if (target.bytes == 0) return;
     bool armed = false;
     auto arm = [&](uint32_t addr) {
       if (armed || addr < ring.base || addr >= ring.base + (ring.slot << ring.count_log2)) return;
@@ -258,13 +284,38 @@ LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
     observe_writes(bench);
     bench.check(armed, "no packet write was seen");
     uint32_t addr = expected_address(target);
-    char what[96];
-    std::snprintf(what, sizeof what, "correction run of packet 1, burst %zu of %zu", target.burst,
-                  burst_count(run, bytes));
+    std::snprintf(what, sizeof what, "correction run of packet 1 at 0x%08x, burst %zu", target.request,
+                  target.burst);
     expect_write_error(bench, 5, (addr - job.res_out) / 4, addr, 1, what);
     expect_failed(bench, failed, ldm::kWriteError, 0xC5);
     clear_and_resume(bench);
   }
+}
+
+SelectJob select_job(Bench& bench, const SelectTable& table) {
+  SelectJob job;
+  job.count = 2048;
+  job.k = 2048;
+  job.payload = 1024;
+  fill_select(bench, table, job);
+  return job;
+}
+
+}  // namespace
+
+// RES_OUT sits on a 4 KB boundary and the ring's slots are 1,048 bytes apart,
+// so the packet bursts start off the 128-byte grid. The producer index word
+// and a status block follow, which are single bursts.
+LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  observe_writes(bench);
+  memory_waits(bench, 15, 3);
+  SelectTable table = select_table(0, 16, 128);
+  write_select_table(bench, table);
+  SelectJob job = select_job(bench, table);
+  Consumer consumer(ring);
+  select_request_cases(bench, ring, consumer, job, false);
 
   // Producer index word
   {
@@ -292,6 +343,31 @@ LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
   }
 
   // The same job once more, clean
+  Run clean = run_select(bench, consumer, job);
+  bench.check(clean.code() == ldm::kOk, "clean run: status 0x%08x", clean.status[3]);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.finish();
+}
+
+// REQUESTS AFTER THE FIRST
+// RES_OUT sits 4 bytes into a bus word in LB and 8 bytes below a 1 KB
+// boundary in LQ, and in LQ the slot of packet 1 starts 8 bytes below a 1 KB
+// boundary. The requests after the first of residual-out, of a packet and of
+// its corrections then start off the burst grid of the write's first word,
+// and each case fails a burst there.
+LDM_TEST_BOTH(werr_select_requests, 955, 965) {
+  UploadRing ring;
+  if (!Bench::lb()) ring.base = kUploadBase + 992;
+  select_setup(bench, ring);
+  observe_writes(bench);
+  memory_waits(bench, 15, 3);
+  SelectTable table = select_table(0, 16, 128);
+  write_select_table(bench, table);
+  SelectJob job = select_job(bench, table);
+  job.res_out = kResOutBase + 0x10000 + (Bench::lb() ? 4092 : 4088);
+  Consumer consumer(ring);
+  select_request_cases(bench, ring, consumer, job, true);
+
   Run clean = run_select(bench, consumer, job);
   bench.check(clean.code() == ldm::kOk, "clean run: status 0x%08x", clean.status[3]);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
