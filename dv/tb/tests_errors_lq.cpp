@@ -1,6 +1,7 @@
 #include <algorithm>
+#include <cstdio>
 
-#include "scenario.h"
+#include "write_error_check.h"
 
 // DESCRIPTOR CHECKS
 LDM_TEST(err_bad_field, 201) {
@@ -119,13 +120,25 @@ LDM_TEST(err_bus_pooled, 208) {
     Gather gather = gather_slot(round);
     random_bags(bench, gather, 8, 1, 12, table.rows, 0);
     write_lists(bench, gather);
-    // Element 100 of bag 4 sits in the second 256-byte request of its vector,
-    // element 3 of bag 2 in the first.
-    uint32_t at = round == 0 ? gather.pooled + (4 * 128 + 100) * 4 : gather.pooled + (2 * 128 + 3) * 4;
-    fail_then_recover(bench, [&](uint32_t index) {
-      write_gather(bench, index, gather);
-      bench.inject_write_error(at, 4);
-    });
+    // Element 100 of bag 4 sits in the second request of its vector, element
+    // 3 of bag 2 in the first.
+    uint32_t bag = round == 0 ? 4 : 2;
+    uint32_t element = round == 0 ? 100 : 3;
+    uint32_t vector = gather.pooled + bag * table.dim * 4;
+    uint32_t at = vector + element * 4;
+    uint32_t request = vector + element * 4 / ldm::kPooledRequestBytes * ldm::kPooledRequestBytes;
+    uint32_t err_addr = failing_burst_address(request, ldm::kPooledRequestBytes, at, 4);
+    uint32_t index = bench.producer();
+    write_gather(bench, index, gather);
+    bench.inject_write_error(at, 4);
+    write_gather(bench, index + 1, good_job(bench));
+    size_t before = bench.status_count();
+    bench.doorbell(2);
+    expect_halt(bench, before + 1);
+    char what[64];
+    std::snprintf(what, sizeof what, "bag %u, element %u", bag, element);
+    expect_write_error(bench, 1, bag, err_addr, 1, what);
+    resume_and_run(bench, before + 2);
   }
   bench.finish();
 }

@@ -1,6 +1,6 @@
 #include <set>
 
-#include "scenario.h"
+#include "write_error_check.h"
 
 namespace {
 
@@ -62,7 +62,7 @@ LDM_TEST(spec_lfsr_failed_row, 801) {
   write_update(bench, bench.producer(), table.number, 0x5EED);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "row write error");
-  bench.check(last_word(bench, 0) == 5, "row write error: ITEM %u, expected row 5", last_word(bench, 0));
+  expect_write_error(bench, 2, 5, table.row_address(5), 1, "row write error");
   bench.check(writes.written(6), "no row was written back behind the failed row 5");
   compare_images(bench, "after the row write error");
   restore_row(bench, table, 5);
@@ -215,10 +215,8 @@ LDM_TEST(spec_err_count_writebacks, 804) {
   write_update(bench, bench.producer(), table.number, 0x44);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "two row write errors");
-  bench.check(last_word(bench, 0) == 6, "ITEM %u, expected row 6", last_word(bench, 0));
+  expect_write_error(bench, 2, 6, table.row_address(6), 2, "two row write errors");
   bench.check(writes.failed(6) && writes.failed(7), "rows 6 and 7 did not both fail on the bus");
-  uint32_t count = bench.reg_read(ldm::kRegErrCount);
-  bench.check(count == 2, "ERR_COUNT %u, expected 2", count);
   compare_images(bench, "after the write errors");
   restore_row(bench, table, 6);
   restore_row(bench, table, 7);

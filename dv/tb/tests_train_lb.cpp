@@ -3,7 +3,7 @@
 #include <functional>
 #include <set>
 
-#include "scenario.h"
+#include "write_error_check.h"
 
 namespace {
 
@@ -173,8 +173,9 @@ LDM_TEST(train_row_write_error_lb, 804) {
     write_update(bench, bench.model.regs.cmd_prod, sgd.number);
     run_jobs(bench, 1);
     expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
-    bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0),
-                victim);
+    expect_write_error(bench, 2, victim,
+                       failing_burst_address(sgd.row_address(victim), 2 * sgd.dim, sgd.row_address(victim) + 6, 4), 1,
+                       "row write error");
     expect_flush(bench, false, "after a failed UPDATE");
     compare_images(bench, "after the row write error");
     restore_undefined(bench, sgd);
@@ -209,6 +210,12 @@ LDM_TEST(train_state_errors_lb, 814) {
     write_update(bench, bench.model.regs.cmd_prod, ada.number);
     run_jobs(bench, 1);
     expect_failure(bench, round == 0 ? ldm::kWriteError : ldm::kReadError, "optimizer bus error");
+    // The beat of row 40's state word holds row 41's too, which may be written
+    // back behind the failure, so ERR_COUNT is 1 or 2. expect_failure has
+    // compared it with the model's count of the failed requests on the bus.
+    if (round == 0)
+      expect_write_error(bench, 3, row, ada.state_address(row), bench.reg_read(ldm::kRegErrCount),
+                         "state write error");
     bench.check(last_word(bench, 0) == row, "optimizer bus error: ITEM %u, expected row %u", last_word(bench, 0), row);
     restore_undefined(bench, ada);
     clear_and_resume(bench);
@@ -242,8 +249,9 @@ LDM_TEST(train_eviction_error_lb, 815) {
   send_gradients(bench, index, first, evict.dim, plan);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "eviction write error");
-  bench.check(last_word(bench, 0) == set[1], "eviction write error: ITEM %u, expected row %u", last_word(bench, 0),
-              set[1]);
+  expect_write_error(bench, 2, set[1],
+                     failing_burst_address(evict.row_address(set[1]), 2 * evict.dim, evict.row_address(set[1]) + 8, 2),
+                     1, "eviction write error");
   uint32_t count = last_word(bench, 1);
   uint32_t lookup = last_word(bench, 2);
   bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,

@@ -1,7 +1,7 @@
 #include <algorithm>
 #include <set>
 
-#include "scenario.h"
+#include "write_error_check.h"
 
 namespace {
 
@@ -131,7 +131,9 @@ LDM_TEST(train_errors, 605) {
   write_update(bench, bench.producer(), sgd.number, 6);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
-  bench.check(last_word(bench, 0) == victim, "row write error: ITEM %u, expected row %u", last_word(bench, 0), victim);
+  expect_write_error(bench, 2, victim,
+                     failing_burst_address(sgd.row_address(victim), 2 * sgd.dim, sgd.row_address(victim) + 4, 4), 1,
+                     "row write error");
   compare_images(bench, "after the row write error");
   restore_row(bench, sgd, victim);
   clear_and_resume(bench);
@@ -153,6 +155,7 @@ LDM_TEST(train_errors, 605) {
   write_update(bench, bench.producer(), ada.number, 12);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "state write error");
+  expect_write_error(bench, 3, 40, ada.state_address(40), 1, "state write error");
   restore_row(bench, ada, 40);
   clear_and_resume(bench);
   write_update(bench, bench.producer(), ada.number, 13);
@@ -172,8 +175,9 @@ LDM_TEST(train_errors, 605) {
   write_backward(bench, bench.producer(), first, 21);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "eviction write error");
-  bench.check(last_word(bench, 0) == set[1], "eviction write error: ITEM %u, expected row %u", last_word(bench, 0),
-              set[1]);
+  expect_write_error(bench, 2, set[1],
+                     failing_burst_address(evict.row_address(set[1]), 2 * evict.dim, evict.row_address(set[1]), 4), 1,
+                     "eviction write error");
   uint32_t count = last_word(bench, 1);
   uint32_t lookup = last_word(bench, 2);
   bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,
