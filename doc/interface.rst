@@ -385,9 +385,9 @@ The clients cut their writes into requests as follows:
 - A packet is written in requests of 64 bytes from the start of its slot, the
   last one holding the rest of the packet.
 - The residual corrections of a packet are written in runs, one request a
-  run. A run starts at the packet's first entry and at every entry whose
-  region index does not follow the one before it by exactly 1, and it holds
-  at most 16 corrections.
+  run. A run starts at the packet's first entry, at every entry whose
+  region index does not follow the one before it by exactly 1, and at the
+  entry after 16 corrections of one run.
 
 A failed burst gives these two values:
 
