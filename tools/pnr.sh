@@ -111,6 +111,19 @@ run_eq() {
     ref_libs+=(--lib "$lib")
   done
 
+  # CLOCKS
+  # A unit that also takes clk_free (the LB gradient port) has its own gated
+  # clk and the ungated one, both from the top's single clock, so no register
+  # pair crosses between real domains. eqcheck refuses several clocks unless
+  # its control rule is off, and glitches on the gated clock then go unchecked
+  # here; the clock gate wrapper is the only source of that clock.
+  local clocks="'clk'"
+  local control=""
+  if grep -qE '^[[:space:]]*input[[:space:]]+clk_free;' "$netlist"; then
+    clocks="'clk', 'clk_free'"
+    control="control_rule: off"
+  fi
+
   # RTL AGAINST SYNTHESIS
   gatesyn ref --top "$unit" "${param_flags[@]}" "${ref_libs[@]}" --ignore-assertions \
     -o "$eq/rtl/in/ref.v" --findings "$eq/rtl/in/ref.findings" -f "$list" \
@@ -127,7 +140,8 @@ liberty_files: [$libs]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['clk']
+clock: [$clocks]
+$control
 hints: ['in/stages']
 budget_wall_s: ${EQ_WALL_S:-3600}
 threads: ${NUM_CORES:-3}
@@ -147,7 +161,8 @@ verilog_design2_top: '$unit'
 liberty_files: [$libs]
 mode: strict
 golden_x: free
-clock: ['clk']
+clock: [$clocks]
+$control
 budget_wall_s: ${EQ_WALL_S:-3600}
 threads: ${NUM_CORES:-3}
 report_json: 'eq.json'
