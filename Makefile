@@ -87,15 +87,19 @@ lint-slang: $(SLANG_WAIVERS)
 # LAYOUT UNIT TABLE
 # Each row of the unit table must give its unit exactly the parameters that the
 # elaborated top of its build gives it. The layout and the elaboration step run
-# this check first.
+# this check first. Each run has a work folder of its own, because two layout
+# runs of one build folder may start it at the same time.
 PNR_TABLE_DIR := $(BUILD)/pnr/table
 
 .PHONY: pnr-table
 pnr-table: $(PNR_TABLE)
-	$(PYTHON) syn/pnr/check_units.py --table $(PNR_TABLE) --include $(INCLUDE) \
+	@mkdir -p $(PNR_TABLE_DIR)
+	work=$$(mktemp -d $(PNR_TABLE_DIR)/run.XXXXXX) && \
+	  $(PYTHON) syn/pnr/check_units.py --table $(PNR_TABLE) --include $(INCLUDE) \
 	  --build lq $(LQ_TOP) $(LQ_SYN_F) --build lb $(LB_TOP) $(LB_SYN_F) \
 	  --glue ldm_core --glue ldm_reset_sync --slang $(SLANG) \
-	  --work $(PNR_TABLE_DIR) --jobs $(JOBS)
+	  --work $$work --jobs $(JOBS); status=$$?; \
+	  if [ $$status -eq 0 ]; then rm -rf $$work; fi; exit $$status
 
 elab pnr pnr-eq: pnr-table
 
