@@ -59,6 +59,7 @@ help:
 	@echo "make cost-lq, cost-lb    SELECT_PACK cost sweep, N from 1 to 2^20 (not in CI)"
 	@echo "make rounds, rounds-lb   200 seeded rounds of every job (not in CI)"
 	@echo "make regions-lq          two SELECT_PACK regions of 2^20 elements (not in CI)"
+	@echo "make index-wrap          command and upload ring indices across 2^16, both builds (not in CI)"
 	@echo "make mutants  one-line RTL faults from dv/mutants/mutants.tsv"
 	@echo "make coverage line and branch coverage over every bench"
 	@echo "make formal   proofs and bounded checks of the read and write engines, Q-channel, slot pipeline and LB adapters"

@@ -62,6 +62,7 @@ builds:
   ``err_bus_status``, ``abort_gather``, ``abort_fence``, ``err_abort``
 - ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
 - ``train_repeat_evict``, which replaces the LB test ``train_repeat_evict_lb``
+- ``cmd_index_wrap``, ``upq_index_wrap``
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``,
@@ -101,6 +102,7 @@ PSLVERR, refused writes
 IRQ_STATUS W1C, interrupt    ``irq_w1c`` ``q_deny_irq``                 none
 lines
 Doorbell, ring order, wrap   ``ring_queue_doorbell`` ``ring_wrap``      ``c_status_ok``
+Ring indices across 2^16     ``cmd_index_wrap`` (``make index-wrap``)   none
 Clearing CTRL.ENABLE         ``ring_disable`` ``q_deny_pending``        ``c_q_deny_doorbell``
 Read-ahead discarded on halt ``ring_prefetch_rewrite``                  none
 Halt after a failure, resume ``err_bad_field`` ``err_index_range``      ``c_q_deny_halted``
@@ -155,6 +157,8 @@ Packet payload limits        ``select_payload`` ``pkt:payload_64``      ``c_pkt_
                              ``pkt:payload_1024``                       ``c_pkt_payload_1024_full``
 Upload ring, full ring       ``select_ring_full``                       ``c_upq_full_wait``
                              ``pkt:ring_full_late_consumer``            ``c_upq_full_resume``
+Upload ring indices across   ``upq_index_wrap`` (``make index-wrap``)   none
+2^16, full and not full
 Producer index publication   ``select_basic`` ``pkt:write_error_prod``  ``c_wr_barrier_publish``
 Two regions of one table     ``select_regions``                         none
 under one round
@@ -170,6 +174,14 @@ UPDATE, the lowest slot
 reported
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
+
+The ring indices count modulo 2^16 and start at zero after reset, so only
+65,536 jobs or packets take one across its wrap. ``cmd_index_wrap`` and
+``upq_index_wrap`` cross it under ``make index-wrap``, which runs outside CI.
+In ``make test-top`` and ``make test-lb`` they take the same steps at index
+256: the doorbell over both sides, the failing jobs' ring indices, and the
+upload ring filling with UPQ_CONS held two packets short of the index. These
+runs check the ring order and the full ring but not the wrap itself.
 
 Read and write engines, bus and power
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

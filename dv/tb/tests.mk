@@ -129,7 +129,7 @@ LB_DUMP     := $(LB_DIR)/pool
 LB_SELECT_DUMP := $(LB_DIR)/select
 LB_TRAIN    := $(LB_DIR)/train
 
-.PHONY: test-lb bw-lb opt-rate-lb stream-rate-lb cost-lb rounds-lb lb-build lb-trace
+.PHONY: test-lb bw-lb opt-rate-lb stream-rate-lb cost-lb rounds-lb lb-build lb-trace index-wrap
 
 lb-build: $(LB_BIN)
 
@@ -222,6 +222,25 @@ stream-rate-lb: $(LB_BIN)
 	  grep -h -A1 '^LB gradient stream: [0-9]' $(LB_DIR)/logs/stream_rate_lb.log || \
 	    { echo "stream_rate_lb: not measured (see $(LB_DIR)/logs/stream_rate_lb.log)"; status=1; }; \
 	  tail -1 $(LB_DIR)/logs/stream_rate_lb.log; exit $$status
+
+# The ring indices across 2^16 on both builds: 65,536 command ring jobs, and
+# SELECT_PACK jobs that take UPQ_PROD across the wrap, in a process each,
+# JOBS at a time. test-top and test-lb take the same steps at index 256.
+INDEX_WRAP_RUNS := $(TOP_BIN):cmd_index_wrap $(TOP_BIN):upq_index_wrap \
+                   $(LB_BIN):cmd_index_wrap $(LB_BIN):upq_index_wrap
+index-wrap: $(TOP_BIN) $(LB_BIN)
+	@rm -rf $(BUILD)/index_wrap && mkdir -p $(BUILD)/index_wrap
+	@printf '%s\n' $(INDEX_WRAP_RUNS) | xargs -P $(JOBS) -I{} sh -c \
+	  'run={}; binary=$${run%%:*}; test=$${run##*:}; build=$$(basename $$binary); \
+	   LDM_INDEX_WRAP=full timeout 7200 $$binary +test=$$test > $(BUILD)/index_wrap/$$build.$$test.log 2>&1'; \
+	  status=0; \
+	  for run in $(INDEX_WRAP_RUNS); do \
+	    binary=$${run%%:*}; test=$${run##*:}; log=$(BUILD)/index_wrap/$$(basename $$binary).$$test.log; \
+	    line=$$(grep -h -E '^(PASS|FAIL) ' $$log | tail -1); \
+	    echo "$$(basename $$binary): $${line:-FAIL $$test: no result (see $$log)}"; \
+	    case "$$line" in PASS*) ;; *) status=1 ;; esac; \
+	  done; \
+	  exit $$status
 
 # Waveform build for debugging one test (LDM_VCD=file.vcd)
 lb-trace:
