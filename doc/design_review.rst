@@ -376,9 +376,20 @@ none of them needed a change.
      - The order is free in this case. The job reports READ_ERROR for r2 or
        ABORTED, with the same rows written back and the same slots left
        occupied (Loudi-EMB interface specification, UPDATE).
-     - Not yet written: LB top-level ``update_abort_read_error_lb`` (the
-       abort swept over the cycles around the decision for r2, either
-       report accepted, memory and slots checked).
+     - ``update_abort_read_error`` passes on both builds (``make
+       test-top``, ``make test-lb``). Rows 0 to 9 at dim 128, the row read
+       of row 6 failing, and the abort written 0 to 32 cycles after the read
+       request of row 0, 0 to 64 after that of row 6 and 0 to 40 after the
+       error response, 28 runs. Either report is accepted with the rows and
+       slots the specification gives it, and a second UPDATE flushes the
+       rest. LB reported ABORTED in the 5 runs that aborted behind row 0
+       (COUNT 5 or 6, row 6 never read) and READ_ERROR in the other 23,
+       also where the abort was written up to 62 cycles before the error
+       response. LQ reported ABORTED with COUNT 5 in the same 5 runs and
+       READ_ERROR in the others, up to 23 cycles before the response. The
+       interface specification does not yet say that the order is free in
+       this case, and its Ordering section reports the failure that came
+       first.
    * - T5
      - LB BACKWARD of 1-lookup bags. A bag of dim d arrives in
        F = ceil(d / 4) beats and issues in L x F cycles for L lookups. Its

@@ -62,7 +62,7 @@ builds:
   ``err_bus_status``, ``abort_gather``, ``abort_fence``, ``err_abort``
 - ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
 - ``train_repeat_evict``, which replaces the LB test ``train_repeat_evict_lb``
-- ``cmd_index_wrap``, ``upq_index_wrap``
+- ``cmd_index_wrap``, ``upq_index_wrap``, ``update_abort_read_error``
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``,
@@ -172,6 +172,8 @@ error, ERR_COUNT, word 14)   ``spec_err_count_writebacks``
 Two read errors in one       ``update_two_read_errors``                 ``c_rd_err_ostate``
 UPDATE, the lowest slot
 reported
+Abort after an UPDATE read   ``update_abort_read_error``                none
+error
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
