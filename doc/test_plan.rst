@@ -185,6 +185,11 @@ In ``make test-top`` and ``make test-lb`` they take the same steps at index
 upload ring filling with UPQ_CONS held two packets short of the index. These
 runs check the ring order and the full ring but not the wrap itself.
 
+We ran the four runs of ``make index-wrap`` one at a time rather than through
+the target. ``cmd_index_wrap`` passed on LQ (2,459,024 cycles, 411 s) and on
+LB (2,005,850 cycles, 346 s), and ``upq_index_wrap`` passed on LB (3,967,405
+cycles, 1,557 s). The LQ run of ``upq_index_wrap`` was not completed.
+
 Read and write engines, bus and power
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
