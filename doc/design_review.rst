@@ -162,7 +162,7 @@ First review
        report a failure of that write. This costs one write round trip,
        which the LB cost sweep must show it can afford.
      - Selection-cost sweeps ``make cost-lq`` and ``make cost-lb``, and
-       their small points in ``select_cost`` and ``select_lb_cost``.
+       their small points in ``select_cost`` on both builds.
    * - R13
      - With two row buffers each row held a buffer for about 66 cycles
        behind 40 cycles of latency, so the read channel was 30% busy on

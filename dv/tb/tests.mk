@@ -2,7 +2,7 @@
 # compile into both binaries. Each build adds its port adapter and the tests
 # of what it alone has (files ending in _lq or _lb).
 TB_DIR      := dv/tb
-TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp $(TB_DIR)/select_runs.cpp \
+TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp $(TB_DIR)/select_runs.cpp $(TB_DIR)/select_region.cpp \
                $(filter-out %_lq.cpp %_lb.cpp,$(wildcard $(TB_DIR)/tests_*.cpp)) \
                dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp \
                dv/common/ahb_slave.cpp dv/common/axi_slave.cpp
@@ -182,7 +182,7 @@ COST_LB_POINTS := 1:1 8:2 64:8 1000:16 1000:1000 8192:2048 65536:16 65536:16384 
 cost-lb: $(LB_BIN)
 	@rm -rf $(LB_DIR)/logs/cost_lb && mkdir -p $(LB_DIR)/logs/cost_lb
 	@printf '%s\n' $(COST_LB_POINTS) | xargs -P $(JOBS) -I{} sh -c \
-	  'LDM_COST_POINTS=full LDM_COST_POINT={} $(LB_BIN) +test=select_lb_cost > $(LB_DIR)/logs/cost_lb/point_{}.log 2>&1'; \
+	  'LDM_COST_POINTS=full LDM_COST_POINT={} $(LB_BIN) +test=select_cost > $(LB_DIR)/logs/cost_lb/point_{}.log 2>&1'; \
 	  status=$$?; \
 	  for point in $(COST_LB_POINTS); do \
 	    log=$(LB_DIR)/logs/cost_lb/point_$$point.log; \

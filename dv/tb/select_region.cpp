@@ -1,4 +1,4 @@
-#include "select_lb.h"
+#include "select_region.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -10,7 +10,7 @@
 
 #include <unistd.h>
 
-namespace lbsel {
+namespace select_region {
 
 Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job, const Generator& generate) {
   Inputs in;
@@ -27,6 +27,15 @@ Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job,
 }
 
 void set_acc(std::mt19937& rng, uint32_t acc, uint16_t& cur, uint16_t& snap, uint32_t& res) {
+  if (!Bench::lb()) {
+    int16_t current = static_cast<int16_t>(rng());
+    int16_t snapshot = static_cast<int16_t>(rng());
+    cur = static_cast<uint16_t>(current);
+    snap = static_cast<uint16_t>(snapshot);
+    res = static_cast<uint32_t>(static_cast<int32_t>(acc) - (int32_t(current) - int32_t(snapshot)));
+    return;
+  }
+
   // Any finite bfloat16 that is not a NaN or an infinity
   uint16_t value = static_cast<uint16_t>(rng());
   if (((value >> 7) & 0xFF) == 0xFF) value &= 0xBFFF;
@@ -48,9 +57,36 @@ uint32_t moderate_f32(std::mt19937& rng, int low_exponent, int high_exponent) {
   return ((rng() & 1) << 31) | (exponent << 23) | (rng() & 0x7FFFFF);
 }
 
+// int32 acc values of each spread (LQ)
+Generator random_values_lq(Bench& bench, Spread spread) {
+  std::mt19937* generator = &bench.rng;
+  return [generator, spread](uint32_t, uint16_t& cur, uint16_t& snap, uint32_t& res) {
+    std::mt19937& rng = *generator;
+    int32_t acc = 0;
+    switch (spread) {
+      case Spread::kTies:
+        acc = static_cast<int32_t>(rng() % 7) - 3;
+        break;
+      case Spread::kWide:
+        acc = static_cast<int32_t>(rng() % 200001) - 100000;
+        break;
+      case Spread::kSparse:
+        acc = rng() % 10 == 0 ? static_cast<int32_t>(rng() % 4001) - 2000 : 0;
+        break;
+      case Spread::kLarge:
+      case Spread::kSpecial:
+      case Spread::kTiny:
+        acc = static_cast<int32_t>(rng() % 2000000001u) - 1000000000;
+        break;
+    }
+    set_acc(rng, static_cast<uint32_t>(acc), cur, snap, res);
+  };
+}
+
 }  // namespace
 
 Generator random_values(Bench& bench, Spread spread) {
+  if (!Bench::lb()) return random_values_lq(bench, spread);
   std::mt19937* generator = &bench.rng;
   return [generator, spread](uint32_t, uint16_t& cur, uint16_t& snap, uint32_t& res) {
     std::mt19937& rng = *generator;
@@ -88,6 +124,7 @@ Generator random_values(Bench& bench, Spread spread) {
         }
         break;
       }
+      case Spread::kLarge:
       case Spread::kTiny:
         // Subnormal and smallest normal binary32 values
         set_acc(rng, ((rng() & 1) << 31) | (rng() % 3 ? rng() % 0x800000 : 0x800000 + rng() % 0x800000), cur, snap,
@@ -100,6 +137,19 @@ Generator random_values(Bench& bench, Spread spread) {
 // EXPECTATION
 // Computed with the host's binary32 arithmetic, apart from the model's helpers.
 namespace {
+
+// int32 sum saturated like the accumulator (LQ)
+uint32_t host_acc_lq(uint16_t cur, uint16_t snap, uint32_t res) {
+  int64_t value = int64_t(static_cast<int16_t>(cur)) - int64_t(static_cast<int16_t>(snap)) +
+                  int64_t(static_cast<int32_t>(res));
+  return static_cast<uint32_t>(static_cast<int32_t>(std::min<int64_t>(std::max<int64_t>(value, INT32_MIN), INT32_MAX)));
+}
+
+uint32_t host_key_lq(uint32_t acc) {
+  int64_t value = static_cast<int32_t>(acc);
+  int64_t magnitude = value < 0 ? -value : value;
+  return static_cast<uint32_t>(std::min<int64_t>(magnitude, INT32_MAX));
+}
 
 uint32_t host_acc(uint16_t cur, uint16_t snap, uint32_t res) {
   volatile float a = bits_float(uint32_t(cur) << 16);
@@ -119,6 +169,12 @@ Expected expect_from(const Inputs& in, uint32_t k) {
   e.acc.resize(n);
   e.key.resize(n);
   for (uint32_t i = 0; i < n; i++) {
+    if (!Bench::lb()) {
+      e.acc[i] = host_acc_lq(in.cur[i], in.snap[i], in.res[i]);
+      e.key[i] = host_key_lq(e.acc[i]);
+      e.nonzero += e.key[i] != 0;
+      continue;
+    }
     e.acc[i] = host_acc(in.cur[i], in.snap[i], in.res[i]);
     bool nan = nan_bits(e.acc[i]);
     e.nan_count += nan;
@@ -140,9 +196,9 @@ sel::Result plan_of(Bench& bench, const SelectTable& table, const SelectJob& job
   uint32_t tdesc[16];
   for (int i = 0; i < 16; i++)
     tdesc[i] = bench.model.mem.read32(kTdescBase + table.number * ldm::kDescBytes + 4 * static_cast<uint32_t>(i));
-  sel::Result plan = sel::plan(bench.model.mem, words, tdesc, bench.model.regs.upq_slot, true);
+  sel::Result plan = sel::plan(bench.model.mem, words, tdesc, bench.model.regs.upq_slot, Bench::lb());
   if (plan.code != sel::kOk) return plan;
-  bench.check(plan.region.acc == expected.acc, "model acc differs from the host's binary32 arithmetic");
+  bench.check(plan.region.acc == expected.acc, "model acc differs from the host's arithmetic");
   bench.check(plan.region.nan_count == expected.nan_count, "model NaN count %u, expected %u", plan.region.nan_count,
               expected.nan_count);
   bench.check(plan.selection.indices == expected.selected,
@@ -157,8 +213,10 @@ sel::Result plan_of(Bench& bench, const SelectTable& table, const SelectJob& job
 // CHECKS
 void check_packets(Bench& bench, const SelectJob& job, const Expected& expected, const Run& run,
                    const sel::Result* plan) {
+  bool lb = Bench::lb();
   std::vector<uint32_t> sent_index;
-  std::vector<uint32_t> sent_value(expected.acc.size(), 0);
+  std::vector<uint32_t> sent_value(expected.acc.size(), 0);  // binary32 bits (LB)
+  std::vector<int64_t> sent_level(expected.acc.size(), 0);   // dequantized integer (LQ)
   std::vector<bool> is_sent(expected.acc.size(), false);
   for (size_t n = 0; n < run.packets.size(); n++) {
     const Consumed& item = run.packets[n];
@@ -169,11 +227,16 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
     uint32_t kmax = 0;
     for (const ldm::UnpackedEntry& entry : packet.entries)
       if (entry.index < expected.key.size()) kmax = std::max(kmax, expected.key[entry.index]);
-    if (!job.raw && kmax) {
+    if (!job.raw && kmax && lb) {
       double magnitude = static_cast<double>(bits_float(kmax));
       int32_t x = -24;
       while (x < 15 && magnitude > std::ldexp(127.0, x)) x++;
       bench.check(packet.exponent == x, "packet %zu: scale 2^%d, expected 2^%d for max 0x%08x", n, packet.exponent, x,
+                  kmax);
+    } else if (!job.raw && kmax) {
+      int32_t x = 0;
+      while (x < 15 && uint64_t(kmax) > (uint64_t(127) << x)) x++;
+      bench.check(packet.exponent == x, "packet %zu: scale 2^%d, expected 2^%d for max %u", n, packet.exponent, x,
                   kmax);
     }
 
@@ -184,22 +247,41 @@ void check_packets(Bench& bench, const SelectJob& job, const Expected& expected,
       }
       sent_index.push_back(entry.index);
       is_sent[entry.index] = true;
-      sent_value[entry.index] = ldm::dequantize_lb(packet, entry);
+      if (lb) {
+        sent_value[entry.index] = ldm::dequantize_lb(packet, entry);
+        continue;
+      }
+      sent_level[entry.index] = ldm::dequantize_lq(packet, entry);
+      if (job.raw) {
+        int32_t acc = static_cast<int32_t>(expected.acc[entry.index]);
+        int32_t want = std::min(32767, std::max(-32768, acc));
+        bench.check(static_cast<int16_t>(entry.value) == want, "element %u: raw value %d, expected %d", entry.index,
+                    static_cast<int16_t>(entry.value), want);
+      }
     }
   }
 
   check_close_rule(bench, job, run);
 
   // SELECTION
-  check_selection(bench, sent_index, expected.selected, expected.m, expected.key, "0x%08x");
+  check_selection(bench, sent_index, expected.selected, expected.m, expected.key, lb ? "0x%08x" : "%u");
   for (uint32_t i : sent_index)
     bench.check(expected.key[i] != 0, "element %u sent with a zero key (acc 0x%08x)", i, expected.acc[i]);
 
-  // ERROR FEEDBACK on the design's residual-out: acc minus the sent value,
-  // or acc itself for an element not sent
+  // ERROR FEEDBACK on the design's residual-out. LB: acc minus the sent value,
+  // or acc itself for an element not sent. LQ: acc equals the sent value plus
+  // residual-out exactly.
   uint32_t broken = 0;
   for (uint32_t i = 0; i < expected.acc.size(); i++) {
     uint32_t res_out = bench.memory.read32(job.res_out + 4 * i);
+    if (!lb) {
+      int64_t left = static_cast<int32_t>(expected.acc[i]);
+      int64_t right = sent_level[i] + static_cast<int32_t>(res_out);
+      if (left != right && broken++ < 4)
+        bench.fail("element %u: acc %d != sent %" PRId64 " + residual-out %d", i, static_cast<int32_t>(expected.acc[i]),
+                   sent_level[i], static_cast<int32_t>(res_out));
+      continue;
+    }
     uint32_t want = is_sent[i] ? sel::sub32(expected.acc[i], sent_value[i]) : expected.acc[i];
     if (res_out != want && broken++ < 4)
       bench.fail("element %u: residual-out 0x%08x, acc 0x%08x minus sent 0x%08x is 0x%08x", i, res_out,
@@ -215,8 +297,9 @@ void check_success(Bench& bench, const SelectJob& job, const Expected& expected,
   bench.check(run.status[0] == 0, "ITEM %u, expected 0", run.status[0]);
   bench.check(run.status[1] == packets, "COUNT %u, expected %u packets", run.status[1], packets);
   bench.check(run.status[2] == plan.word14(), "word 14 0x%08x, expected 0x%08x", run.status[2], plan.word14());
-  bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count, "word 14 counts %u NaN elements, expected %u",
-              run.status[2] & 0x1FFFFF, expected.nan_count);
+  if (Bench::lb())
+    bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count, "word 14 counts %u NaN elements, expected %u",
+                run.status[2] & 0x1FFFFF, expected.nan_count);
   bench.check(run.passes() >= 1 && run.passes() <= 4, "word 14 reports %u histogram passes", run.passes());
   bench.check(run.prod_after == ((run.prod_before + packets) & 0xFFFF), "UPQ_PROD %u after the job, expected %u",
               run.prod_after, (run.prod_before + packets) & 0xFFFF);
@@ -259,12 +342,44 @@ void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
   }
 }
 
+// READS AFTER A CYCLE
+size_t region_reads(Bench& bench, const SelectTable& table, const SelectJob& job, uint64_t since) {
+  uint32_t rows_high = table.base + table.rows * table.stride;
+  uint32_t snap_high = table.snap + table.rows * table.stride;
+  if (Bench::lb())
+    return bench.reads_in(table.base, rows_high, since) + bench.reads_in(table.snap, snap_high, since) +
+           bench.reads_in(job.res_in, job.res_in + 4 * job.count, since) +
+           bench.reads_in(job.res_out, job.res_out + 4 * job.count, since);
+
+  size_t count = 0;
+  for (const ahb::Address& address : bench.read_addresses) {
+    if (address.cycle < since || address.trans != ahb::kNonseq) continue;
+    uint32_t a = address.addr;
+    if ((a >= table.base && a < rows_high) || (a >= table.snap && a < snap_high) ||
+        (a >= job.res_in && a < job.res_in + 4 * job.count) || (a >= job.res_out && a < job.res_out + 4 * job.count)) {
+      if (count++ < 3) bench.note("read of 0x%08x at cycle %" PRIu64, a, address.cycle);
+    }
+  }
+  return count;
+}
+
+size_t abort_drain_reads() { return Bench::lb() ? 3 * 2 * 32 : 3 * 2 * 5; }
+
+// WRITE ERRORS
+void check_residual_write_error(Bench& bench, const SelectJob& job, const Run& failed, uint32_t element) {
+  bench.note("residual-out write error at element %u, ITEM %u", element, failed.status[0]);
+  uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
+  bench.check(addr == job.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
+              failed.status[0]);
+  if (!Bench::lb()) bench.check(bench.reg_read(ldm::kRegErrCount) == 1, "ERR_COUNT is not 1");
+}
+
 // NUMPY DUMP
 void dump_job(Bench& bench, const SelectJob& job, const Inputs& in, const Run& run) {
   static FILE* file = nullptr;
   static bool opened = false;
   const char* folder = std::getenv("LDM_SELECT_DUMP");
-  if (!folder) return;
+  if (!folder || !Bench::lb()) return;
   if (!opened) {
     opened = true;
     std::string path = std::string(folder) + "/select_" + std::to_string(::getpid()) + ".txt";
@@ -292,4 +407,4 @@ void dump_job(Bench& bench, const SelectJob& job, const Inputs& in, const Run& r
   std::fflush(file);
 }
 
-}  // namespace lbsel
+}  // namespace select_region

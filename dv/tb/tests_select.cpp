@@ -6,278 +6,54 @@
 #include <cstring>
 #include <numeric>
 
-#include "ldm_select.h"
-#include "ldm_unpack.h"
-#include "scenario.h"
-#include "select_runs.h"
+#include "select_region.h"
+
+using namespace select_region;
 
 namespace {
 
-// Host copy of the region's inputs
-struct Inputs {
-  std::vector<int16_t> cur;
-  std::vector<int16_t> snap;
-  std::vector<int32_t> res;
-};
-
-sel::Job as_job(const SelectJob& job) {
-  sel::Job out;
-  out.table = job.table;
-  out.raw = job.raw;
-  out.first = job.first;
-  out.count = job.count;
-  out.k = job.k;
-  out.res_in = job.res_in;
-  out.res_out = job.res_out;
-  out.round = job.round;
-  out.payload = job.payload;
-  return out;
+// Wait states on the AHB (LQ), or the busy system of the given read latency (LB)
+void region_memory(Bench& bench, int percent, int max_waits, int latency) {
+  if (Bench::lb())
+    busy_system(bench, latency);
+  else
+    bench.ahb.set_waits(percent, max_waits);
 }
 
-sel::Table as_shape(const SelectTable& table) {
-  sel::Table out;
-  out.base = table.base;
-  out.rows = table.rows;
-  out.dim = table.dim;
-  out.stride = table.stride;
-  out.snap = table.snap;
-  out.frac = table.frac;
-  return out;
-}
+// The given acc of the build: int32 (LQ) or binary32 (LB)
+uint32_t acc_of(int32_t lq, uint32_t lb) { return Bench::lb() ? lb : static_cast<uint32_t>(lq); }
 
-using Generator = std::function<void(uint32_t i, int16_t& cur, int16_t& snap, int32_t& res)>;
-
-Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job, const Generator& generate) {
-  Inputs in;
-  in.cur.resize(job.count);
-  in.snap.resize(job.count);
-  in.res.resize(job.count);
-  for (uint32_t i = 0; i < job.count; i++) {
-    generate(i, in.cur[i], in.snap[i], in.res[i]);
-    bench.poke16(current_address(table, job, i), static_cast<uint16_t>(in.cur[i]));
-    bench.poke16(snapshot_address(table, job, i), static_cast<uint16_t>(in.snap[i]));
-    bench.poke32(job.res_in + 4 * i, static_cast<uint32_t>(in.res[i]));
-  }
-  return in;
-}
-
-// A generator whose acc is the given value, with cur and snap random.
-void set_acc(std::mt19937& rng, int32_t acc, int16_t& cur, int16_t& snap, int32_t& res) {
-  cur = static_cast<int16_t>(rng());
-  snap = static_cast<int16_t>(rng());
-  res = acc - (int32_t(cur) - int32_t(snap));
-}
-
-// INDEPENDENT EXPECTATION
-int32_t acc_of(const Inputs& in, uint32_t i) {
-  int64_t value = int64_t(in.cur[i]) - int64_t(in.snap[i]) + int64_t(in.res[i]);
-  return static_cast<int32_t>(std::min<int64_t>(std::max<int64_t>(value, INT32_MIN), INT32_MAX));
-}
-
-uint32_t key_of(int32_t acc) {
-  int64_t magnitude = acc < 0 ? -int64_t(acc) : acc;
-  return static_cast<uint32_t>(std::min<int64_t>(magnitude, INT32_MAX));
-}
-
-struct Expected {
-  std::vector<int32_t> acc;
-  std::vector<uint32_t> key;
-  uint32_t nonzero = 0;
-  uint32_t m = 0;
-  std::vector<uint32_t> selected;  // ascending region index
-  std::vector<bool> sent;
-};
-
-// Top k by a plain stable sort of the keys, descending.
-Expected expect_from(const Inputs& in, uint32_t k) {
-  Expected e;
-  uint32_t n = static_cast<uint32_t>(in.cur.size());
-  e.acc.resize(n);
-  e.key.resize(n);
-  for (uint32_t i = 0; i < n; i++) {
-    e.acc[i] = acc_of(in, i);
-    e.key[i] = key_of(e.acc[i]);
-    e.nonzero += e.key[i] != 0;
-  }
-  e.m = std::min(k, e.nonzero);
-  std::vector<uint32_t> order(n);
-  std::iota(order.begin(), order.end(), 0u);
-  std::stable_sort(order.begin(), order.end(), [&](uint32_t a, uint32_t b) { return e.key[a] > e.key[b]; });
-  e.selected.assign(order.begin(), order.begin() + e.m);
-  std::sort(e.selected.begin(), e.selected.end());
-  e.sent.assign(n, false);
-  for (uint32_t i : e.selected) e.sent[i] = true;
-  return e;
-}
-
-// The model's plan for a job, checked against the stable sort before any run.
-sel::Result plan_of(Bench& bench, const SelectTable& table, const SelectJob& job, const Expected& expected) {
-  uint32_t words[16];
-  descriptor_words(job, words);
-  uint32_t tdesc[16];
-  for (int i = 0; i < 16; i++) tdesc[i] = bench.model.mem.read32(kTdescBase + table.number * 64 + 4 * i);
-  sel::Result plan = sel::plan(bench.model.mem, words, tdesc, bench.model.regs.upq_slot, false);
-  if (plan.code != sel::kOk) return plan;
-  bench.check(plan.selection.indices == expected.selected, "model selection (%zu elements) differs from the stable sort (%zu)",
-              plan.selection.indices.size(), expected.selected.size());
-  bench.check(plan.selection.m == expected.m, "model m %u, expected %u", plan.selection.m, expected.m);
-  bench.check(plan.selection.passes >= 1 && plan.selection.passes <= 4, "model used %u passes",
-              plan.selection.passes);
-  return plan;
-}
-
-// CHECKS OF ONE SUCCESSFUL RUN
-void check_packets(Bench& bench, const SelectJob& job, const Expected& expected, const Run& run,
-                   const sel::Result* plan) {
-  std::vector<uint32_t> sent_index;
-  std::vector<int64_t> sent_value(expected.acc.size(), 0);
-  for (size_t n = 0; n < run.packets.size(); n++) {
-    const Consumed& item = run.packets[n];
-    const ldm::UnpackedPacket& packet = item.packet;
-    if (!check_packet_header(bench, job, n, item, plan)) continue;
-
-    // INT8 scale from the packet's own entries
-    uint32_t kmax = 0;
-    for (const ldm::UnpackedEntry& entry : packet.entries)
-      if (entry.index < expected.key.size()) kmax = std::max(kmax, expected.key[entry.index]);
-    if (!job.raw && kmax) {
-      int32_t x = 0;
-      while (x < 15 && uint64_t(kmax) > (uint64_t(127) << x)) x++;
-      bench.check(packet.exponent == x, "packet %zu: scale 2^%d, expected 2^%d for max %u", n, packet.exponent, x, kmax);
-    }
-
-    // Entries and their values
-    for (const ldm::UnpackedEntry& entry : packet.entries) {
-      if (entry.index >= expected.acc.size()) {
-        bench.fail("packet %zu: region index %u past N", n, entry.index);
-        continue;
-      }
-      sent_index.push_back(entry.index);
-      sent_value[entry.index] = ldm::dequantize_lq(packet, entry);
-      if (job.raw) {
-        int32_t acc = expected.acc[entry.index];
-        int32_t want = std::min(32767, std::max(-32768, acc));
-        bench.check(static_cast<int16_t>(entry.value) == want, "element %u: raw value %d, expected %d", entry.index,
-                    static_cast<int16_t>(entry.value), want);
-      }
-    }
-  }
-
-  check_close_rule(bench, job, run);
-
-  // SELECTION
-  check_selection(bench, sent_index, expected.selected, expected.m, expected.key, "%u");
-
-  // ERROR FEEDBACK, on the design's residual-out
-  uint32_t broken = 0;
-  for (uint32_t i = 0; i < expected.acc.size(); i++) {
-    int32_t res_out = static_cast<int32_t>(bench.memory.read32(job.res_out + 4 * i));
-    int64_t left = int64_t(expected.acc[i]);
-    int64_t right = sent_value[i] + res_out;
-    if (left != right && broken++ < 4)
-      bench.fail("element %u: acc %d != sent %" PRId64 " + residual-out %d", i, expected.acc[i], sent_value[i], res_out);
-  }
-  if (broken > 4) bench.fail("error feedback broken on %u elements in all", broken);
-}
-
-// Success: status, ring registers, published word, residual-out image and packets.
-void check_success(Bench& bench, const SelectJob& job, const Expected& expected, const Run& run,
-                   const sel::Result& plan) {
-  uint32_t packets = static_cast<uint32_t>(plan.packets.size());
-  bench.check(run.code() == ldm::kOk, "SELECT_PACK status 0x%08x, expected OK", run.status[3]);
-  bench.check(run.status[0] == 0, "ITEM %u, expected 0", run.status[0]);
-  bench.check(run.status[1] == packets, "COUNT %u, expected %u packets", run.status[1], packets);
-  bench.check(run.status[2] == plan.word14(), "word 14 0x%08x, expected 0x%08x", run.status[2], plan.word14());
-  uint32_t passes = (run.status[2] >> 24) & 7;
-  bench.check(passes >= 1 && passes <= 4, "word 14 reports %u histogram passes", passes);
-  bench.check(run.prod_after == ((run.prod_before + packets) & 0xFFFF), "UPQ_PROD %u after the job, expected %u",
-              run.prod_after, (run.prod_before + packets) & 0xFFFF);
-  uint32_t word = bench.memory.read32(bench.model.regs.upq_paddr);
-  bench.check(word == run.prod_after, "published producer word 0x%08x, expected %u", word, run.prod_after);
-  bench.check(run.packets.size() == packets, "%zu packets read from the ring, expected %u", run.packets.size(), packets);
-
-  uint32_t differ = 0;
-  for (uint32_t i = 0; i < job.count; i++) {
-    uint32_t seen = bench.memory.read32(job.res_out + 4 * i);
-    uint32_t want = bench.model.mem.read32(job.res_out + 4 * i);
-    if (seen != want && differ++ < 4) bench.fail("residual-out[%u] 0x%08x, expected 0x%08x", i, seen, want);
-  }
-  if (differ > 4) bench.fail("residual-out differs in %u words in all", differ);
-  check_packets(bench, job, expected, run, &plan);
-}
-
-// A complete job: plan, run, checks.
-Run run_and_check(Bench& bench, Consumer& consumer, const SelectTable& table, const SelectJob& job,
-                  const Inputs& in, const RunOptions& options = RunOptions()) {
-  Expected expected = expect_from(in, job.k);
-  sel::Result plan = plan_of(bench, table, job, expected);
-  Run run = run_select(bench, consumer, job, options);
-  check_success(bench, job, expected, run, plan);
-  bench.note("N %u k %u: m %u, %zu packets, passes %u, %" PRIu64 " cycles", job.count, job.k, expected.m,
-             plan.packets.size(), plan.selection.passes, run.cycles());
-  return run;
-}
-
-// A failed SELECT_PACK leaves its residual-in array as it was.
-void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
-  for (uint32_t i = 0; i < job.count; i++) {
-    uint32_t seen = bench.memory.read32(job.res_in + 4 * i);
-    if (seen != static_cast<uint32_t>(in.res[i])) {
-      bench.fail("residual-in[%u] 0x%08x after a failed job, expected 0x%08x", i, seen, static_cast<uint32_t>(in.res[i]));
-      return;
-    }
-  }
-}
-
-// Reads of the region's inputs whose address phase started after the given cycle.
-size_t region_reads(Bench& bench, const SelectTable& table, const SelectJob& job, uint64_t since) {
-  uint32_t rows_low = table.base, rows_high = table.base + table.rows * table.stride;
-  uint32_t snap_low = table.snap, snap_high = table.snap + table.rows * table.stride;
-  size_t count = 0;
-  for (const ahb::Address& address : bench.read_addresses) {
-    if (address.cycle < since || address.trans != ahb::kNonseq) continue;
-    uint32_t a = address.addr;
-    if ((a >= rows_low && a < rows_high) || (a >= snap_low && a < snap_high) ||
-        (a >= job.res_in && a < job.res_in + 4 * job.count) || (a >= job.res_out && a < job.res_out + 4 * job.count)) {
-      if (count++ < 3) bench.note("read of 0x%08x at cycle %" PRIu64, a, address.cycle);
-    }
-  }
-  return count;
-}
-
-// RANDOM REGIONS
-enum class Spread { kTies, kWide, kSparse, kLarge };
-
-Generator random_values(Bench& bench, Spread spread) {
-  std::mt19937* rng = &bench.rng;
-  return [rng, spread](uint32_t, int16_t& cur, int16_t& snap, int32_t& res) {
-    std::mt19937& r = *rng;
-    int32_t acc = 0;
-    switch (spread) {
-      case Spread::kTies:
-        acc = static_cast<int32_t>(r() % 7) - 3;
-        break;
-      case Spread::kWide:
-        acc = static_cast<int32_t>(r() % 200001) - 100000;
-        break;
-      case Spread::kSparse:
-        acc = r() % 10 == 0 ? static_cast<int32_t>(r() % 4001) - 2000 : 0;
-        break;
-      case Spread::kLarge:
-        acc = static_cast<int32_t>(r() % 2000000001u) - 1000000000;
-        break;
-    }
-    set_acc(r, acc, cur, snap, res);
+// Calls the given function with every byte address that a write beat carries,
+// on either bus
+void watch_write_bytes(Bench& bench, const std::function<void(uint32_t addr)>& byte) {
+  bench.beat_hook = [byte](const ahb::Beat& beat) {
+    if (!beat.write) return;
+    for (uint32_t n = 0; n < (1u << beat.size); n++) byte(beat.addr + n);
   };
+  bench.write_hook = [byte](const axi::WriteBeat& beat) {
+    for (uint32_t n = 0; n < 8; n++)
+      if ((beat.strb >> n) & 1) byte(beat.addr + n);
+  };
+}
+
+void stop_watching(Bench& bench) {
+  bench.beat_hook = nullptr;
+  bench.write_hook = nullptr;
+}
+
+// A write error that the model applies to the emit pass alone
+void inject_emit_write_error(Bench& bench, uint32_t addr) {
+  bench.inject_write_error(addr, 4, axi::kSlverr);
+  bench.model.faults.back().emit_only = true;
 }
 
 }  // namespace
 
 // BASIC
-LDM_TEST(select_basic, 501) {
+LDM_TEST_BOTH(select_basic, 501, 601) {
   UploadRing ring;
   select_setup(bench, ring);
-  bench.ahb.set_waits(30, 3);
+  if (!Bench::lb()) bench.ahb.set_waits(30, 3);
   Consumer consumer{ring};
   SelectTable table = select_table(2, 8, 4);
   write_select_table(bench, table);
@@ -288,13 +64,14 @@ LDM_TEST(select_basic, 501) {
   job.count = 8;
   job.k = 2;
   job.round = 0x00010007;
-  const int32_t accs[8] = {5, -300, 12, 7000, -6999, 0, 1, -2};
-  Inputs in = fill_region(bench, table, job, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, accs[i], c, s, r);
+  const int32_t accs_lq[8] = {5, -300, 12, 7000, -6999, 0, 1, -2};
+  const float accs_lb[8] = {0.5f, -300.0f, 12.25f, 7000.0f, -6999.0f, 0.0f, 1.0f, -2.0f};
+  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, acc_of(accs_lq[i], float_bits(accs_lb[i])), c, s, r);
   });
   run_and_check(bench, consumer, table, job, in);
 
-  // Raw 16-bit values
+  // Raw values
   SelectJob raw = job;
   raw.raw = true;
   raw.res_out = kResOutBase + 0x1000;
@@ -302,13 +79,33 @@ LDM_TEST(select_basic, 501) {
   raw.k = 3;
   run_and_check(bench, consumer, table, raw, in);
 
-  // Raw values beyond int16 saturate and keep the rest in the residual
+  // LB: dim 128, rows with a padded stride and a region across rows
+  if (Bench::lb()) {
+    SelectTable wide = select_table(5, 128, 8, 264);
+    write_select_table(bench, wide);
+    SelectJob across = job;
+    across.table = 5;
+    across.first = 100;
+    across.count = 600;
+    across.k = 40;
+    across.res_in = kResInBase + 0x2000;
+    across.res_out = kResOutBase + 0x2000;
+    Inputs wide_in = fill_region(bench, wide, across, random_values(bench, Spread::kWide));
+    run_and_check(bench, consumer, wide, across, wide_in);
+    across.raw = true;
+    across.res_out = kResOutBase + 0x4000;
+    run_and_check(bench, consumer, wide, across, wide_in);
+    bench.finish();
+    return;
+  }
+
+  // LQ: raw values beyond int16 saturate and keep the rest in the residual
   SelectJob wide = raw;
   wide.res_out = kResOutBase + 0x2000;
   wide.first = 16;
   const int32_t big[8] = {40000, -40000, 32767, -32768, 3, 2, 1, 0};
-  Inputs wide_in = fill_region(bench, table, wide, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, big[i], c, s, r);
+  Inputs wide_in = fill_region(bench, table, wide, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, static_cast<uint32_t>(big[i]), c, s, r);
   });
   wide.k = 8;
   run_and_check(bench, consumer, table, wide, wide_in);
@@ -316,10 +113,10 @@ LDM_TEST(select_basic, 501) {
 }
 
 // ALL MAGNITUDES EQUAL
-LDM_TEST(select_equal, 502) {
+LDM_TEST_BOTH(select_equal, 502, 602) {
   UploadRing ring;
   select_setup(bench, ring);
-  bench.ahb.set_waits(25, 2);
+  region_memory(bench, 25, 2, 8);
   Consumer consumer{ring};
   SelectTable table = select_table(0, 16, 64);
   write_select_table(bench, table);
@@ -327,11 +124,11 @@ LDM_TEST(select_equal, 502) {
   SelectJob job;
   job.count = 8;
   job.k = 2;
-  Inputs eight = fill_region(bench, table, job, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, i % 2 ? -100 : 100, c, s, r);
+  Inputs eight = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, i % 2 ? acc_of(-100, 0xC2C80000u) : acc_of(100, 0x42C80000u), c, s, r);
   });
   Run run = run_and_check(bench, consumer, table, job, eight);
-  bench.check(((run.status[2] >> 24) & 7) == 4, "N 8, all equal: %u passes, expected 4", (run.status[2] >> 24) & 7);
+  bench.check(run.passes() == 4, "N 8, all equal: %u passes, expected 4", run.passes());
 
   SelectJob large = job;
   large.first = 100;
@@ -339,26 +136,26 @@ LDM_TEST(select_equal, 502) {
   large.k = 100;
   large.res_in = kResInBase + 0x1000;
   large.res_out = kResOutBase + 0x1000;
-  Inputs many = fill_region(bench, table, large, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, i % 3 ? 0x12345 : -0x12345, c, s, r);
+  Inputs many = fill_region(bench, table, large, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, i % 3 ? acc_of(0x12345, 0x3DCCCCCDu) : acc_of(-0x12345, 0xBDCCCCCDu), c, s, r);
   });
   run = run_and_check(bench, consumer, table, large, many);
-  bench.check(((run.status[2] >> 24) & 7) == 4, "N 300, all equal: %u passes, expected 4", (run.status[2] >> 24) & 7);
+  bench.check(run.passes() == 4, "N 300, all equal: %u passes, expected 4", run.passes());
 
   // The whole boundary bin taken in the first pass
   large.k = 300;
   large.res_out = kResOutBase + 0x2000;
   large.raw = true;
   run = run_and_check(bench, consumer, table, large, many);
-  bench.check(((run.status[2] >> 24) & 7) == 1, "N 300, all taken: %u passes, expected 1", (run.status[2] >> 24) & 7);
+  bench.check(run.passes() == 1, "N 300, all taken: %u passes, expected 1", run.passes());
   bench.finish();
 }
 
-// K OF ZERO AND K ABOVE THE NONZERO COUNT
-LDM_TEST(select_k0, 503) {
+// K OF ZERO
+LDM_TEST_BOTH(select_k0, 503, 603) {
   UploadRing ring;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 3);
+  region_memory(bench, 20, 3, 6);
   Consumer consumer{ring};
   SelectTable table = select_table(1, 24, 40, 52);
   write_select_table(bench, table);
@@ -369,26 +166,31 @@ LDM_TEST(select_k0, 503) {
   job.count = 200;
   job.k = 0;
   Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  uint64_t since = bench.cycle();
   Run run = run_and_check(bench, consumer, table, job, in);
   bench.check(run.status[1] == 0 && run.packets.empty(), "k 0 sent %u packets", run.status[1]);
+  bench.check(run.passes() == 1, "k 0: %u passes, expected 1", run.passes());
+  size_t out_reads = bench.reads_in(job.res_out, job.res_out + 4 * job.count, since);
+  bench.check(out_reads == 0, "k 0 read residual-out %zu times", out_reads);
 
-  // An all-zero region with k zero
+  // An all-zero region with k zero, with signed zeros in LB
   SelectJob zero = job;
   zero.first = 400;
   zero.count = 50;
   zero.res_in = kResInBase + 0x1000;
   zero.res_out = kResOutBase + 0x1000;
-  Inputs none = fill_region(bench, table, zero, [&](uint32_t, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, 0, c, s, r);
+  Inputs none = fill_region(bench, table, zero, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, Bench::lb() && i % 2 ? 0x80000000u : 0, c, s, r);
   });
   run_and_check(bench, consumer, table, zero, none);
   bench.finish();
 }
 
-LDM_TEST(select_k_above, 504) {
+// K ABOVE THE NONZERO COUNT
+LDM_TEST_BOTH(select_k_above, 504, 604) {
   UploadRing ring;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 3);
+  region_memory(bench, 20, 3, 6);
   Consumer consumer{ring};
   SelectTable table = select_table(3, 32, 40);
   write_select_table(bench, table);
@@ -404,12 +206,20 @@ LDM_TEST(select_k_above, 504) {
   std::shuffle(positions.begin(), positions.end(), bench.rng);
   std::vector<bool> live(job.count, false);
   for (uint32_t n = 0; n < 37; n++) live[positions[n]] = true;
-  Inputs in = fill_region(bench, table, job, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, live[i] ? static_cast<int32_t>(bench.rng() % 20001) - 10000 + (bench.rng() % 2 ? 1 : -1) * 20001
-                               : 0,
-            c, s, r);
+  Generator sparse = Bench::lb() ? random_values(bench, Spread::kWide) : Generator();
+  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    if (!Bench::lb()) {
+      set_acc(bench.rng,
+              live[i] ? static_cast<int32_t>(bench.rng() % 20001) - 10000 + (bench.rng() % 2 ? 1 : -1) * 20001 : 0, c,
+              s, r);
+    } else if (live[i]) {
+      do sparse(i, c, s, r);
+      while (ldm::select::key_lb(ldm::select::acc_lb(c, s, r)) == 0);
+    } else {
+      set_acc(bench.rng, 0, c, s, r);
+    }
   });
-  run_and_check(bench, consumer, table, job, in);
+  Run run = run_and_check(bench, consumer, table, job, in);
 
   job.k = 16384;
   job.res_out = kResOutBase + 0x1000;
@@ -423,26 +233,32 @@ LDM_TEST(select_k_above, 504) {
   zero.k = 5;
   zero.res_in = kResInBase + 0x2000;
   zero.res_out = kResOutBase + 0x2000;
-  Inputs none = fill_region(bench, table, zero, [&](uint32_t, int16_t& c, int16_t& s, int32_t& r) {
-    set_acc(bench.rng, 0, c, s, r);
+  Inputs none = fill_region(bench, table, zero, [&](uint32_t, uint16_t& c, uint16_t& s, uint32_t& r) {
+    set_acc(bench.rng, Bench::lb() && bench.rng() % 2 ? 0x80000000u : 0, c, s, r);
   });
-  Run run = run_and_check(bench, consumer, table, zero, none);
+  run = run_and_check(bench, consumer, table, zero, none);
   bench.check(run.status[1] == 0, "an all-zero region sent %u packets", run.status[1]);
   bench.finish();
 }
 
 // INVARIANTS ON RANDOM REGIONS
-LDM_TEST(select_invariants, 505) {
+LDM_TEST_BOTH(select_invariants, 505, 606) {
   UploadRing ring;
   ring.count_log2 = 3;
   select_setup(bench, ring);
   Consumer consumer{ring};
-  const Spread spreads[] = {Spread::kWide, Spread::kTies, Spread::kSparse, Spread::kLarge, Spread::kWide,
-                            Spread::kTies, Spread::kSparse, Spread::kLarge};
+  const Spread spreads_lq[] = {Spread::kWide, Spread::kTies, Spread::kSparse, Spread::kLarge,
+                               Spread::kWide, Spread::kTies, Spread::kSparse, Spread::kLarge};
+  const Spread spreads_lb[] = {Spread::kWide, Spread::kTies, Spread::kSparse, Spread::kSpecial,
+                               Spread::kTiny, Spread::kWide, Spread::kTies, Spread::kSpecial};
+  uint32_t most = Bench::lb() ? 1500 : 3000;
   for (uint32_t round = 0; round < 8; round++) {
-    bench.ahb.set_waits(static_cast<int>(bench.rng() % 40), 1 + static_cast<int>(bench.rng() % 3));
+    if (Bench::lb())
+      busy_system(bench, 2 + static_cast<int>(bench.rng() % 30));
+    else
+      bench.ahb.set_waits(static_cast<int>(bench.rng() % 40), 1 + static_cast<int>(bench.rng() % 3));
     uint32_t dim = 8 + bench.rng() % 121;
-    uint32_t count = 1 + bench.rng() % 3000;
+    uint32_t count = 1 + bench.rng() % most;
     uint32_t rows = (count + dim - 1) / dim + 1 + bench.rng() % 40;
     SelectTable table = select_table(round % 8, dim, rows, 2 * dim + 2 * (bench.rng() % 4));
     table.base = kRowsBase + 2 * (bench.rng() % 64);
@@ -459,7 +275,8 @@ LDM_TEST(select_invariants, 505) {
     job.round = bench.rng();
     job.res_in = kResInBase + 4 * (bench.rng() % 256);
     job.res_out = kResOutBase + 4 * (bench.rng() % 256);
-    Inputs in = fill_region(bench, table, job, random_values(bench, spreads[round]));
+    Spread spread = Bench::lb() ? spreads_lb[round] : spreads_lq[round];
+    Inputs in = fill_region(bench, table, job, random_values(bench, spread));
     bench.note("round %u: dim %u rows %u first %u N %u k %u raw %d payload %u", round, dim, rows, job.first, count,
                job.k, job.raw, job.payload);
     run_and_check(bench, consumer, table, job, in);
@@ -468,10 +285,10 @@ LDM_TEST(select_invariants, 505) {
 }
 
 // LEB128 DELTA OF THREE BYTES AT A PACKET BOUNDARY
-LDM_TEST(select_leb_boundary, 506) {
+LDM_TEST_BOTH(select_leb_boundary, 506, 607) {
   UploadRing ring;
   select_setup(bench, ring);
-  bench.ahb.set_waits(10, 2);
+  if (!Bench::lb()) bench.ahb.set_waits(10, 2);
   Consumer consumer{ring};
   SelectTable table = select_table(4, 128, 140);
   write_select_table(bench, table);
@@ -484,9 +301,12 @@ LDM_TEST(select_leb_boundary, 506) {
   job.k = plan.k;
   job.payload = plan.payload;
   std::vector<bool> nonzero = plan.nonzero();
-  Inputs in = fill_region(bench, table, job, [&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-    int32_t acc = 0;
-    if (nonzero[i]) acc = (1 + static_cast<int32_t>(bench.rng() % 5000)) * (bench.rng() % 2 ? 1 : -1);
+  Inputs in = fill_region(bench, table, job, [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+    uint32_t acc = 0;
+    if (nonzero[i] && Bench::lb())
+      acc = float_bits(static_cast<float>(1 + bench.rng() % 5000) * (bench.rng() % 2 ? 0.125f : -0.125f));
+    else if (nonzero[i])
+      acc = static_cast<uint32_t>((1 + static_cast<int32_t>(bench.rng() % 5000)) * (bench.rng() % 2 ? 1 : -1));
     set_acc(bench.rng, acc, c, s, r);
   });
   Run run = run_and_check(bench, consumer, table, job, in);
@@ -504,11 +324,11 @@ LDM_TEST(select_leb_boundary, 506) {
 }
 
 // PAYLOAD LIMITS
-LDM_TEST(select_payload, 507) {
+LDM_TEST_BOTH(select_payload, 507, 608) {
   UploadRing ring;
   ring.count_log2 = 3;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 2);
+  region_memory(bench, 20, 2, 10);
   Consumer consumer{ring};
   SelectTable table = select_table(5, 50, 60, 104);
   write_select_table(bench, table);
@@ -516,7 +336,7 @@ LDM_TEST(select_payload, 507) {
   SelectJob job;
   job.table = 5;
   job.first = 17;
-  job.count = 2500;
+  job.count = Bench::lb() ? 1500 : 2500;
   job.k = 900;
   Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
   const uint32_t payloads[] = {64, 1024};
@@ -537,12 +357,12 @@ LDM_TEST(select_payload, 507) {
 }
 
 // RING FULL
-LDM_TEST(select_ring_full, 508) {
+LDM_TEST_BOTH(select_ring_full, 508, 609) {
   UploadRing ring;
   ring.slot = 88;
   ring.count_log2 = 1;
   select_setup(bench, ring);
-  bench.ahb.set_waits(15, 2);
+  region_memory(bench, 15, 2, 6);
   Consumer consumer{ring};
   SelectTable table = select_table(6, 16, 120);
   write_select_table(bench, table);
@@ -561,9 +381,9 @@ LDM_TEST(select_ring_full, 508) {
   uint32_t next_number[2] = {base_number + (base_number & 1), base_number + 1 - (base_number & 1)};
   std::vector<bool> covered[2];
   bool ring_error = false;
-  bench.beat_hook = [&](const ahb::Beat& beat) {
-    if (!beat.write || beat.addr < ring.base || beat.addr >= ring.base + 2 * ring.slot) return;
-    uint32_t slot = (beat.addr - ring.base) / ring.slot;
+  watch_write_bytes(bench, [&](uint32_t addr) {
+    if (addr < ring.base || addr >= ring.base + 2 * ring.slot) return;
+    uint32_t slot = (addr - ring.base) / ring.slot;
     uint32_t number = next_number[slot];
     uint32_t seq = number - base_number;
     if (((number - consumer.cons) & 0xFFFF) >= 2 && !ring_error) {
@@ -573,45 +393,48 @@ LDM_TEST(select_ring_full, 508) {
     if (seq >= plan.packets.size()) return;
     size_t bytes = sel::slot_image(plan.packets[seq]).size();
     if (covered[slot].size() != bytes) covered[slot].assign(bytes, false);
-    uint32_t offset = beat.addr - slot_of(ring, number);
-    for (uint32_t n = 0; n < (1u << beat.size); n++)
-      if (offset + n < bytes) covered[slot][offset + n] = true;
+    uint32_t offset = addr - slot_of(ring, number);
+    if (offset < bytes) covered[slot][offset] = true;
     if (std::all_of(covered[slot].begin(), covered[slot].end(), [](bool b) { return b; })) {
       next_number[slot] += 2;
       covered[slot].clear();
     }
-  };
+  });
 
   // The consumer frees one slot per poll, 400 cycles after it saw it filled.
   bool seen_full = false;
   auto poll = [&]() {
     uint32_t prod = bench.reg_read(ldm::kRegUpqProd);
-    if (((prod - consumer.cons) & 0xFFFF) == 2 && bench.status_count() == 0) seen_full = true;
+    if (((prod - consumer.cons) & 0xFFFF) == 2 && (Bench::lb() || bench.status_count() == 0)) seen_full = true;
     return prod;
   };
   RunOptions options;
   options.consume = false;
   options.during = [&](Run&) {
-    if (poll() == consumer.cons) return;
+    if (poll() == consumer.cons) {
+      if (Bench::lb()) bench.tick(8);
+      return;
+    }
     bench.tick(400);
     poll();
     consumer.drain(bench, consumer.cons + 1);
   };
   Run run = run_select(bench, consumer, job, options);
-  bench.beat_hook = nullptr;
+  stop_watching(bench);
   check_success(bench, job, expected, run, plan);
+  dump_job(bench, job, in, run);
   bench.check(plan.packets.size() > 4, "the job made only %zu packets", plan.packets.size());
   bench.check(seen_full, "the ring was never seen full while the job ran");
   bench.finish();
 }
 
 // ABORT
-LDM_TEST(select_abort, 509) {
+LDM_TEST_BOTH(select_abort, 509, 610) {
   UploadRing ring;
   ring.slot = 152;
   ring.count_log2 = 1;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 2);
+  region_memory(bench, 20, 2, 10);
   Consumer consumer{ring};
   SelectTable table = select_table(0, 40, 100, 84);
   write_select_table(bench, table);
@@ -625,12 +448,13 @@ LDM_TEST(select_abort, 509) {
   Expected expected = expect_from(in, job.k);
   sel::Result plan = plan_of(bench, table, job, expected);
 
-  // In the delta pass
+  // In the delta pass, at a point that the slower AHB has not passed
+  uint64_t delta_pass = Bench::lb() ? 600 : 1500;
   RunOptions early;
   early.consume = false;
   uint64_t abort_cycle = 0;
   early.during = [&](Run& run) {
-    if (!abort_cycle && bench.cycle() - run.start > 1500) {
+    if (!abort_cycle && bench.cycle() - run.start > delta_pass) {
       bench.abort_job();
       abort_cycle = bench.cycle();
     }
@@ -640,12 +464,9 @@ LDM_TEST(select_abort, 509) {
   check_residual_in(bench, job, in);
   bench.check(aborted.status[1] == 0, "abort in the delta pass: COUNT %u", aborted.status[1]);
   bench.note("abort written at cycle %" PRIu64, abort_cycle);
-  // Requests already made may still go out: two of 256 bytes per read client,
-  // each at most five AHB bursts, for the three region clients.
-  const size_t kDrainBursts = 3 * 2 * 5;
   size_t late = region_reads(bench, table, job, abort_cycle + 4);
-  bench.check(late <= kDrainBursts, "%zu region bursts started after the abort in the delta pass, at most %zu allowed",
-              late, kDrainBursts);
+  bench.check(late <= abort_drain_reads(), "%zu region reads after the abort in the delta pass, at most %zu allowed",
+              late, abort_drain_reads());
   clear_and_resume(bench);
   Run rerun = run_select(bench, consumer, job);
   check_success(bench, job, expected, rerun, plan);
@@ -670,8 +491,8 @@ LDM_TEST(select_abort, 509) {
   bench.check(abort_cycle != 0, "the ring never filled before the abort");
   bench.note("abort written at cycle %" PRIu64, abort_cycle);
   late = region_reads(bench, table, job, abort_cycle + 4);
-  bench.check(late <= kDrainBursts, "%zu region bursts started after the abort with the ring full, at most %zu allowed",
-              late, kDrainBursts);
+  bench.check(late <= abort_drain_reads(), "%zu region reads after the abort with the ring full, at most %zu allowed",
+              late, abort_drain_reads());
   clear_and_resume(bench);
   rerun = run_select(bench, consumer, job);
   check_success(bench, job, expected, rerun, plan);
@@ -679,12 +500,14 @@ LDM_TEST(select_abort, 509) {
   bench.finish();
 }
 
-// BUS ERRORS
-LDM_TEST(select_bus_error, 510) {
+// BUS ERRORS ON EVERY CLIENT OF THE JOB
+// SLVERR and DECERR alternate on AXI4. Every failed run is followed by a
+// rerun that must match the model.
+LDM_TEST_BOTH(select_bus_error, 510, 611) {
   UploadRing ring;
   ring.slot = 152;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 2);
+  region_memory(bench, 20, 2, 8);
   Consumer consumer{ring};
   SelectTable table = select_table(1, 40, 100, 84);
   write_select_table(bench, table);
@@ -698,6 +521,7 @@ LDM_TEST(select_bus_error, 510) {
   Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
   Expected expected = expect_from(in, job.k);
   sel::Result plan = plan_of(bench, table, job, expected);
+  bench.check(plan.selection.passes > 1, "%u passes, expected more than one", plan.selection.passes);
   bench.check(plan.packets.size() >= 3, "only %zu packets", plan.packets.size());
 
   auto rerun_checked = [&](const SelectJob& again, const Inputs& again_in, const Expected& want,
@@ -709,29 +533,47 @@ LDM_TEST(select_bus_error, 510) {
     compare_by_seq(bench, failed, rerun);
   };
 
-  // Delta pass: snapshot read
-  bench.inject_read_error(snapshot_address(table, job, 777), 2);
-  Run failed = run_select(bench, consumer, job);
-  expect_failed(bench, failed, ldm::kReadError, 0x87);
-  bench.check(failed.status[1] == 0, "COUNT %u after a delta-pass error", failed.status[1]);
-  uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
-  bench.check(addr == snapshot_address(table, job, failed.status[0]), "ERR_ADDR 0x%08x is not the snapshot of ITEM %u", addr,
-              failed.status[0]);
-  rerun_checked(job, in, expected, plan, failed);
+  // Delta pass reads: current values, snapshots, residual-in, and
+  // residual-out in a histogram pass
+  struct ReadFault {
+    const char* what;
+    uint32_t tag;
+    uint32_t element;
+    uint32_t addr;
+    uint32_t bytes;
+    uint8_t resp;
+  };
+  const ReadFault reads[] = {
+      {"current value", 0x86, 1311, current_address(table, job, 1311), 2, axi::kSlverr},
+      {"snapshot", 0x87, 777, snapshot_address(table, job, 777), 2, axi::kDecerr},
+      {"residual-in", 0x88, 1500, job.res_in + 4 * 1500, 4, axi::kSlverr},
+      {"residual-out, histogram pass", 0x88, 901, job.res_out + 4 * 901, 4, axi::kDecerr},
+  };
+  for (const ReadFault& fault : reads) {
+    bench.inject_read_error(fault.addr, fault.bytes, fault.resp);
+    Run failed = run_select(bench, consumer, job);
+    expect_failed(bench, failed, ldm::kReadError, fault.tag);
+    bench.check(failed.status[1] == 0, "%s: COUNT %u before the emit pass", fault.what, failed.status[1]);
+    bench.check(failed.status[0] <= fault.element, "%s: ITEM %u past the failing element %u", fault.what,
+                failed.status[0], fault.element);
+    if (fault.tag == 0x87) {
+      uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
+      bench.check(addr == snapshot_address(table, job, failed.status[0]),
+                  "ERR_ADDR 0x%08x is not the snapshot of ITEM %u", addr, failed.status[0]);
+    }
+    rerun_checked(job, in, expected, plan, failed);
+  }
 
   // Delta pass: residual-out write
-  bench.inject_write_error(job.res_out + 4 * 1234, 4);
-  failed = run_select(bench, consumer, job);
+  bench.inject_write_error(job.res_out + 4 * 1234, 4, axi::kSlverr);
+  Run failed = run_select(bench, consumer, job);
   expect_failed(bench, failed, ldm::kWriteError, 0xC4);
-  addr = bench.reg_read(ldm::kRegErrAddr);
-  bench.check(addr == job.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
-              failed.status[0]);
-  bench.check(bench.reg_read(ldm::kRegErrCount) == 1, "ERR_COUNT is not 1");
+  check_residual_write_error(bench, job, failed, 1234);
   rerun_checked(job, in, expected, plan, failed);
 
   // Emit pass: packet 1 written into its slot
   uint32_t slot = slot_of(ring, bench.model.regs.upq_prod + 1);
-  bench.inject_write_error(slot + 24, 4);
+  bench.inject_write_error(slot + 24, 4, axi::kDecerr);
   failed = run_select(bench, consumer, job);
   expect_failed(bench, failed, ldm::kWriteError, 0xC5);
   bench.check(failed.status[0] == plan.packets[1].entries[0].index, "ITEM %u, expected the first entry %u of packet 1",
@@ -742,57 +584,203 @@ LDM_TEST(select_bus_error, 510) {
   // Emit pass: residual correction, armed once the first packet is on the bus
   uint32_t victim = plan.packets.back().entries.back().index;
   bool armed = false;
-  bench.beat_hook = [&](const ahb::Beat& beat) {
-    if (armed || !beat.write || beat.addr < ring.base || beat.addr >= ring.base + (ring.slot << ring.count_log2))
-      return;
-    bench.ahb.inject_write_error(job.res_out + 4 * victim, 4);
-    ldm::BusFault fault{job.res_out + 4 * victim, 4, true};
-    fault.emit_only = true;
-    bench.model.faults.push_back(fault);
+  watch_write_bytes(bench, [&](uint32_t addr) {
+    if (armed || addr < ring.base || addr >= ring.base + (ring.slot << ring.count_log2)) return;
+    inject_emit_write_error(bench, job.res_out + 4 * victim);
     armed = true;
-  };
+  });
   failed = run_select(bench, consumer, job);
-  bench.beat_hook = nullptr;
+  stop_watching(bench);
   bench.check(armed, "no packet write was seen");
   expect_failed(bench, failed, ldm::kWriteError, 0xC5);
   rerun_checked(job, in, expected, plan, failed);
 
-  // Emit pass: residual-out read when a single histogram pass is enough
-  SelectJob sparse = job;
+  // Producer index publication
+  bench.inject_write_error(ring.paddr, 4, axi::kSlverr);
+  failed = run_select(bench, consumer, job);
+  expect_failed(bench, failed, ldm::kWriteError, 0xC6);
+  bench.check(failed.status[1] == plan.packets.size(), "COUNT %u after a failed publication, expected %zu",
+              failed.status[1], plan.packets.size());
+  rerun_checked(job, in, expected, plan, failed);
+
+  // Status block write and descriptor read
+  uint32_t entry = bench.model.entry_address(bench.model.regs.cmd_prod);
+  bench.inject_write_error(entry + ldm::kStatusOffset, 16, axi::kDecerr);
+  failed = run_select(bench, consumer, job);
+  // The failed block's own words are not defined, so the code is read from ERR_CODE.
+  bench.tick(4);
+  uint32_t code = bench.reg_read(ldm::kRegErrCode);
+  bench.check((code & 0xFFF) == ((ldm::kOpSelectPack << 8) | ldm::kWriteError), "ERR_CODE 0x%08x after a failed status block",
+              code);
+  bench.check((bench.reg_read(ldm::kRegErrTag) >> 24) == 0xC0, "ERR_TAG does not name the status block write");
+  bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted) != 0, "ring not halted after a failed status block");
+  bench.check_error_registers();
+  rerun_checked(job, in, expected, plan, failed);
+  entry = bench.model.entry_address(bench.model.regs.cmd_prod);
+  bench.inject_read_error(entry, 4, axi::kSlverr);
+  RunOptions unread;
+  unread.publishes = false;
+  failed = run_select(bench, consumer, job, unread);
+  expect_failed(bench, failed, ldm::kReadError, 0x80);
+  bench.check(failed.packets.empty(), "a job whose descriptor read failed published %zu packets", failed.packets.size());
+  rerun_checked(job, in, expected, plan, failed);
+  bench.finish();
+}
+
+// RESIDUAL-OUT READ ERROR IN THE EMIT PASS
+// With one histogram pass the emit pass makes the first residual-out reads
+// after the delta pass. Only packets closed by entries before the failing
+// element may be published.
+LDM_TEST_BOTH(select_emit_read_error, 513, 614) {
+  UploadRing ring;
+  ring.slot = 152;
+  select_setup(bench, ring);
+  region_memory(bench, 20, 2, 8);
+  Consumer consumer{ring};
+  SelectTable table = select_table(1, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob sparse;
+  sparse.table = 1;
   sparse.first = 2000;
   sparse.count = 1500;
   sparse.k = 16384;
+  sparse.payload = 128;
+  sparse.round = 6;
   sparse.res_in = kResInBase + 0x10000;
   sparse.res_out = kResOutBase + 0x10000;
   Inputs sparse_in = fill_region(bench, table, sparse, random_values(bench, Spread::kSparse));
   Expected sparse_expected = expect_from(sparse_in, sparse.k);
   sel::Result sparse_plan = plan_of(bench, table, sparse, sparse_expected);
   bench.check(sparse_plan.selection.passes == 1, "%u passes, expected 1", sparse_plan.selection.passes);
-  bench.inject_read_error(sparse.res_out + 4 * 1100, 4);
-  failed = run_select(bench, consumer, sparse);
+  bench.inject_read_error(sparse.res_out + 4 * 1100, 4, axi::kDecerr);
+  Run failed = run_select(bench, consumer, sparse);
   expect_failed(bench, failed, ldm::kReadError, 0x88);
-  addr = bench.reg_read(ldm::kRegErrAddr);
+  uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
   bench.check(addr == sparse.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
               failed.status[0]);
-  rerun_checked(sparse, sparse_in, sparse_expected, sparse_plan, failed);
+  for (const Consumed& item : failed.packets)
+    if (item.packet.ok && item.packet.seq < sparse_plan.packets.size())
+      bench.check(item.packet.entries.size() == sparse_plan.packets[item.packet.seq].entries.size(),
+                  "packet SEQ %u published with %zu entries, the full packet has %zu", item.packet.seq,
+                  item.packet.entries.size(), sparse_plan.packets[item.packet.seq].entries.size());
+  check_residual_in(bench, sparse, sparse_in);
+  clear_and_resume(bench);
+  Run rerun = run_select(bench, consumer, sparse);
+  check_success(bench, sparse, sparse_expected, rerun, sparse_plan);
+  compare_by_seq(bench, failed, rerun);
+  bench.finish();
+}
 
-  // Producer index publication
-  bench.inject_write_error(ring.paddr, 4);
-  failed = run_select(bench, consumer, job);
-  expect_failed(bench, failed, ldm::kWriteError, 0xC6);
-  bench.check(failed.status[1] == plan.packets.size(), "COUNT %u after a failed publication, expected %zu",
-              failed.status[1], plan.packets.size());
-  bench.clear_errors();
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqError);
-  bench.resume();
+// RESET IN THE MIDDLE OF A JOB
+// A reset in the delta pass and one after the first packet was published.
+// The lost job leaves residual-out, the ring slots and the producer word
+// undefined, and the same job after the reset must match the model.
+LDM_TEST_BOTH(select_reset, 514, 615) {
+  UploadRing ring;
+  ring.slot = 152;
+  ring.count_log2 = 2;
+  select_setup(bench, ring);
+  region_memory(bench, 20, 2, 8);
+  Consumer consumer{ring};
+  SelectTable table = select_table(0, 40, 100, 84);
+  write_select_table(bench, table);
+
+  SelectJob job;
+  job.count = 3000;
+  job.k = 400;
+  job.payload = 128;
+  job.round = 9;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  for (int stage = 0; stage < 2; stage++) {
+    write_select(bench, bench.model.regs.cmd_prod, job);
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    if (stage == 0) {
+      bench.tick(800);
+    } else {
+      uint64_t start = bench.cycle();
+      while (bench.reg_read(ldm::kRegUpqProd) == 0) {
+        if (bench.cycle() - start > 200000) throw TestAbort("watchdog: no packet published before the reset");
+        bench.tick(16);
+      }
+      bench.tick(40);
+    }
+    bench.check(bench.status_count() == before, "the job ended before the reset");
+    bench.reset(4);
+    bench.tick(2);
+    consumer.cons = 0;
+    select_setup(bench, ring);
+    run_and_check(bench, consumer, table, job, in);
+  }
+  bench.finish();
+}
+
+// CLOCK GATES OF THE SELECTION UNITS
+// core_gate_en bits of the units that a job does not use must stay low from
+// its doorbell to its status block: the delta unit, selector, packetizer and
+// upload queue (bits 7 to 10) during a GATHER, and the index fetcher, pooling,
+// accumulator and optimizer (bits 2, 3, 11 and 12) during a SELECT_PACK.
+LDM_TEST_BOTH(select_gating, 515, 616) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  region_memory(bench, 20, 2, 6);
+  Consumer consumer{ring};
+  const uint32_t kSelectUnits = 0xFu << 7;
+  const uint32_t kOtherUnits = (1u << 2) | (1u << 3) | (1u << 11) | (1u << 12);
+
+  uint32_t forbidden = 0;
+  uint32_t seen = 0;
+  uint32_t opened = 0;
+  bench.cycle_hook = [&] {
+    seen |= bench.gate_enables() & forbidden;
+    opened |= bench.gate_enables();
+  };
+
+  // GATHER
+  Table rows = make_table(6, 32, 64);
+  write_table(bench, rows);
+  fill_random(bench, rows);
+  Gather gather = gather_slot(3);
+  gather.table = 6;
+  random_bags(bench, gather, 6, 1, 12, rows.rows);
+  write_lists(bench, gather);
+  write_gather(bench, bench.model.regs.cmd_prod, gather);
+  forbidden = kSelectUnits;
+  run_jobs(bench, 1);
+  forbidden = 0;
+  bench.check(seen == 0, "gates 0x%04x of the selection units opened during a GATHER", seen);
+  bench.drain_stream(200);
+  bench.tick(16);
+  bench.check(bench.power_idle(), "a gate is open or an SRAM select high 16 cycles after the GATHER");
+
+  // SELECT_PACK
+  SelectTable table = select_table(2, 40, 60);
+  write_select_table(bench, table);
+  SelectJob job;
+  job.table = 2;
+  job.count = 1200;
+  job.k = 100;
+  Inputs in = fill_region(bench, table, job, random_values(bench, Spread::kWide));
+  seen = 0;
+  opened = 0;
+  forbidden = kOtherUnits;
+  run_and_check(bench, consumer, table, job, in);
+  forbidden = 0;
+  bench.check(seen == 0, "gates 0x%04x of units outside SELECT_PACK opened during it", seen);
+  bench.check((opened & kSelectUnits) == kSelectUnits, "selection gates 0x%04x seen open, expected all of 0x%04x",
+              opened & kSelectUnits, kSelectUnits);
+  bench.tick(16);
+  bench.check(bench.power_idle(), "a gate is open or an SRAM select high 16 cycles after the SELECT_PACK");
+  bench.cycle_hook = nullptr;
   bench.finish();
 }
 
 // DESCRIPTOR CHECKS
-LDM_TEST(select_bad_fields, 511) {
+LDM_TEST_BOTH(select_bad_fields, 511, 612) {
   UploadRing ring;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 2);
+  region_memory(bench, 20, 2, 6);
   Consumer consumer{ring};
   SelectTable table = select_table(2, 16, 10);
   write_select_table(bench, table);
@@ -821,7 +809,8 @@ LDM_TEST(select_bad_fields, 511) {
       {"N above 2^20", ldm::kBadField, [](uint32_t* w) { w[3] = (1u << 20) + 1; }, same},
       {"k 16385", ldm::kBadField, [](uint32_t* w) { w[4] = 16385; }, same},
       {"RES_IN misaligned", ldm::kBadField, [](uint32_t* w) { w[5] += 2; }, same},
-      {"RES_OUT misaligned", ldm::kBadField, [](uint32_t* w) { w[6] += 1; }, same},
+      {"RES_OUT misaligned by 1", ldm::kBadField, [](uint32_t* w) { w[6] += 1; }, same},
+      {"RES_OUT misaligned by 2", ldm::kBadField, [](uint32_t* w) { w[6] += 2; }, same},
       {"PAYLOAD 63", ldm::kBadField, [](uint32_t* w) { w[8] = 63; }, same},
       {"PAYLOAD 1025", ldm::kBadField, [](uint32_t* w) { w[8] = 1025; }, same},
       {"POOL 3", ldm::kBadField, [](uint32_t* w) { w[0] |= 3u << 8; }, same},
@@ -886,9 +875,11 @@ LDM_TEST(select_bad_fields, 511) {
   bench.reg_write(ldm::kRegUpqSlot, ring.slot);
   clear_and_resume(bench);
 
-  // Limits that pass: the region ends on the table's last element, k 16,384,
-  // PAYLOAD 1,024 with UPQ_SLOT exactly 24 + PAYLOAD
+  // The good job itself, then the limits that pass: the region ends on the
+  // table's last element, k 16,384, PAYLOAD 1,024 with UPQ_SLOT exactly
+  // 24 + PAYLOAD
   write_select_table(bench, table);
+  run_and_check(bench, consumer, table, good, in);
   SelectJob edge = good;
   edge.first = 160 - 100;
   edge.k = 16384;
@@ -900,16 +891,24 @@ LDM_TEST(select_bad_fields, 511) {
 }
 
 // SELECTION COST
-// Cycles run from the completion of the APB write to CMD_PROD to the last data
-// phase of the status block. Beats are the 32-bit words that the passes used
-// read and write: the delta pass reads 2N bytes of current values, 2N of
+// LQ: cycles run from the completion of the APB write to CMD_PROD to the last
+// data phase of the status block. Beats are the 32-bit words that the passes
+// used read and write: the delta pass reads 2N bytes of current values, 2N of
 // snapshots and 4N of residual-in and writes 4N of residual-out, every further
 // histogram pass reads 4N, and the emit pass (when m is not zero) reads 4N and
-// writes the packets' slot images and 4m bytes of corrections. The passes come
-// from word 14. The region is contiguous and word aligned with zero-wait memory.
-// LDM_COST_POINTS=full adds the large points, which only the cost target runs,
-// and LDM_COST_POINT=N:k runs one point of the list.
-LDM_TEST(select_cost, 512) {
+// writes the packets' slot images and 4m bytes of corrections. The region is
+// contiguous and word aligned with zero-wait memory.
+// LB: cycles run from the AXI4-Lite write response of CMD_PROD to the last
+// write beat of the status block. Beats are the 8-byte data beats that the
+// passes used move on the read and write channels together, with the same
+// bytes as above and one beat for every 8-byte word that holds a residual
+// correction. The two channels can run at once, so the count is the one of a
+// bus that moves one beat a cycle. The region is contiguous and 8-byte
+// aligned, and the memory answers after 4 cycles without gaps.
+// The passes come from word 14. LDM_COST_POINTS=full adds the large points,
+// which only the cost targets run, and LDM_COST_POINT=N:k runs one point of
+// the list.
+LDM_TEST_BOTH(select_cost, 512, 613) {
   struct Point {
     uint32_t count;
     uint32_t k;
@@ -924,7 +923,6 @@ LDM_TEST(select_cost, 512) {
     points.push_back({1u << 20, 16, false});
     points.push_back({1u << 20, 16384, false});
   }
-  // LDM_COST_POINT=N:k keeps only the points of that size and k
   if (const char* only = std::getenv("LDM_COST_POINT")) {
     unsigned count = 0;
     unsigned k = 0;
@@ -935,31 +933,39 @@ LDM_TEST(select_cost, 512) {
     if (points.empty()) bench.fail("LDM_COST_POINT %s names no point of the sweep", only);
   }
 
+  bool lb = Bench::lb();
+  const char* build = Bench::build_name();
   UploadRing ring;
   ring.count_log2 = 10;
   ring.slot = 1048;
   select_setup(bench, ring);
-  bench.log_reads = false;
+  if (!lb) bench.log_reads = false;
   Consumer consumer{ring};
-  std::printf("LQ SELECT_PACK cost window: CMD_PROD write completing on APB to the status block's last data phase\n");
-  std::printf("LQ SELECT_PACK cost beats: (12N delta + 4N per further histogram pass + 4N emit read + packet slot "
-              "bytes + 4m corrections) / 4 bytes, passes from word 14, zero-wait memory\n");
+  if (lb) {
+    std::printf("LB SELECT_PACK cost window: CMD_PROD write response on AXI4-Lite to the status block's last W beat\n");
+    std::printf("LB SELECT_PACK cost beats: 8-byte beats of both channels, (8N delta reads + 4N delta writes + 4N per "
+                "further histogram pass + 4N emit read + slot images) / 8 + one per corrected 8-byte word, passes "
+                "from word 14, read latency 4\n");
+  } else {
+    std::printf("LQ SELECT_PACK cost window: CMD_PROD write completing on APB to the status block's last data phase\n");
+    std::printf("LQ SELECT_PACK cost beats: (12N delta + 4N per further histogram pass + 4N emit read + packet slot "
+                "bytes + 4m corrections) / 4 bytes, passes from word 14, zero-wait memory\n");
+  }
 
   double worst = 0;
   for (const Point& point : points) {
     uint32_t dim = point.count >= 128 ? 128 : 8;
-    uint32_t rows = (point.count + dim - 1) / dim;
-    SelectTable table = select_table(0, dim, rows);
+    SelectTable table = select_table(0, dim, (point.count + dim - 1) / dim);
     write_select_table(bench, table);
     SelectJob job;
     job.count = point.count;
     job.k = point.k;
     job.payload = 1024;
     job.round = point.count;
-    Inputs in = fill_region(bench, table, job, point.equal ? Generator([&](uint32_t i, int16_t& c, int16_t& s, int32_t& r) {
-      set_acc(bench.rng, i % 2 ? 77 : -77, c, s, r);
-    })
-                                                           : random_values(bench, Spread::kWide));
+    Generator equal = [&](uint32_t i, uint16_t& c, uint16_t& s, uint32_t& r) {
+      set_acc(bench.rng, i % 2 ? acc_of(77, 0xC29A0000u) : acc_of(-77, 0x429A0000u), c, s, r);
+    };
+    Inputs in = fill_region(bench, table, job, point.equal ? equal : random_values(bench, Spread::kWide));
     Expected expected = expect_from(in, job.k);
     sel::Result plan = plan_of(bench, table, job, expected);
     bench.check(plan.packets.size() < (1u << ring.count_log2), "point N %u: ring too small", point.count);
@@ -970,28 +976,57 @@ LDM_TEST(select_cost, 512) {
     bench.set_cycle_limit(bench.cycle() + options.max_cycles + 1000000);
     Run run = run_select(bench, consumer, job, options);
     check_success(bench, job, expected, run, plan);
+    if (run.code() != ldm::kOk) throw TestAbort("SELECT_PACK of the cost point failed");
 
-    uint32_t passes = (run.status[2] >> 24) & 7;
-    uint64_t bytes = 12ull * point.count + 4ull * point.count * (passes > 0 ? passes - 1 : 0);
-    if (expected.m) {
-      bytes += 4ull * point.count + 4ull * expected.m;
-      for (const sel::Packet& packet : plan.packets) bytes += sel::slot_image(packet).size();
+    // Beats of the passes used
+    uint32_t passes = run.passes();
+    uint64_t further = 4ull * point.count * (passes > 0 ? passes - 1 : 0);
+    uint64_t images = 0;
+    for (const sel::Packet& packet : plan.packets) images += sel::slot_image(packet).size();
+    uint64_t read_beats = 0;
+    uint64_t write_beats = 0;
+    if (lb) {
+      uint64_t read_bytes = 8ull * point.count + further + (expected.m ? 4ull * point.count : 0);
+      uint64_t write_bytes = 4ull * point.count + (expected.m ? images : 0);
+      uint64_t corrected_words = 0;
+      uint32_t last_word = UINT32_MAX;
+      for (uint32_t i : expected.selected) {
+        uint32_t word = (job.res_out + 4 * i) / 8;
+        corrected_words += word != last_word;
+        last_word = word;
+      }
+      read_beats = (read_bytes + 7) / 8;
+      write_beats = (write_bytes + 7) / 8 + corrected_words;
+    } else {
+      uint64_t bytes = 12ull * point.count + further;
+      if (expected.m) bytes += 4ull * point.count + 4ull * expected.m + images;
+      read_beats = (bytes + 3) / 4;
     }
-    uint64_t beats = (bytes + 3) / 4;
+    uint64_t beats = read_beats + write_beats;
     double allowance = 1.1 * static_cast<double>(beats) + 500;
     double ratio = static_cast<double>(run.cycles()) / allowance;
     bool ok = ratio <= 1.0 && passes >= 1 && passes <= 4 && run.code() == ldm::kOk;
     worst = std::max(worst, ratio);
-    std::printf("LQ SELECT_PACK cost: N %u k %u m %u passes %u packets %zu: %" PRIu64 " cycles, %" PRIu64
-                " beats, allowance %.0f, ratio %.3f %s\n",
-                point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, allowance, ratio,
-                ok ? "met" : "MISSED");
+    if (lb) {
+      // The read channel alone, for information: its own beats and the same allowance
+      double read_ratio = static_cast<double>(run.cycles()) / (1.1 * static_cast<double>(read_beats) + 500);
+      std::printf("LB SELECT_PACK cost: N %u k %u m %u passes %u packets %zu: %" PRIu64 " cycles, %" PRIu64
+                  " beats (%" PRIu64 " R and %" PRIu64 " W, bus moved %" PRIu64 " R and %" PRIu64
+                  " W, read channel alone ratio %.3f), allowance %.0f, ratio %.3f %s\n",
+                  point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, read_beats,
+                  write_beats, run.read_beats, run.write_beats, read_ratio, allowance, ratio, ok ? "met" : "MISSED");
+    } else {
+      std::printf("LQ SELECT_PACK cost: N %u k %u m %u passes %u packets %zu: %" PRIu64 " cycles, %" PRIu64
+                  " beats, allowance %.0f, ratio %.3f %s\n",
+                  point.count, point.k, expected.m, passes, plan.packets.size(), run.cycles(), beats, allowance, ratio,
+                  ok ? "met" : "MISSED");
+    }
     std::fflush(stdout);
     if (!ok) bench.fail("selection cost missed at N %u k %u: ratio %.3f, %u passes", point.count, point.k, ratio, passes);
   }
-  std::printf("LQ SELECT_PACK cost: worst ratio %.3f (target: cycles <= 1.1 x memory beats of the passes used + 500; "
+  std::printf("%s SELECT_PACK cost: worst ratio %.3f (target: cycles <= 1.1 x memory beats of the passes used + 500; "
               "passes <= 4)\n",
-              worst);
+              build, worst);
   bench.finish();
 }
 
@@ -999,11 +1034,11 @@ LDM_TEST(select_cost, 512) {
 // A failure in the delta pass, in a residual-out read, in a packet write and
 // in the producer index write each leave word 14 zero. The successful run
 // before them reports its passes.
-LDM_TEST(spec_select_word14, 521) {
+LDM_TEST_BOTH(spec_select_word14, 521, 617) {
   UploadRing ring;
   ring.slot = 152;
   select_setup(bench, ring);
-  bench.ahb.set_waits(20, 2);
+  region_memory(bench, 20, 2, 8);
   Consumer consumer{ring};
   SelectTable table = select_table(1, 40, 100, 84);
   write_select_table(bench, table);
