@@ -640,3 +640,38 @@ void expect_failure(Bench& bench, uint32_t code, const char* what) {
   bench.check(bench.irq_error(), "%s: irq_error low", what);
   bench.check_error_registers();
 }
+
+// BUS OBSERVATION
+uint64_t first_read_request(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+  if (Bench::lb()) {
+    for (const axi::Request& request : bench.requests)
+      if (!request.write && request.cycle > since && request.addr >= low && request.addr < high) return request.cycle;
+    return 0;
+  }
+  for (const ahb::Address& address : bench.read_addresses)
+    if (address.cycle > since && address.addr >= low && address.addr < high) return address.cycle;
+  return 0;
+}
+
+uint64_t last_read_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until) {
+  uint64_t last = 0;
+  if (Bench::lb()) {
+    for (const Bench::ReadSeen& read : bench.reads)
+      if (read.cycle > since && read.cycle < until && read.addr >= low && read.addr < high) last = read.cycle;
+    return last;
+  }
+  for (const ahb::Beat& beat : bench.read_beats)
+    if (beat.cycle > since && beat.cycle < until && beat.addr >= low && beat.addr < high) last = beat.cycle;
+  return last;
+}
+
+uint64_t first_read_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+  if (Bench::lb()) {
+    for (const Bench::ReadSeen& read : bench.reads)
+      if (read.cycle > since && read.error && read.addr + 8 > low && read.addr < high) return read.cycle;
+    return 0;
+  }
+  for (const ahb::Beat& beat : bench.read_beats)
+    if (beat.cycle > since && beat.error && beat.addr >= low && beat.addr < high) return beat.cycle;
+  return 0;
+}

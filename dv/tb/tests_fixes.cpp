@@ -37,56 +37,50 @@ uint32_t check_window(Bench& bench, const std::vector<Sample>& samples, const Wi
   return checked;
 }
 
-uint64_t first_address(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
-  for (const ahb::Address& address : bench.read_addresses)
-    if (address.cycle > since && address.addr >= low && address.addr < high) return address.cycle;
-  return 0;
-}
-
-uint64_t last_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until) {
-  uint64_t last = 0;
-  for (const ahb::Beat& beat : bench.read_beats)
-    if (beat.cycle > since && beat.cycle < until && beat.addr >= low && beat.addr < high) last = beat.cycle;
-  return last;
-}
-
-// Rows of the table written since the last clear, with whether any beat failed.
+// Rows of the table written since the last clear, with whether any beat
+// failed. Every write beat also goes to the model.
 struct RowWrites {
   std::map<uint32_t, bool> rows;
 
   void watch(Bench& bench, const Table& table) {
-    bench.beat_hook = [this, &bench, table](const ahb::Beat& beat) {
+    auto note = [this, table](uint32_t addr, bool failed) {
+      if (addr < table.base || addr >= table.base + table.rows * table.stride) return;
+      uint32_t row = (addr - table.base) / table.stride;
+      rows[row] = rows[row] || failed;
+    };
+    bench.beat_hook = [&bench, note](const ahb::Beat& beat) {
       if (!beat.write) return;
       bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
-      if (beat.addr < table.base || beat.addr >= table.base + table.rows * table.stride) return;
-      uint32_t row = (beat.addr - table.base) / table.stride;
-      rows[row] = rows[row] || beat.error;
+      note(beat.addr, beat.error);
+    };
+    bench.write_hook = [&bench, note](const axi::WriteBeat& beat) {
+      for (uint32_t i = 0; i < 8; i++) {
+        if (!((beat.strb >> i) & 1)) continue;
+        bool failed = beat.resp != axi::kOkay;
+        bench.model.observe_write(beat.addr + i, 1, failed);
+        note(beat.addr + i, failed);
+      }
     };
   }
 };
 
 // BACKWARD over rows 0 to count - 1, which at dim 16 take way 0 of their own
-// set, so UPDATE visits them in row order.
+// set, so UPDATE visits them in row order. The gradients come from the
+// build's own source.
 void fill_slots(Bench& bench, const Table& table, uint32_t count, uint32_t seed) {
   std::vector<std::vector<uint32_t>> bags(1);
   for (uint32_t row = 0; row < count; row++) {
     if (bags.back().size() == 16) bags.emplace_back();
     bags.back().push_back(row);
   }
-  Gather lists = gather_slot(0);
-  lists.table = table.number;
-  lists.pool = ldm::kPoolSum;
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
   bags_of_rows(bench, lists, bags);
-  write_gradients(bench, lists, table.dim);
-  write_backward(bench, bench.producer(), lists, seed);
+  uint32_t index = bench.producer();
+  if (!Bench::lb()) write_gradients(bench, lists, table.dim);
+  write_backward(bench, index, lists, seed);
+  if (Bench::lb()) send_gradients(bench, index, lists, table.dim);
   run_jobs(bench, 1);
   bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
-}
-
-uint64_t first_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
-  for (const ahb::Beat& beat : bench.read_beats)
-    if (beat.cycle > since && beat.error && beat.addr >= low && beat.addr < high) return beat.cycle;
-  return 0;
 }
 
 }  // namespace
@@ -97,14 +91,23 @@ uint64_t first_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t s
 // a GATHER and a FENCE rung together. While a descriptor is fetched STATUS
 // shows BUSY with opcode zero, while a job runs it shows that job's opcode,
 // and when idle it shows zero.
-LDM_TEST(status_opcode_fetch, 441) {
+LDM_TEST_BOTH(status_opcode_fetch, 441, 852) {
   standard_setup(bench, 4);
-  bench.ahb.set_waits(100, 10);
+  if (Bench::lb()) {
+    bench.axi.timing.read_latency = 90;
+    bench.axi.timing.read_jitter = 30;
+  } else {
+    bench.ahb.set_waits(100, 10);
+  }
   Table table = make_table(0, 16, 200);
   write_table(bench, table);
-  for (uint32_t row = 0; row < table.rows; row++)
-    for (uint32_t e = 0; e < table.dim; e++)
-      bench.poke16(table.base + row * table.stride + 2 * e, static_cast<uint16_t>(bench.rng()));
+  if (Bench::lb()) {
+    fill_random(bench, table);
+  } else {
+    for (uint32_t row = 0; row < table.rows; row++)
+      for (uint32_t e = 0; e < table.dim; e++)
+        bench.poke16(table.base + row * table.stride + 2 * e, static_cast<uint16_t>(bench.rng()));
+  }
 
   std::vector<Sample> samples;
   auto sample = [&] {
@@ -117,7 +120,7 @@ LDM_TEST(status_opcode_fetch, 441) {
   for (int together = 0; together < 2; together++) {
     samples.clear();
     bench.poke32(kFenceWord, 0);
-    Gather gather = gather_slot(together);
+    Gather gather = lists_in(together, table, ldm::kPoolSum);
     random_bags(bench, gather, 4, 4, 12, table.rows, 0);
     write_lists(bench, gather);
     uint32_t first = bench.producer();
@@ -145,7 +148,7 @@ LDM_TEST(status_opcode_fetch, 441) {
 
     // FENCE: wait for a few polls, then let it match
     uint64_t since = together ? gather_done : fence_rung;
-    while (first_address(bench, kFenceWord, kFenceWord + 4, since) == 0) {
+    while (first_read_request(bench, kFenceWord, kFenceWord + 4, since) == 0) {
       sample();
       if (bench.cycle() - since > 100000) throw TestAbort("no FENCE poll within 100000 cycles");
     }
@@ -159,12 +162,12 @@ LDM_TEST(status_opcode_fetch, 441) {
 
     // Windows read off the bus
     const char* pass = together ? "jobs rung together" : "FENCE rung after the GATHER";
-    uint64_t list_read = first_address(bench, kOffsetsBase, kOffsetsBase + 0x1000, rung);
+    uint64_t list_read = first_read_request(bench, kOffsetsBase, kOffsetsBase + 0x1000, rung);
     check_window(bench, samples, {list_read, gather_done - 2}, ldm::kOpGather, true, pass);
     if (!together) check_window(bench, samples, {gather_done + 6, fence_rung}, 0, false, pass);
-    uint64_t poll = first_address(bench, kFenceWord, kFenceWord + 4, since);
-    uint64_t fetch_begin = first_address(bench, fence_entry, fence_entry + 64, since);
-    uint64_t fetch_end = last_beat(bench, fence_entry, fence_entry + 64, since, poll);
+    uint64_t poll = first_read_request(bench, kFenceWord, kFenceWord + 4, since);
+    uint64_t fetch_begin = first_read_request(bench, fence_entry, fence_entry + 64, since);
+    uint64_t fetch_end = last_read_beat(bench, fence_entry, fence_entry + 64, since, poll);
     uint32_t checked = 0;
     if (fetch_begin && fetch_end > fetch_begin)
       checked = check_window(bench, samples, {fetch_begin, fetch_end}, 0, true, pass);
@@ -186,30 +189,40 @@ LDM_TEST(status_opcode_fetch, 441) {
 // read on row A and a failing row read on a later row B. Whichever error
 // returns first, the job reports row A with its state word client and
 // address, and exactly rows 0 to A - 1 are written back and freed. The pairs
-// sit at several distances and behind several wait patterns. The AHB answers
-// in request order, so row B's error returns first only where the engine
-// requests row B before the state word of row A. The test prints how often
-// that happened, and the LB test of the same name requires it.
-LDM_TEST(update_two_read_errors, 442) {
+// sit at several distances and behind several wait patterns (LQ) or read
+// latencies (LB). The AHB answers in request order, so row B's error returns
+// first only where the engine requests row B before the state word of row A,
+// and the test prints how often that happened. Reordering AXI4 memory with
+// jitter lets row B's error return first, and LB requires that this happens
+// in some of the cases.
+LDM_TEST_BOTH(update_two_read_errors, 442, 853) {
   standard_setup(bench, 4);
-  Table table = train_table(bench.rng, 1, 16, 64, 1);
-  write_table(bench, table);
-  fill_train_rows(bench, table);
+  Table table = train_table(bench, 1, 16, 64, 1);
+  fill_train(bench, table);
   RowWrites writes;
   writes.watch(bench, table);
   struct Case {
     uint32_t earlier;
     uint32_t later;
-    int wait_percent;
-    int max_waits;
+    int wait_percent;  // LQ
+    int max_waits;     // LQ
+    int latency;       // LB
   };
-  const Case cases[] = {{2, 3, 0, 0},   {4, 5, 30, 3},  {6, 8, 60, 6},   {10, 11, 0, 0},
-                        {12, 14, 30, 3}, {20, 21, 60, 6}, {26, 29, 10, 2}, {33, 34, 0, 0}};
+  const std::vector<Case> cases_lq = {{2, 3, 0, 0, 0},    {4, 5, 30, 3, 0},   {6, 8, 60, 6, 0},
+                                      {10, 11, 0, 0, 0},  {12, 14, 30, 3, 0}, {20, 21, 60, 6, 0},
+                                      {26, 29, 10, 2, 0}, {33, 34, 0, 0, 0}};
+  const std::vector<Case> cases_lb = {{2, 3, 0, 0, 40},   {4, 5, 0, 0, 40},   {6, 8, 0, 0, 60},   {10, 11, 0, 0, 20},
+                                      {12, 13, 0, 0, 60}, {14, 16, 0, 0, 40}, {20, 21, 0, 0, 80}, {22, 23, 0, 0, 40},
+                                      {26, 27, 0, 0, 60}, {28, 30, 0, 0, 20}, {32, 33, 0, 0, 80}, {34, 35, 0, 0, 40}};
+  const std::vector<Case>& cases = Bench::lb() ? cases_lb : cases_lq;
   const uint32_t rows = 40;
   uint32_t later_first = 0;
   for (const Case& c : cases) {
-    bench.ahb.set_waits(c.wait_percent, c.max_waits);
-    fill_slots(bench, table, rows, c.earlier);
+    if (Bench::lb())
+      busy_system(bench, c.latency);
+    else
+      bench.ahb.set_waits(c.wait_percent, c.max_waits);
+    fill_slots(bench, table, rows, Bench::lb() ? 0 : c.earlier);
     writes.rows.clear();
     bench.inject_read_error(table.state_address(c.earlier), 4);
     bench.inject_read_error(table.row_address(c.later), 2);
@@ -233,8 +246,10 @@ LDM_TEST(update_two_read_errors, 442) {
       bench.check(written == (row < c.earlier), "%s: row %u %s", what, row,
                   written ? "written back" : "not written back");
     }
-    uint64_t state_error = first_error(bench, table.state_address(c.earlier), table.state_address(c.earlier) + 4, since);
-    uint64_t row_error = first_error(bench, table.row_address(c.later), table.row_address(c.later) + 2 * table.dim, since);
+    uint64_t state_error =
+        first_read_error(bench, table.state_address(c.earlier), table.state_address(c.earlier) + 4, since);
+    uint64_t row_error =
+        first_read_error(bench, table.row_address(c.later), table.row_address(c.later) + 2 * table.dim, since);
     bool raced = row_error != 0 && (state_error == 0 || row_error < state_error);
     if (raced) later_first++;
     std::printf("%s: state error at %llu, row error at %llu%s\n", what, static_cast<unsigned long long>(state_error),
@@ -248,7 +263,9 @@ LDM_TEST(update_two_read_errors, 442) {
                 "%s: UPDATE after the errors: status 0x%08x COUNT %u", what, last_word(bench, 3), last_word(bench, 1));
     compare_images(bench, "after the second UPDATE");
   }
-  std::printf("row B's error returned first in %u of %zu cases\n", later_first, sizeof cases / sizeof cases[0]);
+  std::printf("row B's error returned first in %u of %zu cases\n", later_first, cases.size());
+  if (Bench::lb()) bench.check(later_first > 0, "row B's error never returned before row A's state word error");
   bench.beat_hook = nullptr;
+  bench.write_hook = nullptr;
   bench.finish();
 }
