@@ -49,3 +49,71 @@ LDM_TEST_BOTH(train_repeat_evict, 603, 802) {
   backward_update(bench, table, lists, "thrashed set");
   bench.finish();
 }
+
+// IDLE POWER AND Q-CHANNEL WHILE THE SLOT BUFFER HOLDS GRADIENTS
+// Sixteen cycles after a BACKWARD and after an UPDATE every unit clock gate
+// is closed and every SRAM select low, also while the slot buffer holds
+// gradients. A quiescence request is denied while it holds them and accepted
+// once UPDATE has emptied it.
+LDM_TEST_BOTH(train_q_slots, 606, 818) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  if (lb) {
+    busy_system(bench, 8);
+    bench.sink.stall_percent = 0;
+  }
+  Table table = train_table(bench, 0, lb ? 40 : 24, 200, 1, lb ? 2 : 0);
+  fill_train(bench, table);
+  Gather lists = lists_in(0, table, lb ? ldm::kPoolMean : ldm::kPoolSum);
+  random_bags(bench, lists, lb ? 5 : 4, 1, lb ? 12 : 8, table.rows, 0);
+  write_lists(bench, lists);
+
+  // The status write's response on AXI4, or the end of its AHB data phase
+  auto bus_quiet = [&] {
+    if (lb) return !bench.axi.writes_in_flight() && !bench.axil.busy();
+    return !bench.bus_active() && !bench.apb_busy();
+  };
+  auto run_and_idle = [&](const char* what) {
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    bench.wait_until([&] { return bench.status_count() > before; }, 100000, "the status block");
+    bench.wait_until(bus_quiet, 1000, "the status write's response");
+    bench.tick(17);
+    bench.check(bench.power_idle(), "%s: a unit clock gate is open or an SRAM select is high 16 cycles after the job",
+                what);
+    bench.wait_jobs(before + 1);
+    bench.check(last_code(bench) == ldm::kOk, "%s: status 0x%08x", what, last_word(bench, 3));
+    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+    bench.tick(20);
+  };
+
+  uint32_t index = bench.producer();
+  if (!lb) write_gradients(bench, lists, table.dim);
+  write_backward(bench, index, lists, lb ? 0 : 3);
+  if (lb) send_gradients(bench, index, lists, table.dim);
+  run_and_idle("BACKWARD");
+  uint32_t status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == ldm::kStatusSlots, "STATUS 0x%08x with gradients held, expected SLOTS alone", status);
+  bench.check(bench.qactive(), "QACTIVE low while the slot buffer holds gradients");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kDenied, "Q-channel request accepted with gradients held");
+  bench.tick(40);
+  bench.check(bench.qdeny(), "QDENY dropped with QREQn low");
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
+
+  write_update(bench, bench.producer(), table.number, lb ? 0 : 4);
+  run_and_idle("UPDATE");
+  status = bench.reg_read(ldm::kRegStatus);
+  bench.check(status == 0, "STATUS 0x%08x after UPDATE, expected 0", status);
+  bench.check(!bench.qactive(), "QACTIVE high with the slot buffer empty");
+  bench.q.request();
+  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
+  bench.check(bench.q.answer() == qch::Controller::Answer::kAccepted, "Q-channel request denied after UPDATE");
+  bench.q.release();
+  bench.wait_until([&] { return bench.qacceptn(); }, 100, "Q-channel return to run");
+  compare_images(bench, "end");
+  bench.finish();
+}
