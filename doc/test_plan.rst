@@ -60,8 +60,52 @@ builds:
 - ``err_index_range``, ``err_bag_too_long``, ``err_bag_checks``,
   ``err_bus_descriptor``, ``err_bus_bag_list``, ``err_bus_row``,
   ``err_bus_status``, ``abort_gather``, ``abort_fence``, ``err_abort``
-- ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``
-- ``train_repeat_evict``, which replaces the LB test ``train_repeat_evict_lb``
+- ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``, ``q_inflight_resume``,
+  ``q_doorbell_race_resume``, ``q_status_race_resume``
+- ``status_opcode_fetch``, ``update_two_read_errors``
+- ``train_repeat_evict``, ``train_q_slots``
+- ``select_basic``, ``select_equal``, ``select_k0``, ``select_k_above``,
+  ``select_invariants``, ``select_leb_boundary``, ``select_payload``,
+  ``select_ring_full``, ``select_abort``, ``select_bus_error``,
+  ``select_emit_read_error``, ``select_reset``, ``select_gating``,
+  ``select_bad_fields``, ``select_cost``, ``spec_select_word14``
+
+A shared test writes its stimulus and checks once. The element format, the
+bus timing of a step and the port that a check watches come from the bench,
+and where the two builds differ in a value (the acc of an element, the size of
+a region, the wait pattern) the test gives both. The SELECT_PACK tests take
+their region inputs, expectations and checks from ``select_region.cpp``,
+which computes acc and the keys as int16 and int32 (LQ) or bfloat16 and
+binary32 (LB).
+
+Some shared tests replace tests that had other names. The old names are no
+longer run:
+
+============================== ================================================
+Test                           Replaces
+============================== ================================================
+``train_repeat_evict``         LB ``train_repeat_evict_lb``
+``train_q_slots``              LB ``train_idle_q_lb``
+``select_basic`` and the other LB ``select_lb_basic``, ``select_lb_equal``,
+SELECT_PACK tests above        ``select_lb_k0``, ``select_lb_k_above``,
+                               ``select_lb_invariants``,
+                               ``select_lb_leb_boundary``,
+                               ``select_lb_payload``, ``select_lb_ring_full``,
+                               ``select_lb_abort``, ``select_lb_bus_error``,
+                               ``select_lb_emit_read_error``,
+                               ``select_lb_reset``, ``select_lb_gating``,
+                               ``select_lb_bad_fields``, ``select_lb_cost``
+                               (each by the name without ``lb_``)
+``select_emit_read_error``     the emit-pass read error case of the LQ
+                               ``select_bus_error``
+============================== ================================================
+
+``select_emit_read_error``, ``select_reset`` and ``select_gating`` are new on
+LQ, and ``spec_select_word14`` is new on LB. ``select_bus_error`` now injects
+on every client on both builds, ``select_bad_fields`` runs the full list of
+field checks on both, and ``select_k0`` checks on both that k of zero reads no
+residual-out. ``train_q_slots`` checks the clock gates and SRAM selects after
+its BACKWARD and UPDATE on LQ as well.
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``,
@@ -645,23 +689,23 @@ response.
 ==================================== ============================================ ================================================
 LB cover point                       Event                                        Tests
 ==================================== ============================================ ================================================
-``c_axi_r_interleave_all_ids``       with all eight read IDs in flight, an R beat ``select_lb_bus_error`` ``qchannel_deny``
-                                     of another ID interrupts an open burst and   ``select_lb_payload``
+``c_axi_r_interleave_all_ids``       with all eight read IDs in flight, an R beat ``select_bus_error`` ``qchannel_deny``
+                                     of another ID interrupts an open burst and   ``select_payload``
                                      passes an older burst
-``c_axi_r_out_of_order``             an R beat passes a burst whose address went  ``gather_mean`` ``select_lb_bus_error``
+``c_axi_r_out_of_order``             an R beat passes a burst whose address went  ``gather_mean`` ``select_bus_error``
                                      out earlier
-``c_axi_r_slverr_middle``            SLVERR on an R beat that is neither the      ``err_read_slverr`` ``select_lb_bus_error``
+``c_axi_r_slverr_middle``            SLVERR on an R beat that is neither the      ``err_read_slverr`` ``select_bus_error``
                                      first nor the last of its burst
-``c_axi_r_decerr_middle``            DECERR on an R beat that is neither the      ``err_read_decerr`` ``select_lb_bus_error``
+``c_axi_r_decerr_middle``            DECERR on an R beat that is neither the      ``err_read_decerr`` ``select_bus_error``
                                      first nor the last of its burst
-``c_axi_b_slverr``                   a B response with SLVERR                     ``err_status_write`` ``select_lb_bus_error``
+``c_axi_b_slverr``                   a B response with SLVERR                     ``err_status_write`` ``select_bus_error``
 ``c_axi_b_decerr``                   a B response with DECERR                     ``err_status_write`` ``train_state_errors_lb``
-``c_axi_b_out_of_order``             a B response passes an older write burst of  ``select_lb_payload`` ``select_lb_bus_error``
+``c_axi_b_out_of_order``             a B response passes an older write burst of  ``select_payload`` ``select_bus_error``
                                      another ID
 ``c_axi_ar_split_4k``                a read burst of less than 16 beats ends on a ``gather_align`` ``bw_lb_misaligned``
                                      4 KB boundary and the next one starts there
 ``c_axi_aw_split_4k``                a write burst of less than 16 beats ends on  ``train_modes_sgd_lb`` ``train_random_lb``
-                                     a 4 KB boundary and the next one starts      ``select_lb_payload``
+                                     a 4 KB boundary and the next one starts      ``select_payload``
                                      there
 ==================================== ============================================ ================================================
 
@@ -700,7 +744,7 @@ place.
 LB cover point                       Event                                        Tests
 ==================================== ============================================ ================================================
 ``c_fp32_add_subnormal_in``          an adder operand is subnormal                ``fp32:vectors`` ``gather_special``
-``c_fp32_add_subnormal_out``         the adder returns a subnormal                ``fp32:vectors`` ``select_lb_invariants``
+``c_fp32_add_subnormal_out``         the adder returns a subnormal                ``fp32:vectors`` ``select_invariants``
 ``c_fp32_add_overflow``              a finite sum overflows to infinity           ``fp32:vectors`` ``gather_special``
 ``c_fp32_add_nan_in``                an adder operand is a NaN                    ``fp32:vectors`` ``gather_special_mean``
 ``c_fp32_add_inf_in``                an adder operand is an infinity              ``fp32:vectors`` ``gather_special_mean``
@@ -735,7 +779,7 @@ LB cover point                       Event                                      
 ``c_pkt_scale_exp_min``              an INT8 value is quantized with the scale    ``select_lb_special`` ``pkt:scale_clamp``
                                      exponent -24
 ``c_pkt_scale_exp_max``              an INT8 value is quantized with the scale    ``select_lb_special`` ``pkt:scale_clamp``
-                                     exponent 15                                  ``select_lb_invariants``
+                                     exponent 15                                  ``select_invariants``
 ==================================== ============================================ ================================================
 
 Shared units under the LB parameters
@@ -750,7 +794,7 @@ bfloat16 row equal.
 ==================================== ============================================ ================================================
 LB cover point                       Event                                        Tests
 ==================================== ============================================ ================================================
-``c_gather_slots_all``               as in the LQ build                           ``gather:reservation`` ``select_lb_bus_error``
+``c_gather_slots_all``               as in the LQ build                           ``gather:reservation`` ``select_bus_error``
 ``c_gather_reserve_hold``            as in the LQ build                           ``gather:soak`` ``gather_mean``
 ``c_gather_out_of_order``            as in the LQ build                           ``gather:boundary`` ``gather_mean``
 ``c_gather_hazard_hold``             as in the LQ build                           ``gather:hazard_directed`` ``update_rate_lb``
@@ -768,15 +812,15 @@ LB cover point                       Event                                      
 ``c_dedup_victim_row_wanted``        as in the LQ build                           ``cover_row_back_after_eviction_lb``
                                                                                   ``train_repeat_evict`` ``slot:weighted_d128``
 ``c_dedup_evicted_row_back``         as in the LQ build                           ``train_random_lb``
-``c_topk_passes_1``                  as in the LQ build                           ``select_lb_k_above`` ``topk:single_element``
-``c_topk_passes_2``                  as in the LQ build                           ``select_lb_invariants``
+``c_topk_passes_1``                  as in the LQ build                           ``select_k_above`` ``topk:single_element``
+``c_topk_passes_2``                  as in the LQ build                           ``select_invariants``
                                                                                   ``topk:alternating_two_bins``
-``c_topk_passes_3``                  as in the LQ build                           ``select_lb_basic``
+``c_topk_passes_3``                  as in the LQ build                           ``select_basic``
                                                                                   ``topk:alternating_three_bins``
-``c_topk_passes_4``                  as in the LQ build                           ``select_lb_equal`` ``topk:alternating_low_byte``
-``c_topk_bin_holds_all``             as in the LQ build                           ``select_lb_equal`` ``topk:equal_n8``
-``c_topk_k_zero``                    as in the LQ build                           ``select_lb_k0`` ``topk:k_zero``
-``c_topk_k_above_nonzero``           as in the LQ build                           ``select_lb_k_above`` ``topk:k_above_nonzero``
+``c_topk_passes_4``                  as in the LQ build                           ``select_equal`` ``topk:alternating_low_byte``
+``c_topk_bin_holds_all``             as in the LQ build                           ``select_equal`` ``topk:equal_n8``
+``c_topk_k_zero``                    as in the LQ build                           ``select_k0`` ``topk:k_zero``
+``c_topk_k_above_nonzero``           as in the LQ build                           ``select_k_above`` ``topk:k_above_nonzero``
 ==================================== ============================================ ================================================
 
 LB SELECT_PACK
@@ -799,25 +843,25 @@ counts as one more test of ``make test-lb``.
 =================================== ==============================================
 Feature                             LB tests
 =================================== ==============================================
-Dims 8 to 128, INT8 and raw values  ``select_lb_basic`` ``select_lb_invariants``
-All magnitudes equal                ``select_lb_equal``
-k of zero, k above the non-zero     ``select_lb_k0`` ``select_lb_k_above``
+Dims 8 to 128, INT8 and raw values  ``select_basic`` ``select_invariants``
+All magnitudes equal                ``select_equal``
+k of zero, k above the non-zero     ``select_k0`` ``select_k_above``
 count
 NaN, infinities, scales 2^-24 and   ``select_lb_special``
 2^15
-Three-byte delta at a packet        ``select_lb_leb_boundary``
+Three-byte delta at a packet        ``select_leb_boundary``
 boundary
-Payload limits, full ring           ``select_lb_payload`` ``select_lb_ring_full``
-Abort in the delta pass and with    ``select_lb_abort``
+Payload limits, full ring           ``select_payload`` ``select_ring_full``
+Abort in the delta pass and with    ``select_abort``
 the ring full
-Bus errors, SLVERR and DECERR, on   ``select_lb_bus_error``
-read clients 0, 6, 7 and 8 and      ``select_lb_emit_read_error``
+Bus errors, SLVERR and DECERR, on   ``select_bus_error``
+read clients 0, 6, 7 and 8 and      ``select_emit_read_error``
 write clients 0, 4, 5 and 6
-Reset in the delta pass and after   ``select_lb_reset``
+Reset in the delta pass and after   ``select_reset``
 the first packet
-Clock gates of the selection units  ``select_lb_gating``
-Field checks                        ``select_lb_bad_fields``
-Selection cost                      ``select_lb_cost``, ``make cost-lb``
+Clock gates of the selection units  ``select_gating``
+Field checks                        ``select_bad_fields``
+Selection cost                      ``select_cost``, ``make cost-lb``
 Rounds                              ``rounds_short_lb`` ``rounds_select_lb``,
                                     ``make rounds-lb``
 =================================== ==============================================
