@@ -522,6 +522,32 @@ void backward_update(Bench& bench, const Table& table, Gather& lists, const char
   compare_images(bench, what);
 }
 
+std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vector<uint32_t>& rows, uint32_t bags,
+                                                  uint32_t lookups) {
+  std::vector<std::vector<uint32_t>> result;
+  for (uint32_t b = 0; b < bags; b++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t i = 0; i < lookups; i++) bag.push_back(rows[bench.rng() % rows.size()]);
+    result.push_back(bag);
+  }
+  return result;
+}
+
+Gather restart_after_reset(Bench& bench, const Table& table, uint32_t slot) {
+  bench.assert_reset();
+  bench.tick(3);
+  bench.release_reset();
+  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
+
+  fill_train(bench, table);
+  bench.reg_write(ldm::kRegCtrl, 0);
+  standard_setup(bench, 4);
+  Gather again = lists_in(slot, table, ldm::kPoolWeighted);
+  random_bags(bench, again, 6, 1, 32, table.rows, 0);
+  write_lists(bench, again);
+  return again;
+}
+
 std::vector<std::vector<uint32_t>> repeat_evict_bags(Bench& bench, const Table& table, uint32_t max_bags) {
   std::vector<uint32_t> set = rows_in_set(table, 3, 9);
   uint32_t a = set[0];

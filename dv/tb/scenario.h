@@ -180,6 +180,14 @@ void bags_of_rows(Bench& bench, Gather& lists, const std::vector<std::vector<uin
 // Rows of the table that fall into the given set of the slot buffer
 std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t count);
 
+// Bags of the given number of lookups drawn at random from the given rows
+std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vector<uint32_t>& rows, uint32_t bags,
+                                                  uint32_t lookups);
+// Pulses the reset in mid-job and checks STATUS after it. Software then
+// restores the table's rows, sets the ring up again and writes fresh bag
+// lists in the given slot, which it returns.
+Gather restart_after_reset(Bench& bench, const Table& table, uint32_t slot);
+
 // LQ gradient source: pooled gradients of every bag in memory, mostly within
 // 2^20 and now and then near the int32 limits so that slot sums saturate.
 void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t magnitude = 1u << 20);

@@ -6,13 +6,6 @@
 
 namespace {
 
-Gather lists_for(uint32_t slot, const Table& table, uint32_t pool) {
-  Gather lists = gather_slot(slot);
-  lists.table = table.number;
-  lists.pool = pool;
-  return lists;
-}
-
 void run_backward_update(Bench& bench, const Table& table, Gather& lists, const char* what) {
   uint32_t index = bench.model.regs.cmd_prod;
   write_backward(bench, index, lists, bench.rng());
@@ -55,7 +48,7 @@ LDM_TEST(cover_row_back_after_eviction_lb, 901) {
     bags.push_back(turns);
     bags.push_back(std::vector<uint32_t>(32, a));
 
-    Gather lists = lists_for(n, table, n % 3);
+    Gather lists = lists_in(n, table, n % 3);
     bags_of_rows(bench, lists, bags);
     char what[64];
     std::snprintf(what, sizeof what, "dim %u", dim);
@@ -75,7 +68,7 @@ LDM_TEST(cover_flush_junk_lb, 902) {
   Table table = train_table(bench, 0, 24, 300, 1);
   fill_train(bench, table);
 
-  Gather lists = lists_for(0, table, ldm::kPoolSum);
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
   random_bags(bench, lists, 8, 2, 10, table.rows, 0);
   write_lists(bench, lists);
   GradientPlan plan;
@@ -117,7 +110,7 @@ LDM_TEST(cover_flush_junk_lb, 902) {
 
   Table next = train_table(bench, 1, 40, 300, 0, 2);
   fill_train(bench, next);
-  Gather clean = lists_for(1, next, ldm::kPoolWeighted);
+  Gather clean = lists_in(1, next, ldm::kPoolWeighted);
   random_bags(bench, clean, 6, 1, 12, next.rows, 0);
   write_lists(bench, clean);
   run_backward_update(bench, next, clean, "BACKWARD after FLUSH_END");

@@ -6,13 +6,6 @@
 
 namespace {
 
-Gather lists_for(uint32_t slot, const Table& table, uint32_t pool) {
-  Gather lists = gather_slot(slot);
-  lists.table = table.number;
-  lists.pool = pool;
-  return lists;
-}
-
 Table error_table(Bench& bench) {
   standard_setup(bench, 4);
   observe_writes(bench);
@@ -24,7 +17,7 @@ Table error_table(Bench& bench) {
 }
 
 void backward_ok(Bench& bench, const Table& table, uint32_t slot, const std::vector<std::vector<uint32_t>>& bags) {
-  Gather lists = lists_for(slot, table, ldm::kPoolSum);
+  Gather lists = lists_in(slot, table, ldm::kPoolSum);
   bags_of_rows(bench, lists, bags);
   write_gradients(bench, lists, table.dim);
   write_backward(bench, bench.producer(), lists, bench.rng());
@@ -64,7 +57,7 @@ LDM_TEST(update_every_dim, 801) {
     Table table = train_table(bench.rng, dim % 8, dim, 6, 1, 2 * (dim % 2));
     write_table(bench, table);
     fill_train_rows(bench, table);
-    Gather lists = lists_for(dim % 16, table, dim % 3);
+    Gather lists = lists_in(dim % 16, table, dim % 3);
     uint32_t a = bench.rng() % table.rows;
     uint32_t b = (a + 1 + bench.rng() % (table.rows - 1)) % table.rows;
     bags_of_rows(bench, lists, {{a, b, a}, {b}});
@@ -94,7 +87,7 @@ LDM_TEST(abort_update, 802) {
   Table table = train_table(bench.rng, 2, 32, 400, 1);
   write_table(bench, table);
   fill_train_rows(bench, table);
-  Gather lists = lists_for(0, table, ldm::kPoolSum);
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
   std::vector<std::vector<uint32_t>> bags;
   for (uint32_t b = 0; b < 6; b++) {
     std::vector<uint32_t> bag;
@@ -163,7 +156,7 @@ LDM_TEST(q_deny_pending, 803) {
 // Each job that met the error is followed by the job that finishes its work.
 LDM_TEST(bus_error_gradient, 804) {
   Table table = error_table(bench);
-  Gather lists = lists_for(1, table, ldm::kPoolMean);
+  Gather lists = lists_in(1, table, ldm::kPoolMean);
   bags_of_rows(bench, lists, {{1, 2, 3}, {4, 5, 1}, {6, 7}});
   write_gradients(bench, lists, table.dim);
   bench.inject_read_error(lists.pooled + 4 * (1 * table.dim + 3), 4);
@@ -287,7 +280,7 @@ LDM_TEST(update_zero_sum, 809) {
     bench.poke32(table.state_address(row), 0);
     bench.model.define(table.state_address(row), 4);
   }
-  Gather lists = lists_for(3, table, ldm::kPoolSum);
+  Gather lists = lists_in(3, table, ldm::kPoolSum);
   bags_of_rows(bench, lists, {{3, 4}, {4}});
   for (uint32_t i = 0; i < lists.bags() * table.dim; i++) bench.poke32(lists.pooled + 4 * i, 0);
   uint32_t index = bench.producer();

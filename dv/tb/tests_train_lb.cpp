@@ -795,13 +795,7 @@ LDM_TEST(train_reset_lb, 812) {
   busy_system(bench, 30);
   Table table = train_table(bench, 0, 8, 2048, 1);
   fill_train(bench, table);
-  std::vector<uint32_t> set = rows_in_set(table, 9, 10);
-  std::vector<std::vector<uint32_t>> bags;
-  for (uint32_t b = 0; b < 30; b++) {
-    std::vector<uint32_t> bag;
-    for (uint32_t i = 0; i < 16; i++) bag.push_back(set[bench.rng() % set.size()]);
-    bags.push_back(bag);
-  }
+  std::vector<std::vector<uint32_t>> bags = bags_from_rows(bench, rows_in_set(table, 9, 10), 30, 16);
   Gather busy = lists_in(0, table, ldm::kPoolSum);
   bags_of_rows(bench, busy, bags);
   uint32_t index = bench.model.regs.cmd_prod;
@@ -810,18 +804,7 @@ LDM_TEST(train_reset_lb, 812) {
   bench.doorbell(1);
   bench.wait_until([&] { return bench.source.packets_taken() >= 6 && bench.axi.reads_in_flight() > 0; }, 50000,
                    "gradients and bursts in flight");
-  bench.assert_reset();
-  bench.tick(3);
-  bench.release_reset();
-  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
-
-  // Software restores the table and starts again
-  fill_train(bench, table);
-  bench.reg_write(ldm::kRegCtrl, 0);
-  standard_setup(bench, 4);
-  Gather again = lists_in(1, table, ldm::kPoolWeighted);
-  random_bags(bench, again, 6, 1, 32, table.rows, 0);
-  write_lists(bench, again);
+  Gather again = restart_after_reset(bench, table, 1);
   index = bench.model.regs.cmd_prod;
   write_backward(bench, index, again);
   send_gradients(bench, index, again, table.dim);

@@ -77,31 +77,13 @@ LDM_TEST(train_first_after_reset, 604) {
   // Reset in the middle of a BACKWARD with evictions
   bench.ahb.set_waits(30, 3);
   Gather busy = lists_in(1, table, ldm::kPoolSum);
-  std::vector<uint32_t> set = rows_in_set(table, 9, 10);
-  std::vector<std::vector<uint32_t>> bags;
-  for (uint32_t b = 0; b < 40; b++) {
-    std::vector<uint32_t> bag;
-    for (uint32_t i = 0; i < 16; i++) bag.push_back(set[bench.rng() % set.size()]);
-    bags.push_back(bag);
-  }
-  bags_of_rows(bench, busy, bags);
+  bags_of_rows(bench, busy, bags_from_rows(bench, rows_in_set(table, 9, 10), 40, 16));
   write_gradients(bench, busy, table.dim);
   write_backward(bench, bench.producer(), busy, 77);
   bench.doorbell(1);
   bench.tick(2500 + bench.rng() % 2000);
   bench.wait_until([&] { return bench.ahb.data_phase_pending(); }, 1000, "data phase to reset in");
-  bench.assert_reset();
-  bench.tick(3);
-  bench.release_reset();
-  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
-
-  // Software restores the table and starts again
-  fill_train_rows(bench, table);
-  bench.reg_write(ldm::kRegCtrl, 0);
-  standard_setup(bench, 4);
-  Gather again = lists_in(2, table, ldm::kPoolWeighted);
-  random_bags(bench, again, 6, 1, 32, table.rows, 0);
-  write_lists(bench, again);
+  Gather again = restart_after_reset(bench, table, 2);
   backward_update(bench, table, again, "after a mid-job reset");
   bench.finish();
 }
