@@ -2,6 +2,72 @@
 
 #include "scenario.h"
 
+// DESCRIPTOR CHECKS
+// POOLED is checked in LQ alone, because LB sends its pooled vectors on the
+// stream and never reads the field.
+LDM_TEST_BOTH(err_bad_field, 201, 301) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  Gather base;
+  if (lb) {
+    busy_system(bench);
+    Table table = make_table(0, 16, 100, 6, 38);
+    write_table(bench, table);
+    fill_random(bench, table);
+    base = gather_slot(0);
+    base.pool = ldm::kPoolSum;
+    random_bags(bench, base, 6, 1, 12, table.rows, 0);
+  } else {
+    bench.ahb.set_waits(20, 2);
+    write_table(bench, make_table(0, 16, 100));
+    base = gather_slot(0);
+    random_bags(bench, base, 4, 1, 8, 100, 0);
+  }
+  write_lists(bench, base);
+
+  std::vector<std::function<void(uint32_t*)>> edits = {
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },                    // OP 0
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },                    // OP 6
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },                   // OP 15
+      [](uint32_t* w) { w[0] |= 1u << 12; },                             // reserved control bit
+      [](uint32_t* w) { w[0] |= 1u << 31; },                             // reserved control bit
+      [](uint32_t* w) { w[0] |= 3u << 8; },                              // POOL 3
+      [](uint32_t* w) { w[2] |= 1u << 16; },                             // BAGS[31:16]
+      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },                   // START above B
+      [](uint32_t* w) { w[3] = 1u << 16; },                              // START[20:16]
+      [](uint32_t* w) { w[3] = 1u << 20; },                              // START[20:16]
+      [](uint32_t* w) { w[4] += 2; },                                    // OFFSETS misaligned
+      [](uint32_t* w) { w[5] += 2; },                                    // INDICES misaligned
+      [](uint32_t* w) { w[0] |= 2u << 8; w[6] += 1; },                   // WEIGHTS odd, weighted
+  };
+  if (!lb) {
+    edits.push_back([](uint32_t* w) { w[7] += 2; });  // POOLED misaligned
+    edits.push_back([](uint32_t* w) { w[7] += 1; });  // POOLED misaligned
+  }
+  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
+
+  // A misaligned POOLED is no error in LB
+  if (lb) {
+    gather_with(bench, base, [](uint32_t* w) { w[7] = 0x00200003; })(bench.producer());
+    run_jobs(bench, 1);
+  }
+
+  // FENCE with a misaligned word
+  fail_then_recover(bench, [&](uint32_t index) {
+    Fence fence;
+    fence.addr = kFenceWord + 2;
+    write_fence(bench, index, fence);
+  });
+
+  // An odd WEIGHTS address is no error when the weights are not read
+  Gather odd = base;
+  odd.weights += 1;
+  odd.pooled = gather_slot(1).pooled;
+  write_gather(bench, bench.producer(), odd);
+  run_jobs(bench, 1);
+  bench.finish();
+}
+
 // BAG CHECKS
 LDM_TEST_BOTH(err_index_range, 203, 910) {
   standard_setup(bench, 4);

@@ -16,45 +16,7 @@ Gather small_job(Bench& bench, uint32_t slot, uint32_t table_number, uint32_t po
 
 }  // namespace
 
-// DESCRIPTOR CHECKS
-LDM_TEST(err_bad_opcode_field, 301) {
-  standard_setup(bench, 4);
-  busy_system(bench);
-  Gather base = small_job(bench, 0, 0, ldm::kPoolSum);
-
-  std::vector<std::function<void(uint32_t*)>> edits = {
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },   // OP 0
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },   // OP 6
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },  // OP 15
-      [](uint32_t* w) { w[0] |= 1u << 12; },            // reserved control bit
-      [](uint32_t* w) { w[0] |= 1u << 31; },            // reserved control bit
-      [](uint32_t* w) { w[0] |= 3u << 8; },             // POOL 3
-      [](uint32_t* w) { w[2] |= 1u << 16; },            // BAGS[31:16]
-      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },  // START above B
-      [](uint32_t* w) { w[3] = 1u << 16; },             // START[20:16]
-      [](uint32_t* w) { w[4] += 2; },                   // OFFSETS misaligned
-      [](uint32_t* w) { w[5] += 2; },                   // INDICES misaligned
-      [](uint32_t* w) {
-        w[0] |= 2u << 8;
-        w[6] += 1;
-      },  // WEIGHTS odd, weighted
-  };
-  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
-
-  // POOLED is not used in LB, so a misaligned one is no error
-  uint32_t index = bench.model.regs.cmd_prod;
-  gather_with(bench, base, [](uint32_t* w) { w[7] = 0x00200003; })(index);
-  run_jobs(bench, 1);
-
-  // FENCE with a misaligned word
-  fail_then_recover(bench, [&](uint32_t at) {
-    Fence fence;
-    fence.addr = kFenceWord + 2;
-    write_fence(bench, at, fence);
-  });
-  bench.finish();
-}
-
+// TABLE DESCRIPTOR CHECKS
 LDM_TEST(err_bad_table, 302) {
   standard_setup(bench, 4);
   busy_system(bench);

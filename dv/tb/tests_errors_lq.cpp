@@ -2,50 +2,6 @@
 
 #include "scenario.h"
 
-// DESCRIPTOR CHECKS
-LDM_TEST(err_bad_field, 201) {
-  standard_setup(bench, 4);
-  bench.ahb.set_waits(20, 2);
-  write_table(bench, make_table(0, 16, 100));
-  Gather base = gather_slot(0);
-  random_bags(bench, base, 4, 1, 8, 100, 0);
-  write_lists(bench, base);
-
-  std::vector<std::function<void(uint32_t*)>> edits = {
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },                    // OP 0
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },                    // OP 6
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },                   // OP 15
-      [](uint32_t* w) { w[0] |= 1u << 12; },                             // reserved control bit
-      [](uint32_t* w) { w[0] |= 1u << 31; },                             // reserved control bit
-      [](uint32_t* w) { w[0] |= 3u << 8; },                              // POOL 3
-      [](uint32_t* w) { w[2] |= 1u << 16; },                             // BAGS[31:16]
-      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },                   // START above B
-      [](uint32_t* w) { w[3] = 1u << 16; },                              // START[20:16]
-      [](uint32_t* w) { w[3] = 1u << 20; },                              // START[20:16]
-      [](uint32_t* w) { w[4] += 2; },                                    // OFFSETS misaligned
-      [](uint32_t* w) { w[5] += 2; },                                    // INDICES misaligned
-      [](uint32_t* w) { w[0] |= 2u << 8; w[6] += 1; },                   // WEIGHTS odd, weighted
-      [](uint32_t* w) { w[7] += 2; },                                    // POOLED misaligned
-      [](uint32_t* w) { w[7] += 1; },                                    // POOLED misaligned
-  };
-  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
-
-  // FENCE with a misaligned word
-  fail_then_recover(bench, [&](uint32_t index) {
-    Fence fence;
-    fence.addr = kFenceWord + 2;
-    write_fence(bench, index, fence);
-  });
-
-  // An odd WEIGHTS address is no error when the weights are not read
-  Gather odd = base;
-  odd.weights += 1;
-  odd.pooled = gather_slot(1).pooled;
-  write_gather(bench, bench.producer(), odd);
-  run_jobs(bench, 1);
-  bench.finish();
-}
-
 // TABLE DESCRIPTOR CHECKS
 LDM_TEST(err_bad_table, 202) {
   standard_setup(bench, 4);
