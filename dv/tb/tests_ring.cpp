@@ -1,4 +1,74 @@
+#include <cstdio>
+#include <string>
+
 #include "scenario.h"
+
+// FENCE INTERVAL
+// Gaps between a poll's return and the next poll's request. On the AHB the
+// cycles beyond INTERVAL must be the same for every poll, whatever INTERVAL
+// and the wait states. On AXI4 the next request must come at least two
+// cycles after INTERVAL has passed.
+LDM_TEST_BOTH(fence_interval, 304, 404) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  if (lb)
+    bench.axi.timing.read_latency = 7;
+  else
+    bench.ahb.set_waits(50, 5);
+  bench.poke32(kFenceWord, 1);
+  bool have_overhead = false;
+  uint64_t overhead = 0;
+  for (uint32_t interval : {0u, 1u, 37u, 200u}) {
+    Fence fence;
+    fence.value = 2;
+    fence.interval = interval;
+    fence.limit = 6;
+    uint32_t index = bench.producer();
+    write_fence(bench, index, fence);
+    uint64_t since = bench.cycle();
+    size_t before = bench.status_count();
+    bench.doorbell(1);
+    bench.wait_jobs(before + 1);
+
+    // Requests and returns of the FENCE word
+    std::vector<uint64_t> issued;
+    std::vector<uint64_t> returned;
+    if (lb) {
+      for (const axi::Request& r : bench.requests)
+        if (r.cycle >= since && !r.write && r.addr == (kFenceWord & ~7u)) issued.push_back(r.cycle);
+      for (const Bench::ReadSeen& r : bench.reads)
+        if (r.cycle >= since && r.addr == (kFenceWord & ~7u)) returned.push_back(r.cycle);
+    } else {
+      for (const ahb::Address& a : bench.read_addresses)
+        if (a.cycle >= since && a.addr == kFenceWord) issued.push_back(a.cycle);
+      for (const ahb::Beat& b : bench.read_beats)
+        if (b.cycle >= since && b.addr == kFenceWord) returned.push_back(b.cycle);
+    }
+    bench.check(issued.size() == 6 && returned.size() == 6, "INTERVAL %u: %zu polls issued, %zu returned, expected 6",
+                interval, issued.size(), returned.size());
+
+    std::string gaps;
+    for (size_t i = 1; i < issued.size() && i <= returned.size(); i++) {
+      uint64_t gap = issued[i] - returned[i - 1];
+      gaps += " " + std::to_string(gap);
+      if (lb) {
+        bench.check(issued[i] >= returned[i - 1] + interval + 2, "INTERVAL %u: poll %zu %llu cycles after the return",
+                    interval, i, static_cast<unsigned long long>(gap));
+        continue;
+      }
+      bench.check(gap >= interval, "INTERVAL %u: poll %zu issued %llu cycles after the previous one returned",
+                  interval, i, static_cast<unsigned long long>(gap));
+      if (!have_overhead) overhead = gap - interval;
+      have_overhead = true;
+      bench.check(gap - interval == overhead, "INTERVAL %u: poll %zu took %llu cycles beyond INTERVAL, earlier %llu",
+                  interval, i, static_cast<unsigned long long>(gap - interval),
+                  static_cast<unsigned long long>(overhead));
+    }
+    std::printf("  INTERVAL %u: cycles from a poll's return to the next poll's request:%s\n", interval, gaps.c_str());
+    clear_and_resume(bench);
+  }
+  bench.finish();
+}
 
 // FENCE
 // A poll limit of five and of one, each followed by a job that must run once

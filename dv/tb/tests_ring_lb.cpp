@@ -1,38 +1,5 @@
 #include "scenario.h"
 
-// Gaps between a poll's return and the next poll's request
-LDM_TEST(fence_interval, 404) {
-  standard_setup(bench, 4);
-  bench.axi.timing.read_latency = 7;
-  bench.poke32(kFenceWord, 1);
-  for (uint32_t interval : {0u, 1u, 37u, 200u}) {
-    Fence fence;
-    fence.value = 2;
-    fence.interval = interval;
-    fence.limit = 6;
-    uint32_t index = bench.model.regs.cmd_prod;
-    write_fence(bench, index, fence);
-    uint64_t since = bench.cycle();
-    size_t before = bench.status_count();
-    bench.doorbell(1);
-    bench.wait_jobs(before + 1);
-
-    std::vector<uint64_t> issued;
-    std::vector<uint64_t> returned;
-    for (const axi::Request& r : bench.requests)
-      if (r.cycle >= since && !r.write && r.addr == (kFenceWord & ~7u)) issued.push_back(r.cycle);
-    for (const Bench::ReadSeen& r : bench.reads)
-      if (r.cycle >= since && r.addr == (kFenceWord & ~7u)) returned.push_back(r.cycle);
-    bench.check(issued.size() == 6 && returned.size() == 6, "INTERVAL %u: %zu polls issued, %zu returned, expected 6",
-                interval, issued.size(), returned.size());
-    for (size_t i = 1; i < issued.size() && i <= returned.size(); i++)
-      bench.check(issued[i] >= returned[i - 1] + interval + 2, "INTERVAL %u: poll %zu %llu cycles after the return",
-                  interval, i, static_cast<unsigned long long>(issued[i] - returned[i - 1]));
-    clear_and_resume(bench);
-  }
-  bench.finish();
-}
-
 // RING
 // A ring of four entries wrapped several times, jobs posted in batches that
 // end at every position, and a doorbell written while a job runs.

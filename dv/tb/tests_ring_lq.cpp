@@ -1,52 +1,5 @@
 #include "scenario.h"
 
-// Gaps between a poll's return and the next poll's address phase
-LDM_TEST(fence_interval, 304) {
-  standard_setup(bench, 4);
-  bench.ahb.set_waits(50, 5);
-  bench.poke32(kFenceWord, 1);
-  bool have_overhead = false;
-  uint64_t overhead = 0;
-  for (uint32_t interval : {0u, 1u, 37u, 200u}) {
-    Fence fence;
-    fence.value = 2;
-    fence.interval = interval;
-    fence.limit = 6;
-    uint32_t index = bench.producer();
-    write_fence(bench, index, fence);
-    uint64_t since = bench.cycle();
-    size_t before = bench.status_count();
-    bench.doorbell(1);
-    bench.wait_jobs(before + 1);
-
-    std::vector<uint64_t> issued;
-    std::vector<uint64_t> returned;
-    for (const ahb::Address& a : bench.read_addresses)
-      if (a.cycle >= since && a.addr == kFenceWord) issued.push_back(a.cycle);
-    for (const ahb::Beat& b : bench.read_beats)
-      if (b.cycle >= since && b.addr == kFenceWord) returned.push_back(b.cycle);
-    bench.check(issued.size() == 6 && returned.size() == 6, "INTERVAL %u: %zu polls issued, %zu returned, expected 6",
-                interval, issued.size(), returned.size());
-    std::string gaps;
-    for (size_t i = 1; i < issued.size() && i < returned.size() + 1; i++) {
-      uint64_t gap = issued[i] - returned[i - 1];
-      gaps += " " + std::to_string(gap);
-      bench.check(gap >= interval, "INTERVAL %u: poll %zu issued %llu cycles after the previous one returned",
-                  interval, i, static_cast<unsigned long long>(gap));
-      // The latency on top of INTERVAL must not depend on INTERVAL or on wait states
-      if (!have_overhead) overhead = gap - interval;
-      have_overhead = true;
-      bench.check(gap - interval == overhead, "INTERVAL %u: poll %zu took %llu cycles beyond INTERVAL, earlier %llu",
-                  interval, i, static_cast<unsigned long long>(gap - interval),
-                  static_cast<unsigned long long>(overhead));
-    }
-    std::printf("  INTERVAL %u: cycles from a poll's return to the next poll's address phase:%s\n", interval,
-                gaps.c_str());
-    clear_and_resume(bench);
-  }
-  bench.finish();
-}
-
 LDM_TEST(ring_wrap, 312) {
   bench.configure(kRingBase + 0x4000, 1, kTdescBase);
   bench.ahb.set_waits(20, 2);
