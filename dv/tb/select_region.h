@@ -29,8 +29,9 @@ Inputs fill_region(Bench& bench, const SelectTable& table, const SelectJob& job,
 // carries the value.
 void set_acc(std::mt19937& rng, uint32_t acc, uint16_t& cur, uint16_t& snap, uint32_t& res);
 
-// kLarge reaches about 10^9 (LQ), kSpecial and kTiny are binary32 specials and
-// subnormals (LB)
+// kLarge reaches about 10^9 in LQ, and kSpecial and kTiny give binary32
+// specials and subnormals in LB. LQ takes kSpecial and kTiny as kLarge, and
+// LB takes kLarge as kTiny.
 enum class Spread { kWide, kTies, kSparse, kSpecial, kTiny, kLarge };
 Generator random_values(Bench& bench, Spread spread);
 
