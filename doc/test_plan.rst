@@ -54,12 +54,13 @@ builds:
 
 - ``gather_sum``, ``gather_mean``, ``gather_weighted``
 - ``fence_basic``, ``fence_match``, ``fence_poll_change``,
-  ``fence_timeout``, ``fence_abort``, ``fence_bus_error``,
+  ``fence_timeout``, ``fence_abort``, ``fence_bus_error``, ``fence_interval``,
   ``ring_queue_doorbell``, ``ring_disable``, ``reg_access``,
   ``reg_refused_busy``, ``irq_w1c``, ``unsupported_ops``
-- ``err_index_range``, ``err_bag_too_long``, ``err_bag_checks``,
-  ``err_bus_descriptor``, ``err_bus_bag_list``, ``err_bus_row``,
-  ``err_bus_status``, ``abort_gather``, ``abort_fence``, ``err_abort``
+- ``err_bad_field``, ``err_index_range``, ``err_bag_too_long``,
+  ``err_bag_checks``, ``err_bus_descriptor``, ``err_bus_bag_list``,
+  ``err_bus_row``, ``err_bus_status``, ``abort_gather``, ``abort_fence``,
+  ``err_abort``
 - ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``, ``q_inflight_resume``,
   ``q_doorbell_race_resume``, ``q_status_race_resume``
 - ``status_opcode_fetch``, ``update_two_read_errors``
@@ -86,6 +87,7 @@ Test                           Replaces
 ============================== ================================================
 ``train_repeat_evict``         LB ``train_repeat_evict_lb``
 ``train_q_slots``              LB ``train_idle_q_lb``
+``err_bad_field``              LB ``err_bad_opcode_field``
 ``select_basic`` and the other LB ``select_lb_basic``, ``select_lb_equal``,
 SELECT_PACK tests above        ``select_lb_k0``, ``select_lb_k_above``,
                                ``select_lb_invariants``,
@@ -105,7 +107,11 @@ LQ, and ``spec_select_word14`` is new on LB. ``select_bus_error`` now injects
 on every client on both builds, ``select_bad_fields`` runs the full list of
 field checks on both, and ``select_k0`` checks on both that k of zero reads no
 residual-out. ``train_q_slots`` checks the clock gates and SRAM selects after
-its BACKWARD and UPDATE on LQ as well.
+its BACKWARD and UPDATE on LQ as well. ``err_bad_field`` checks a nonzero
+START[20] and an odd WEIGHTS address that is not read on LB as well.
+``fence_interval`` keeps a check of its own per bus: on the AHB every poll
+takes the same cycles beyond INTERVAL, and on AXI4 a poll is requested at
+least two cycles after INTERVAL has passed.
 
 In the tables below a bare test name is a top-level test. A unit-bench test
 carries its bench as a prefix (``gather:``, ``topk:``, ``pkt:``, ``slot:``,
