@@ -72,3 +72,56 @@ LDM_TEST_BOTH(gather_sum, 101, 201) { gather_modes(bench, ldm::kPoolSum, false, 
 LDM_TEST_BOTH(gather_mean, 102, 202) { gather_modes(bench, ldm::kPoolMean, true, false); }
 
 LDM_TEST_BOTH(gather_weighted, 103, 203) { gather_modes(bench, ldm::kPoolWeighted, false, false); }
+
+// START AND EMPTY JOBS
+// START inside the bags leaves the earlier bags untouched, START at the last
+// bag runs one bag and START = B runs none. Jobs of no bags, with OFFSETS at
+// entry 7 and at entry 0, and a job whose bags are all empty run as well.
+LDM_TEST_BOTH(gather_start, 107, 208) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  if (lb) busy_system(bench);
+  Table table = lb ? make_table(1, 24, 100, 2, 50) : make_table(1, 32, 200);
+  write_table(bench, table);
+
+  Gather gather = gather_slot(0);
+  gather.table = 1;
+  gather.pool = ldm::kPoolMean;
+  random_bags(bench, gather, lb ? 10 : 12, 1, 32, table.rows, 10);
+  gather.start = lb ? 6 : 5;
+  write_lists(bench, gather);
+  write_gather(bench, 0, gather);
+
+  Gather last = gather;
+  last.pooled = gather_slot(1).pooled;
+  last.start = gather.bags() - 1;
+  write_gather(bench, 1, last);
+
+  Gather none = gather;
+  none.pooled = gather_slot(2).pooled;
+  none.start = gather.bags();
+  write_gather(bench, 2, none);
+
+  // No bags and empty bags
+  Gather empty = gather_slot(3);
+  empty.table = 1;
+  empty.offs = {7};
+  write_lists(bench, empty);
+  write_gather(bench, 3, empty);
+
+  Gather zero = gather_slot(4);
+  zero.table = 1;
+  zero.offs = {0};
+  write_lists(bench, zero);
+  write_gather(bench, 4, zero);
+
+  Gather blank = gather_slot(5);
+  blank.table = 1;
+  bags_from_lengths(bench, blank, std::vector<uint32_t>(5, 0), table.rows);
+  write_lists(bench, blank);
+  write_gather(bench, 5, blank);
+
+  fill_random(bench, table);
+  run_jobs(bench, 6);
+  bench.finish();
+}

@@ -48,42 +48,6 @@ LDM_TEST(gather_align, 207) {
   bench.finish();
 }
 
-// A job that starts past bag zero, empty bags only, and zero bags
-LDM_TEST(gather_start, 208) {
-  standard_setup(bench, 4);
-  busy_system(bench);
-  Table table = make_table(1, 24, 100, 2, 50);
-  write_table(bench, table);
-
-  Gather later = gather_slot(0);
-  later.table = 1;
-  later.pool = ldm::kPoolMean;
-  random_bags(bench, later, 10, 1, 32, table.rows, 10);
-  later.start = 6;
-  write_lists(bench, later);
-  write_gather(bench, 0, later);
-
-  Gather empty = gather_slot(1);
-  empty.table = 1;
-  bags_from_lengths(bench, empty, std::vector<uint32_t>(5, 0), table.rows);
-  write_lists(bench, empty);
-  write_gather(bench, 1, empty);
-
-  Gather none = gather_slot(2);
-  none.table = 1;
-  none.offs = {0};
-  write_lists(bench, none);
-  write_gather(bench, 2, none);
-
-  Gather at_end = later;
-  at_end.start = 10;
-  write_gather(bench, 3, at_end);
-
-  fill_random(bench, table);
-  run_jobs(bench, 4);
-  bench.finish();
-}
-
 // Receiver always ready and memory without gaps, for a plain run
 LDM_TEST(gather_quiet, 209) {
   standard_setup(bench, 4);

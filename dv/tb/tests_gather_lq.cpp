@@ -110,39 +110,6 @@ LDM_TEST(gather_repeat_row, 106) {
   bench.finish();
 }
 
-// START above zero leaves the earlier bags untouched, START = B runs no bag
-LDM_TEST(gather_start, 107) {
-  standard_setup(bench, 4);
-  Table table = make_table(1, 32, 200);
-  write_table(bench, table);
-
-  Gather gather = gather_slot(0);
-  gather.table = 1;
-  gather.pool = ldm::kPoolMean;
-  random_bags(bench, gather, 12, 1, 32, table.rows, 10);
-  gather.start = 5;
-  write_lists(bench, gather);
-  write_gather(bench, 0, gather);
-
-  Gather last = gather;
-  last.pooled = gather_slot(1).pooled;
-  last.start = 11;
-  write_gather(bench, 1, last);
-
-  Gather none = gather;
-  none.pooled = gather_slot(2).pooled;
-  none.start = 12;
-  write_gather(bench, 2, none);
-
-  Gather empty = gather_slot(3);
-  empty.table = 1;
-  empty.offs = {7};
-  write_lists(bench, empty);
-  write_gather(bench, 3, empty);
-  run_jobs(bench, 4);
-  bench.finish();
-}
-
 // Seeded random mix of jobs queued behind one doorbell, with wait states
 LDM_TEST(gather_random, 108) {
   standard_setup(bench, 3);
