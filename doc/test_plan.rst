@@ -52,7 +52,7 @@ per build, so each build runs the stimulus of the test it replaced, and a
 build that had no such test gets a seed of its own. These tests run on both
 builds:
 
-- ``gather_sum``, ``gather_mean``, ``gather_weighted``
+- ``gather_sum``, ``gather_mean``, ``gather_weighted``, ``gather_start``
 - ``fence_basic``, ``fence_match``, ``fence_poll_change``,
   ``fence_timeout``, ``fence_abort``, ``fence_bus_error``, ``fence_interval``,
   ``ring_queue_doorbell``, ``ring_disable``, ``reg_access``,
@@ -109,7 +109,10 @@ field checks on both, and ``select_k0`` checks on both that k of zero reads no
 residual-out. ``train_q_slots`` checks the clock gates and SRAM selects after
 its BACKWARD and UPDATE on LQ as well. ``err_bad_field`` checks a nonzero
 START[20] and an odd WEIGHTS address that is not read on LB as well.
-``fence_interval`` keeps a check of its own per bus: on the AHB every poll
+``gather_start`` runs the START and empty-job cases of both former tests on
+each build.
+
+``fence_interval`` keeps a check of its own per bus. On the AHB every poll
 takes the same cycles beyond INTERVAL, and on AXI4 a poll is requested at
 least two cycles after INTERVAL has passed.
 
