@@ -68,6 +68,104 @@ LDM_TEST_BOTH(err_bad_field, 201, 301) {
   bench.finish();
 }
 
+// TABLE DESCRIPTOR CHECKS
+// Single words of a filled table's descriptor made bad in place, whole bad
+// descriptors, and the limits that pass
+LDM_TEST_BOTH(err_bad_table, 202, 302) {
+  standard_setup(bench, 4);
+  if (Bench::lb()) busy_system(bench);
+
+  // One word at a time
+  Table filled = make_table(3, 16, 100, 6, 38);
+  write_table(bench, filled);
+  fill_random(bench, filled);
+  Gather base = gather_slot(0);
+  base.table = 3;
+  base.pool = ldm::kPoolWeighted;
+  random_bags(bench, base, 6, 1, 12, filled.rows, 0);
+  write_lists(bench, base);
+  uint32_t at = kTdescBase + 3 * ldm::kDescBytes;
+  struct Edit {
+    uint32_t word;
+    uint32_t value;
+  };
+  std::vector<Edit> edits = {
+      {0, kTableBase + 3 * kTableSpan + 1},  // BASE odd
+      {1, 0},                                // ROWS 0
+      {1, 65537},                            // ROWS above 65,536
+      {2, 7},                                // dim 7
+      {2, 129},                              // dim 129
+      {3, 31},                               // STRIDE odd
+      {3, 30},                               // STRIDE below 2 x dim
+  };
+  for (const Edit& edit : edits) {
+    uint32_t old = bench.peek32(at + 4 * edit.word);
+    bench.poke32(at + 4 * edit.word, edit.value);
+    fail_then_recover(bench, gather_with(bench, base, [](uint32_t*) {}), true);
+    bench.poke32(at + 4 * edit.word, old);
+  }
+
+  // Whole descriptors
+  Gather gather = gather_slot(0);
+  gather.table = 3;
+  random_bags(bench, gather, 3, 1, 6, 8, 0);
+  write_lists(bench, gather);
+
+  std::vector<Table> bad;
+  Table table = make_table(3, 16, 64);
+  Table t = table;
+  t.base += 1;
+  bad.push_back(t);
+  t = table;
+  t.rows = 0;
+  bad.push_back(t);
+  t = table;
+  t.rows = 65537;
+  bad.push_back(t);
+  t = table;
+  t.dim = 7;
+  t.stride = 14;
+  bad.push_back(t);
+  t = table;
+  t.dim = 129;
+  t.stride = 258;
+  bad.push_back(t);
+  t = table;
+  t.stride = 33;
+  bad.push_back(t);
+  t = table;
+  t.stride = 30;
+  bad.push_back(t);
+  t = table;
+  t.dim = 0;
+  bad.push_back(t);
+
+  for (const Table& bad_table : bad) {
+    write_table(bench, bad_table);
+    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, gather); }, true);
+  }
+
+  // Limits that pass: 65,536 rows, dim 128 and 8, stride exactly 2 x dim
+  Table wide = make_table(3, 128, 65536);
+  write_table(bench, wide);
+  gather.offs = {0, 2, 4};
+  gather.idx = {65535, 0, 1, 65534};
+  write_lists(bench, gather);
+  write_gather(bench, bench.producer(), gather);
+  run_jobs(bench, 1);
+
+  Table narrow = make_table(4, 8, 1);
+  write_table(bench, narrow);
+  Gather small = gather_slot(1);
+  small.table = 4;
+  small.offs = {0, 3};
+  small.idx = {0, 0, 0};
+  write_lists(bench, small);
+  write_gather(bench, bench.producer(), small);
+  run_jobs(bench, 1);
+  bench.finish();
+}
+
 // BAG CHECKS
 LDM_TEST_BOTH(err_index_range, 203, 910) {
   standard_setup(bench, 4);

@@ -16,34 +16,6 @@ Gather small_job(Bench& bench, uint32_t slot, uint32_t table_number, uint32_t po
 
 }  // namespace
 
-// TABLE DESCRIPTOR CHECKS
-LDM_TEST(err_bad_table, 302) {
-  standard_setup(bench, 4);
-  busy_system(bench);
-  Gather base = small_job(bench, 0, 3, ldm::kPoolWeighted);
-  uint32_t at = kTdescBase + 3 * ldm::kDescBytes;
-  struct Edit {
-    uint32_t word;
-    uint32_t value;
-  };
-  std::vector<Edit> edits = {
-      {0, kTableBase + 3 * kTableSpan + 1},  // BASE odd
-      {1, 0},                                // ROWS 0
-      {1, 65537},                            // ROWS above 65,536
-      {2, 7},                                // dim 7
-      {2, 129},                              // dim 129
-      {3, 31},                               // STRIDE odd
-      {3, 30},                               // STRIDE below 2 x dim
-  };
-  for (const Edit& edit : edits) {
-    uint32_t old = bench.peek32(at + 4 * edit.word);
-    bench.poke32(at + 4 * edit.word, edit.value);
-    fail_then_recover(bench, gather_with(bench, base, [](uint32_t*) {}), true);
-    bench.poke32(at + 4 * edit.word, old);
-  }
-  bench.finish();
-}
-
 // BUS ERRORS
 // A read error on each read client of GATHER, with SLVERR and DECERR.
 namespace {

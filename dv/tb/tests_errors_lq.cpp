@@ -2,69 +2,6 @@
 
 #include "scenario.h"
 
-// TABLE DESCRIPTOR CHECKS
-LDM_TEST(err_bad_table, 202) {
-  standard_setup(bench, 4);
-  Gather gather = gather_slot(0);
-  gather.table = 3;
-  random_bags(bench, gather, 3, 1, 6, 8, 0);
-  write_lists(bench, gather);
-
-  std::vector<Table> bad;
-  Table table = make_table(3, 16, 64);
-  Table t = table;
-  t.base += 1;
-  bad.push_back(t);
-  t = table;
-  t.rows = 0;
-  bad.push_back(t);
-  t = table;
-  t.rows = 65537;
-  bad.push_back(t);
-  t = table;
-  t.dim = 7;
-  t.stride = 14;
-  bad.push_back(t);
-  t = table;
-  t.dim = 129;
-  t.stride = 258;
-  bad.push_back(t);
-  t = table;
-  t.stride = 33;
-  bad.push_back(t);
-  t = table;
-  t.stride = 30;
-  bad.push_back(t);
-  t = table;
-  t.dim = 0;
-  bad.push_back(t);
-
-  for (const Table& bad_table : bad) {
-    write_table(bench, bad_table);
-    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, gather); }, true);
-  }
-
-  // Limits that pass: 65,536 rows, dim 128 and 8, stride exactly 2 x dim
-  Table wide = make_table(3, 128, 65536);
-  write_table(bench, wide);
-  gather.offs = {0, 2, 4};
-  gather.idx = {65535, 0, 1, 65534};
-  write_lists(bench, gather);
-  write_gather(bench, bench.producer(), gather);
-  run_jobs(bench, 1);
-
-  Table narrow = make_table(4, 8, 1);
-  write_table(bench, narrow);
-  Gather small = gather_slot(1);
-  small.table = 4;
-  small.offs = {0, 3};
-  small.idx = {0, 0, 0};
-  write_lists(bench, small);
-  write_gather(bench, bench.producer(), small);
-  run_jobs(bench, 1);
-  bench.finish();
-}
-
 LDM_TEST(err_bus_pooled, 208) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(25, 3);
