@@ -57,10 +57,10 @@ builds:
   ``fence_timeout``, ``fence_abort``, ``fence_bus_error``, ``fence_interval``,
   ``ring_queue_doorbell``, ``ring_disable``, ``reg_access``,
   ``reg_refused_busy``, ``irq_w1c``, ``unsupported_ops``
-- ``err_bad_field``, ``err_index_range``, ``err_bag_too_long``,
-  ``err_bag_checks``, ``err_bus_descriptor``, ``err_bus_bag_list``,
-  ``err_bus_row``, ``err_bus_status``, ``abort_gather``, ``abort_fence``,
-  ``err_abort``
+- ``err_bad_field``, ``err_bad_table``, ``err_index_range``,
+  ``err_bag_too_long``, ``err_bag_checks``, ``err_bus_descriptor``,
+  ``err_bus_bag_list``, ``err_bus_row``, ``err_bus_status``, ``abort_gather``,
+  ``abort_fence``, ``err_abort``
 - ``q_deny_fence``, ``q_deny_halted``, ``q_deny_irq``, ``q_inflight_resume``,
   ``q_doorbell_race_resume``, ``q_status_race_resume``
 - ``status_opcode_fetch``, ``update_two_read_errors``
@@ -109,7 +109,7 @@ field checks on both, and ``select_k0`` checks on both that k of zero reads no
 residual-out. ``train_q_slots`` checks the clock gates and SRAM selects after
 its BACKWARD and UPDATE on LQ as well. ``err_bad_field`` checks a nonzero
 START[20] and an odd WEIGHTS address that is not read on LB as well.
-``gather_start`` runs the START and empty-job cases of both former tests on
+``gather_start`` and ``err_bad_table`` run the cases of both former tests on
 each build.
 
 ``fence_interval`` keeps a check of its own per bus. On the AHB every poll
