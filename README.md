@@ -147,8 +147,8 @@ ran on this tree unless the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| LQ top-level tests | all pass | 88 passed, 0 failed (79 before the new tests of the design fixes, the quiescence resume and the shared harness) | `make test-top` |
-| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes and every BACKWARD and UPDATE write-back with SoftFloat | all pass | 113 passed, 0 failed: 110 tests, the NumPy check of 1,968 pooled vectors and of 48 SELECT_PACK jobs with 188 packets, and the SoftFloat check of 10,652 row write-backs, 0 differ in each | `make test-lb` |
+| LQ top-level tests | all pass | 91 passed, 0 failed (88 before the SELECT_PACK tests of both builds were shared, which brought `select_emit_read_error`, `select_reset` and `select_gating` to LQ) | `make test-top` |
+| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes and every BACKWARD and UPDATE write-back with SoftFloat | all pass | 114 passed, 0 failed: 111 tests, the NumPy check of 2,014 pooled vectors and of 50 SELECT_PACK jobs with 190 packets, and the SoftFloat check of 10,652 row write-backs, 0 differ in each | `make test-lb` |
 | Unit testbenches: read engine on both bus widths, top-k and packetizer on both builds, slot pipeline on both builds, binary32 units and LB optimizer arithmetic against SoftFloat | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 22 and 22, slot pipeline 45 and 48, binary32 units 13, LB optimizer arithmetic 9; 0 failed | `make test` |
 | AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
 | AXI R-channel cycles with a beat, LB GATHER of 32-lookup bags of 64-element rows, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned (at most 8 bursts in flight) | `make bw-lb` |
@@ -220,12 +220,14 @@ not built, with its reason.
   k-induction only for the first job after reset; that a later job starts
   with a drained pipeline is asserted in simulation. The simulation mirror
   of the read-engine properties keeps the widths of 8 slots.
-- The SELECT_PACK test bodies are still written once per build
-  (`dv/tb/tests_select_lq.cpp` and `tests_select_lb.cpp`, with
-  `select_lb.cpp`), and so are the design-fix and quiescence-resume tests
-  (`tests_fixes_*`, `tests_quiesce_resume_*`) and small parts of the
-  training and rounds tests. `duplicates` reports 75 pairs in `dv/tb`, most
-  of them between these files.
+- Two groups of top-level tests with the same jobs on both builds still have
+  a body per build: the training modes (LQ `train_modes`, LB
+  `train_modes_sgd_lb` and `train_modes_adagrad_lb`), which the mutation
+  table names, and the round regressions (`rounds_short`, `rounds_short_lb`
+  and `rounds_select_lb`). `duplicates` reports 63 pairs in `dv/tb`. Between
+  the builds it pairs these tests, the port adapters and top levels, the
+  bursts at a 1 KB (AHB) or 4 KB (AXI4) boundary of `gather_align`, and
+  constant blocks.
 - The layout times each unit alone with port budgets of 30% of the period
   (60% for the bus responses of either build). The glue of `ldm_core` and of
   both tops is not laid out, and the PDK's DRC and LVS decks were run on no
