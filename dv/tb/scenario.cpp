@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <array>
+#include <cstdio>
 #include <set>
 
 std::map<std::string, TestInfo>& test_registry() {
@@ -520,6 +521,37 @@ void backward_update(Bench& bench, const Table& table, Gather& lists, const char
   if (Bench::lb())
     bench.check(bench.source.idle(), "%s: %zu gradient packets were not taken", what, bench.source.queued());
   compare_images(bench, what);
+}
+
+void train_modes(Bench& bench, const std::vector<uint32_t>& optimizers) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  if (lb) {
+    busy_system(bench, 12);
+    bench.source.gap_percent = 20;
+  } else {
+    bench.ahb.set_waits(20, 3);
+  }
+  std::vector<uint32_t> dims = {8, 16, 32, 64, 128};
+  if (lb) dims = {8, 12, 40, 64, 128};
+  uint32_t number = 0;
+  for (uint32_t dim : dims)
+    for (uint32_t optimizer : optimizers)
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        uint32_t offset = lb ? 2 * (number % 2) + 4 * (number % 3) : 2 * (number % 2);
+        uint32_t stride = lb ? 2 * dim + 2 * (number % 4) : 0;
+        Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
+        fill_train(bench, table);
+        Gather lists = lists_in(number % 4, table, pool);
+        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
+        write_lists(bench, lists);
+        char what[64];
+        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
+        backward_update(bench, table, lists, what);
+        number++;
+      }
+  bench.finish();
 }
 
 std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vector<uint32_t>& rows, uint32_t bags,

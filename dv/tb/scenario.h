@@ -180,6 +180,10 @@ void bags_of_rows(Bench& bench, Gather& lists, const std::vector<std::vector<uin
 // Rows of the table that fall into the given set of the slot buffer
 std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t count);
 
+// BACKWARD and UPDATE of every pooling mode on tables of five dims, each with
+// the optimizers given in turn. LB tables also start at odd halfwords and
+// have strides that are no multiple of the bus width.
+void train_modes(Bench& bench, const std::vector<uint32_t>& optimizers);
 // Bags of the given number of lookups drawn at random from the given rows
 std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vector<uint32_t>& rows, uint32_t bags,
                                                   uint32_t lookups);

@@ -61,39 +61,9 @@ void expect_once(Bench& bench, const Gather& lists, size_t from, const char* wha
 }  // namespace
 
 // POOLING MODES, DIMENSIONS, OPTIMIZERS AND ALIGNMENT
-namespace {
+LDM_TEST(train_modes_sgd_lb, 801) { train_modes(bench, {0}); }
 
-void train_modes(Bench& bench, uint32_t optimizer) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 12);
-  bench.source.gap_percent = 20;
-  const uint32_t dims[] = {8, 12, 40, 64, 128};
-  uint32_t number = 0;
-  for (uint32_t dim : dims)
-    for (uint32_t pool = 0; pool < 3; pool++) {
-      // Every other table starts at an odd halfword and has a stride that
-      // is no multiple of the bus width
-      uint32_t offset = 2 * (number % 2) + 4 * (number % 3);
-      uint32_t stride = 2 * dim + 2 * (number % 4);
-      Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
-      fill_train(bench, table);
-      Gather lists = lists_in(number % 4, table, pool);
-      random_bags(bench, lists, 5, 1, 12, table.rows, 10);
-      write_lists(bench, lists);
-      char what[64];
-      std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
-      backward_update(bench, table, lists, what);
-      number++;
-    }
-  bench.finish();
-}
-
-}  // namespace
-
-LDM_TEST(train_modes_sgd_lb, 801) { train_modes(bench, 0); }
-
-LDM_TEST(train_modes_adagrad_lb, 813) { train_modes(bench, 1); }
+LDM_TEST(train_modes_adagrad_lb, 813) { train_modes(bench, {1}); }
 
 // SPECIAL VALUES
 // NaNs with payloads, infinities, subnormals and squares that overflow or

@@ -37,28 +37,7 @@ LDM_TEST(train_basic, 601) {
 }
 
 // POOLING MODES, DIMS AND OPTIMIZERS
-LDM_TEST(train_modes, 602) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  bench.ahb.set_waits(20, 3);
-  const uint32_t dims[] = {8, 16, 32, 64, 128};
-  uint32_t number = 0;
-  for (uint32_t dim : dims)
-    for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
-      for (uint32_t pool = 0; pool < 3; pool++) {
-        Table table = train_table(bench.rng, number % 8, dim, 120, optimizer, 2 * (number % 2));
-        write_table(bench, table);
-        fill_train_rows(bench, table);
-        Gather lists = lists_in(number % 4, table, pool);
-        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
-        write_lists(bench, lists);
-        char what[64];
-        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
-        backward_update(bench, table, lists, what);
-        number++;
-      }
-  bench.finish();
-}
+LDM_TEST(train_modes, 602) { train_modes(bench, {0, 1}); }
 
 // FIRST JOB AFTER RESET
 LDM_TEST(train_first_after_reset, 604) {
