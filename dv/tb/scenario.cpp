@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <array>
+#include <cstdio>
 #include <set>
 
 std::map<std::string, TestInfo>& test_registry() {
@@ -522,6 +523,63 @@ void backward_update(Bench& bench, const Table& table, Gather& lists, const char
   compare_images(bench, what);
 }
 
+void train_modes(Bench& bench, const std::vector<uint32_t>& optimizers) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  if (lb) {
+    busy_system(bench, 12);
+    bench.source.gap_percent = 20;
+  } else {
+    bench.ahb.set_waits(20, 3);
+  }
+  std::vector<uint32_t> dims = {8, 16, 32, 64, 128};
+  if (lb) dims = {8, 12, 40, 64, 128};
+  uint32_t number = 0;
+  for (uint32_t dim : dims)
+    for (uint32_t optimizer : optimizers)
+      for (uint32_t pool = 0; pool < 3; pool++) {
+        uint32_t offset = lb ? 2 * (number % 2) + 4 * (number % 3) : 2 * (number % 2);
+        uint32_t stride = lb ? 2 * dim + 2 * (number % 4) : 0;
+        Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
+        fill_train(bench, table);
+        Gather lists = lists_in(number % 4, table, pool);
+        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
+        write_lists(bench, lists);
+        char what[64];
+        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
+        backward_update(bench, table, lists, what);
+        number++;
+      }
+  bench.finish();
+}
+
+std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vector<uint32_t>& rows, uint32_t bags,
+                                                  uint32_t lookups) {
+  std::vector<std::vector<uint32_t>> result;
+  for (uint32_t b = 0; b < bags; b++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t i = 0; i < lookups; i++) bag.push_back(rows[bench.rng() % rows.size()]);
+    result.push_back(bag);
+  }
+  return result;
+}
+
+Gather restart_after_reset(Bench& bench, const Table& table, uint32_t slot) {
+  bench.assert_reset();
+  bench.tick(3);
+  bench.release_reset();
+  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
+
+  fill_train(bench, table);
+  bench.reg_write(ldm::kRegCtrl, 0);
+  standard_setup(bench, 4);
+  Gather again = lists_in(slot, table, ldm::kPoolWeighted);
+  random_bags(bench, again, 6, 1, 32, table.rows, 0);
+  write_lists(bench, again);
+  return again;
+}
+
 std::vector<std::vector<uint32_t>> repeat_evict_bags(Bench& bench, const Table& table, uint32_t max_bags) {
   std::vector<uint32_t> set = rows_in_set(table, 3, 9);
   uint32_t a = set[0];
@@ -639,4 +697,39 @@ void expect_failure(Bench& bench, uint32_t code, const char* what) {
   bench.check((status & ldm::kStatusHalted) != 0, "%s: STATUS 0x%08x without HALTED", what, status);
   bench.check(bench.irq_error(), "%s: irq_error low", what);
   bench.check_error_registers();
+}
+
+// BUS OBSERVATION
+uint64_t first_read_request(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+  if (Bench::lb()) {
+    for (const axi::Request& request : bench.requests)
+      if (!request.write && request.cycle > since && request.addr >= low && request.addr < high) return request.cycle;
+    return 0;
+  }
+  for (const ahb::Address& address : bench.read_addresses)
+    if (address.cycle > since && address.addr >= low && address.addr < high) return address.cycle;
+  return 0;
+}
+
+uint64_t last_read_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until) {
+  uint64_t last = 0;
+  if (Bench::lb()) {
+    for (const Bench::ReadSeen& read : bench.reads)
+      if (read.cycle > since && read.cycle < until && read.addr >= low && read.addr < high) last = read.cycle;
+    return last;
+  }
+  for (const ahb::Beat& beat : bench.read_beats)
+    if (beat.cycle > since && beat.cycle < until && beat.addr >= low && beat.addr < high) last = beat.cycle;
+  return last;
+}
+
+uint64_t first_read_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+  if (Bench::lb()) {
+    for (const Bench::ReadSeen& read : bench.reads)
+      if (read.cycle > since && read.error && read.addr + 8 > low && read.addr < high) return read.cycle;
+    return 0;
+  }
+  for (const ahb::Beat& beat : bench.read_beats)
+    if (beat.cycle > since && beat.error && beat.addr >= low && beat.addr < high) return beat.cycle;
+  return 0;
 }

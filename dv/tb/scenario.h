@@ -180,6 +180,18 @@ void bags_of_rows(Bench& bench, Gather& lists, const std::vector<std::vector<uin
 // Rows of the table that fall into the given set of the slot buffer
 std::vector<uint32_t> rows_in_set(const Table& table, uint32_t set, uint32_t count);
 
+// BACKWARD and UPDATE of every pooling mode on tables of five dims, each with
+// the optimizers given in turn. LB tables also start at odd halfwords and
+// have strides that are no multiple of the bus width.
+void train_modes(Bench& bench, const std::vector<uint32_t>& optimizers);
+// Bags of the given number of lookups drawn at random from the given rows
+std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vector<uint32_t>& rows, uint32_t bags,
+                                                  uint32_t lookups);
+// Pulses the reset in mid-job and checks STATUS after it. Software then
+// restores the table's rows, sets the ring up again and writes fresh bag
+// lists in the given slot, which it returns.
+Gather restart_after_reset(Bench& bench, const Table& table, uint32_t slot);
+
 // LQ gradient source: pooled gradients of every bag in memory, mostly within
 // 2^20 and now and then near the int32 limits so that slot sums saturate.
 void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t magnitude = 1u << 20);
@@ -223,6 +235,16 @@ void clear_and_resume(Bench& bench);
 void expect_failure(Bench& bench, uint32_t code, const char* what);
 // Lets the engine drop what the source still sends, then ends the flush.
 void end_flush(Bench& bench);
+
+// BUS OBSERVATION
+// Cycle of the first read request (AHB address phase or AXI4 AR handshake)
+// into [low, high) after the given cycle, or zero
+uint64_t first_read_request(const Bench& bench, uint32_t low, uint32_t high, uint64_t since);
+// Cycle of the last read beat into [low, high) between the given cycles, or zero
+uint64_t last_read_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until);
+// Cycle of the first failed read beat that overlaps [low, high) after the
+// given cycle, or zero
+uint64_t first_read_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since);
 
 // REGISTRY
 using TestFunction = std::function<void(Bench&)>;

@@ -2,6 +2,170 @@
 
 #include "scenario.h"
 
+// DESCRIPTOR CHECKS
+// POOLED is checked in LQ alone, because LB sends its pooled vectors on the
+// stream and never reads the field.
+LDM_TEST_BOTH(err_bad_field, 201, 301) {
+  bool lb = Bench::lb();
+  standard_setup(bench, 4);
+  Gather base;
+  if (lb) {
+    busy_system(bench);
+    Table table = make_table(0, 16, 100, 6, 38);
+    write_table(bench, table);
+    fill_random(bench, table);
+    base = gather_slot(0);
+    base.pool = ldm::kPoolSum;
+    random_bags(bench, base, 6, 1, 12, table.rows, 0);
+  } else {
+    bench.ahb.set_waits(20, 2);
+    write_table(bench, make_table(0, 16, 100));
+    base = gather_slot(0);
+    random_bags(bench, base, 4, 1, 8, 100, 0);
+  }
+  write_lists(bench, base);
+
+  std::vector<std::function<void(uint32_t*)>> edits = {
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },                    // OP 0
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },                    // OP 6
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },                   // OP 15
+      [](uint32_t* w) { w[0] |= 1u << 12; },                             // reserved control bit
+      [](uint32_t* w) { w[0] |= 1u << 31; },                             // reserved control bit
+      [](uint32_t* w) { w[0] |= 3u << 8; },                              // POOL 3
+      [](uint32_t* w) { w[2] |= 1u << 16; },                             // BAGS[31:16]
+      [](uint32_t* w) { w[3] = (w[2] & 0xFFFF) + 1; },                   // START above B
+      [](uint32_t* w) { w[3] = 1u << 16; },                              // START[20:16]
+      [](uint32_t* w) { w[3] = 1u << 20; },                              // START[20:16]
+      [](uint32_t* w) { w[4] += 2; },                                    // OFFSETS misaligned
+      [](uint32_t* w) { w[5] += 2; },                                    // INDICES misaligned
+      [](uint32_t* w) { w[0] |= 2u << 8; w[6] += 1; },                   // WEIGHTS odd, weighted
+  };
+  if (!lb) {
+    edits.push_back([](uint32_t* w) { w[7] += 2; });  // POOLED misaligned
+    edits.push_back([](uint32_t* w) { w[7] += 1; });  // POOLED misaligned
+  }
+  for (auto& edit : edits) fail_then_recover(bench, gather_with(bench, base, edit), true);
+
+  // A misaligned POOLED is no error in LB
+  if (lb) {
+    gather_with(bench, base, [](uint32_t* w) { w[7] = 0x00200003; })(bench.producer());
+    run_jobs(bench, 1);
+  }
+
+  // FENCE with a misaligned word
+  fail_then_recover(bench, [&](uint32_t index) {
+    Fence fence;
+    fence.addr = kFenceWord + 2;
+    write_fence(bench, index, fence);
+  });
+
+  // An odd WEIGHTS address is no error when the weights are not read
+  Gather odd = base;
+  odd.weights += 1;
+  odd.pooled = gather_slot(1).pooled;
+  write_gather(bench, bench.producer(), odd);
+  run_jobs(bench, 1);
+  bench.finish();
+}
+
+// TABLE DESCRIPTOR CHECKS
+// Single words of a filled table's descriptor made bad in place, whole bad
+// descriptors, and the limits that pass
+LDM_TEST_BOTH(err_bad_table, 202, 302) {
+  standard_setup(bench, 4);
+  if (Bench::lb()) busy_system(bench);
+
+  // One word at a time
+  Table filled = make_table(3, 16, 100, 6, 38);
+  write_table(bench, filled);
+  fill_random(bench, filled);
+  Gather base = gather_slot(0);
+  base.table = 3;
+  base.pool = ldm::kPoolWeighted;
+  random_bags(bench, base, 6, 1, 12, filled.rows, 0);
+  write_lists(bench, base);
+  uint32_t at = kTdescBase + 3 * ldm::kDescBytes;
+  struct Edit {
+    uint32_t word;
+    uint32_t value;
+  };
+  std::vector<Edit> edits = {
+      {0, kTableBase + 3 * kTableSpan + 1},  // BASE odd
+      {1, 0},                                // ROWS 0
+      {1, 65537},                            // ROWS above 65,536
+      {2, 7},                                // dim 7
+      {2, 129},                              // dim 129
+      {3, 31},                               // STRIDE odd
+      {3, 30},                               // STRIDE below 2 x dim
+  };
+  for (const Edit& edit : edits) {
+    uint32_t old = bench.peek32(at + 4 * edit.word);
+    bench.poke32(at + 4 * edit.word, edit.value);
+    fail_then_recover(bench, gather_with(bench, base, [](uint32_t*) {}), true);
+    bench.poke32(at + 4 * edit.word, old);
+  }
+
+  // Whole descriptors
+  Gather gather = gather_slot(0);
+  gather.table = 3;
+  random_bags(bench, gather, 3, 1, 6, 8, 0);
+  write_lists(bench, gather);
+
+  std::vector<Table> bad;
+  Table table = make_table(3, 16, 64);
+  Table t = table;
+  t.base += 1;
+  bad.push_back(t);
+  t = table;
+  t.rows = 0;
+  bad.push_back(t);
+  t = table;
+  t.rows = 65537;
+  bad.push_back(t);
+  t = table;
+  t.dim = 7;
+  t.stride = 14;
+  bad.push_back(t);
+  t = table;
+  t.dim = 129;
+  t.stride = 258;
+  bad.push_back(t);
+  t = table;
+  t.stride = 33;
+  bad.push_back(t);
+  t = table;
+  t.stride = 30;
+  bad.push_back(t);
+  t = table;
+  t.dim = 0;
+  bad.push_back(t);
+
+  for (const Table& bad_table : bad) {
+    write_table(bench, bad_table);
+    fail_then_recover(bench, [&](uint32_t index) { write_gather(bench, index, gather); }, true);
+  }
+
+  // Limits that pass: 65,536 rows, dim 128 and 8, stride exactly 2 x dim
+  Table wide = make_table(3, 128, 65536);
+  write_table(bench, wide);
+  gather.offs = {0, 2, 4};
+  gather.idx = {65535, 0, 1, 65534};
+  write_lists(bench, gather);
+  write_gather(bench, bench.producer(), gather);
+  run_jobs(bench, 1);
+
+  Table narrow = make_table(4, 8, 1);
+  write_table(bench, narrow);
+  Gather small = gather_slot(1);
+  small.table = 4;
+  small.offs = {0, 3};
+  small.idx = {0, 0, 0};
+  write_lists(bench, small);
+  write_gather(bench, bench.producer(), small);
+  run_jobs(bench, 1);
+  bench.finish();
+}
+
 // BAG CHECKS
 LDM_TEST_BOTH(err_index_range, 203, 910) {
   standard_setup(bench, 4);

@@ -61,39 +61,9 @@ void expect_once(Bench& bench, const Gather& lists, size_t from, const char* wha
 }  // namespace
 
 // POOLING MODES, DIMENSIONS, OPTIMIZERS AND ALIGNMENT
-namespace {
+LDM_TEST(train_modes_sgd_lb, 801) { train_modes(bench, {0}); }
 
-void train_modes(Bench& bench, uint32_t optimizer) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 12);
-  bench.source.gap_percent = 20;
-  const uint32_t dims[] = {8, 12, 40, 64, 128};
-  uint32_t number = 0;
-  for (uint32_t dim : dims)
-    for (uint32_t pool = 0; pool < 3; pool++) {
-      // Every other table starts at an odd halfword and has a stride that
-      // is no multiple of the bus width
-      uint32_t offset = 2 * (number % 2) + 4 * (number % 3);
-      uint32_t stride = 2 * dim + 2 * (number % 4);
-      Table table = train_table(bench, number % 8, dim, 120, optimizer, offset, stride);
-      fill_train(bench, table);
-      Gather lists = lists_in(number % 4, table, pool);
-      random_bags(bench, lists, 5, 1, 12, table.rows, 10);
-      write_lists(bench, lists);
-      char what[64];
-      std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
-      backward_update(bench, table, lists, what);
-      number++;
-    }
-  bench.finish();
-}
-
-}  // namespace
-
-LDM_TEST(train_modes_sgd_lb, 801) { train_modes(bench, 0); }
-
-LDM_TEST(train_modes_adagrad_lb, 813) { train_modes(bench, 1); }
+LDM_TEST(train_modes_adagrad_lb, 813) { train_modes(bench, {1}); }
 
 // SPECIAL VALUES
 // NaNs with payloads, infinities, subnormals and squares that overflow or
@@ -803,13 +773,7 @@ LDM_TEST(train_reset_lb, 812) {
   busy_system(bench, 30);
   Table table = train_table(bench, 0, 8, 2048, 1);
   fill_train(bench, table);
-  std::vector<uint32_t> set = rows_in_set(table, 9, 10);
-  std::vector<std::vector<uint32_t>> bags;
-  for (uint32_t b = 0; b < 30; b++) {
-    std::vector<uint32_t> bag;
-    for (uint32_t i = 0; i < 16; i++) bag.push_back(set[bench.rng() % set.size()]);
-    bags.push_back(bag);
-  }
+  std::vector<std::vector<uint32_t>> bags = bags_from_rows(bench, rows_in_set(table, 9, 10), 30, 16);
   Gather busy = lists_in(0, table, ldm::kPoolSum);
   bags_of_rows(bench, busy, bags);
   uint32_t index = bench.model.regs.cmd_prod;
@@ -818,18 +782,7 @@ LDM_TEST(train_reset_lb, 812) {
   bench.doorbell(1);
   bench.wait_until([&] { return bench.source.packets_taken() >= 6 && bench.axi.reads_in_flight() > 0; }, 50000,
                    "gradients and bursts in flight");
-  bench.assert_reset();
-  bench.tick(3);
-  bench.release_reset();
-  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
-
-  // Software restores the table and starts again
-  fill_train(bench, table);
-  bench.reg_write(ldm::kRegCtrl, 0);
-  standard_setup(bench, 4);
-  Gather again = lists_in(1, table, ldm::kPoolWeighted);
-  random_bags(bench, again, 6, 1, 32, table.rows, 0);
-  write_lists(bench, again);
+  Gather again = restart_after_reset(bench, table, 1);
   index = bench.model.regs.cmd_prod;
   write_backward(bench, index, again);
   send_gradients(bench, index, again, table.dim);
@@ -990,63 +943,5 @@ LDM_TEST(train_random_lb, 817) {
     }
     update_resumed(bench, table, bench.rng() % 2);
   }
-  bench.finish();
-}
-
-// IDLE POWER AND Q-CHANNEL AROUND TRAINING
-// Sixteen cycles after a BACKWARD and after an UPDATE every unit clock gate
-// is closed and every SRAM select low, also while the slot buffer holds
-// gradients. A quiescence request is denied while it holds them and accepted
-// once UPDATE has emptied it.
-LDM_TEST(train_idle_q_lb, 818) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 8);
-  bench.sink.stall_percent = 0;
-  Table table = train_table(bench, 0, 40, 200, 1, 2);
-  fill_train(bench, table);
-  Gather lists = lists_in(0, table, ldm::kPoolMean);
-  random_bags(bench, lists, 5, 1, 12, table.rows, 0);
-  write_lists(bench, lists);
-
-  auto run_and_idle = [&](const char* what) {
-    size_t before = bench.status_count();
-    bench.doorbell(1);
-    bench.wait_until([&] { return bench.status_count() > before; }, 100000, "the status block");
-    bench.wait_until([&] { return !bench.axi.writes_in_flight() && !bench.axil.busy(); }, 1000,
-                     "the status write's response");
-    bench.tick(17);
-    bench.check(bench.power_idle(), "%s: a unit clock gate is open or an SRAM select is high 16 cycles after the job",
-                what);
-    bench.wait_jobs(before + 1);
-    bench.check(last_code(bench) == ldm::kOk, "%s: status 0x%08x", what, last_word(bench, 3));
-    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
-    bench.tick(20);
-  };
-
-  uint32_t index = bench.model.regs.cmd_prod;
-  write_backward(bench, index, lists);
-  send_gradients(bench, index, lists, table.dim);
-  run_and_idle("BACKWARD");
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check(status == ldm::kStatusSlots, "STATUS 0x%08x with gradients held, expected SLOTS alone", status);
-  bench.check(bench.qactive(), "QACTIVE low while the slot buffer holds gradients");
-  bench.q.request();
-  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
-  bench.check(bench.q.answer() == qch::Controller::Answer::kDenied, "Q-channel request accepted with gradients held");
-  bench.q.release();
-  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
-
-  write_update(bench, bench.model.regs.cmd_prod, table.number);
-  run_and_idle("UPDATE");
-  status = bench.reg_read(ldm::kRegStatus);
-  bench.check(status == 0, "STATUS 0x%08x after UPDATE, expected 0", status);
-  bench.check(!bench.qactive(), "QACTIVE high with the slot buffer empty");
-  bench.q.request();
-  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
-  bench.check(bench.q.answer() == qch::Controller::Answer::kAccepted, "Q-channel request denied after UPDATE");
-  bench.q.release();
-  bench.wait_until([&] { return bench.qacceptn(); }, 100, "Q-channel return to run");
-  compare_images(bench, "end");
   bench.finish();
 }

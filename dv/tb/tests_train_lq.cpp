@@ -37,28 +37,7 @@ LDM_TEST(train_basic, 601) {
 }
 
 // POOLING MODES, DIMS AND OPTIMIZERS
-LDM_TEST(train_modes, 602) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  bench.ahb.set_waits(20, 3);
-  const uint32_t dims[] = {8, 16, 32, 64, 128};
-  uint32_t number = 0;
-  for (uint32_t dim : dims)
-    for (uint32_t optimizer = 0; optimizer < 2; optimizer++)
-      for (uint32_t pool = 0; pool < 3; pool++) {
-        Table table = train_table(bench.rng, number % 8, dim, 120, optimizer, 2 * (number % 2));
-        write_table(bench, table);
-        fill_train_rows(bench, table);
-        Gather lists = lists_in(number % 4, table, pool);
-        random_bags(bench, lists, 5, 1, 12, table.rows, 10);
-        write_lists(bench, lists);
-        char what[64];
-        std::snprintf(what, sizeof what, "dim %u %s pool %u", dim, optimizer ? "Adagrad" : "SGD", pool);
-        backward_update(bench, table, lists, what);
-        number++;
-      }
-  bench.finish();
-}
+LDM_TEST(train_modes, 602) { train_modes(bench, {0, 1}); }
 
 // FIRST JOB AFTER RESET
 LDM_TEST(train_first_after_reset, 604) {
@@ -77,31 +56,13 @@ LDM_TEST(train_first_after_reset, 604) {
   // Reset in the middle of a BACKWARD with evictions
   bench.ahb.set_waits(30, 3);
   Gather busy = lists_in(1, table, ldm::kPoolSum);
-  std::vector<uint32_t> set = rows_in_set(table, 9, 10);
-  std::vector<std::vector<uint32_t>> bags;
-  for (uint32_t b = 0; b < 40; b++) {
-    std::vector<uint32_t> bag;
-    for (uint32_t i = 0; i < 16; i++) bag.push_back(set[bench.rng() % set.size()]);
-    bags.push_back(bag);
-  }
-  bags_of_rows(bench, busy, bags);
+  bags_of_rows(bench, busy, bags_from_rows(bench, rows_in_set(table, 9, 10), 40, 16));
   write_gradients(bench, busy, table.dim);
   write_backward(bench, bench.producer(), busy, 77);
   bench.doorbell(1);
   bench.tick(2500 + bench.rng() % 2000);
   bench.wait_until([&] { return bench.ahb.data_phase_pending(); }, 1000, "data phase to reset in");
-  bench.assert_reset();
-  bench.tick(3);
-  bench.release_reset();
-  bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
-
-  // Software restores the table and starts again
-  fill_train_rows(bench, table);
-  bench.reg_write(ldm::kRegCtrl, 0);
-  standard_setup(bench, 4);
-  Gather again = lists_in(2, table, ldm::kPoolWeighted);
-  random_bags(bench, again, 6, 1, 32, table.rows, 0);
-  write_lists(bench, again);
+  Gather again = restart_after_reset(bench, table, 2);
   backward_update(bench, table, again, "after a mid-job reset");
   bench.finish();
 }
@@ -242,48 +203,5 @@ LDM_TEST(train_errors, 605) {
   write_update(bench, bench.producer(), wide.number, 43);
   run_jobs(bench, 1);
   compare_images(bench, "after the aborted BACKWARD");
-  bench.finish();
-}
-
-// Q-CHANNEL WHILE THE SLOT BUFFER HOLDS GRADIENTS
-LDM_TEST(train_q_slots, 606) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  Table table = train_table(bench.rng, 0, 24, 200, 1);
-  write_table(bench, table);
-  fill_train_rows(bench, table);
-  Gather lists = lists_in(0, table, ldm::kPoolSum);
-  random_bags(bench, lists, 4, 1, 8, table.rows, 0);
-  write_lists(bench, lists);
-  write_gradients(bench, lists, table.dim);
-  write_backward(bench, 0, lists, 3);
-  run_jobs(bench, 1);
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
-  bench.tick(20);
-
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check(status == ldm::kStatusSlots, "STATUS 0x%08x with gradients held, expected SLOTS alone", status);
-  bench.check(bench.qactive(), "QACTIVE low while the slot buffer holds gradients");
-  bench.q.request();
-  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
-  bench.check(bench.q.answer() == qch::Controller::Answer::kDenied, "Q-channel request accepted with gradients held");
-  bench.tick(40);
-  bench.check(bench.qdeny(), "QDENY dropped with QREQn low");
-  bench.q.release();
-  bench.wait_until([&] { return bench.qacceptn() && !bench.qdeny(); }, 100, "Q-channel return to run");
-
-  write_update(bench, 1, table.number, 4);
-  run_jobs(bench, 1);
-  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
-  bench.tick(20);
-  status = bench.reg_read(ldm::kRegStatus);
-  bench.check(status == 0, "STATUS 0x%08x after UPDATE, expected 0", status);
-  bench.check(!bench.qactive(), "QACTIVE high with the slot buffer empty");
-  bench.q.request();
-  bench.wait_until([&] { return bench.q.answer() != qch::Controller::Answer::kNone; }, 100, "Q-channel answer");
-  bench.check(bench.q.answer() == qch::Controller::Answer::kAccepted, "Q-channel request denied after UPDATE");
-  bench.q.release();
-  bench.wait_until([&] { return bench.qacceptn(); }, 100, "Q-channel return to run");
-  compare_images(bench, "end");
   bench.finish();
 }
