@@ -1,4 +1,5 @@
 #include "select_region.h"
+#include "write_error_check.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -366,12 +367,18 @@ size_t region_reads(Bench& bench, const SelectTable& table, const SelectJob& job
 size_t abort_drain_reads() { return Bench::lb() ? 3 * 2 * 32 : 3 * 2 * 5; }
 
 // WRITE ERRORS
+// The element's word fails the burst that holds it, in the 64-word request
+// that holds it, and the report names that burst's first word.
 void check_residual_write_error(Bench& bench, const SelectJob& job, const Run& failed, uint32_t element) {
   bench.note("residual-out write error at element %u, ITEM %u", element, failed.status[0]);
-  uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
-  bench.check(addr == job.res_out + 4 * failed.status[0], "ERR_ADDR 0x%08x is not residual-out of ITEM %u", addr,
-              failed.status[0]);
-  if (!Bench::lb()) bench.check(bench.reg_read(ldm::kRegErrCount) == 1, "ERR_COUNT is not 1");
+  uint32_t fault = job.res_out + 4 * element;
+  uint32_t err_addr = 0;
+  for (const ldm::WriteRequest& request :
+       ldm::write_requests(job.res_out, 4 * job.count, ldm::kResidualRequestBytes))
+    if (fault >= request.addr && fault < request.addr + request.bytes)
+      err_addr = failing_burst_address(request.addr, request.bytes, fault, 4);
+  bench.check(err_addr != 0, "element %u is in no residual-out request", element);
+  expect_write_error(bench, 4, (err_addr - job.res_out) / 4, err_addr, 1, "residual-out, delta pass");
 }
 
 // NUMPY DUMP

@@ -7,6 +7,7 @@
 #include <numeric>
 
 #include "select_region.h"
+#include "write_error_check.h"
 
 using namespace select_region;
 
@@ -573,11 +574,15 @@ LDM_TEST_BOTH(select_bus_error, 510, 611) {
 
   // Emit pass: packet 1 written into its slot
   uint32_t slot = slot_of(ring, bench.model.regs.upq_prod + 1);
+  uint32_t packet_addr = 0;
+  uint32_t packet_bytes = static_cast<uint32_t>(sel::slot_image(plan.packets[1]).size());
+  for (const ldm::WriteRequest& request : ldm::write_requests(slot, packet_bytes, ldm::kPacketRequestBytes))
+    if (slot + 24 >= request.addr && slot + 24 < request.addr + request.bytes)
+      packet_addr = failing_burst_address(request.addr, request.bytes, slot + 24, 4);
   bench.inject_write_error(slot + 24, 4, axi::kDecerr);
   failed = run_select(bench, consumer, job);
   expect_failed(bench, failed, ldm::kWriteError, 0xC5);
-  bench.check(failed.status[0] == plan.packets[1].entries[0].index, "ITEM %u, expected the first entry %u of packet 1",
-              failed.status[0], plan.packets[1].entries[0].index);
+  expect_write_error(bench, 5, plan.packets[1].entries[0].index, packet_addr, 1, "packet 1");
   bench.check(failed.status[1] == 1, "COUNT %u after a failed packet 1", failed.status[1]);
   rerun_checked(job, in, expected, plan, failed);
 
@@ -593,12 +598,21 @@ LDM_TEST_BOTH(select_bus_error, 510, 611) {
   stop_watching(bench);
   bench.check(armed, "no packet write was seen");
   expect_failed(bench, failed, ldm::kWriteError, 0xC5);
+  uint32_t correction_addr = 0;
+  for (const ldm::WriteRequest& run : sel::correction_runs(plan.packets.back(), job.res_out)) {
+    uint32_t fault = job.res_out + 4 * victim;
+    if (fault >= run.addr && fault < run.addr + run.bytes)
+      correction_addr = failing_burst_address(run.addr, run.bytes, fault, 4);
+  }
+  bench.check(correction_addr != 0, "element %u is in no correction run of the last packet", victim);
+  expect_write_error(bench, 5, (correction_addr - job.res_out) / 4, correction_addr, 1, "residual correction");
   rerun_checked(job, in, expected, plan, failed);
 
   // Producer index publication
   bench.inject_write_error(ring.paddr, 4, axi::kSlverr);
   failed = run_select(bench, consumer, job);
   expect_failed(bench, failed, ldm::kWriteError, 0xC6);
+  expect_write_error(bench, 6, 0, ring.paddr, 1, "producer index");
   bench.check(failed.status[1] == plan.packets.size(), "COUNT %u after a failed publication, expected %zu",
               failed.status[1], plan.packets.size());
   rerun_checked(job, in, expected, plan, failed);
