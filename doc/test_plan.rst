@@ -187,8 +187,8 @@ runs check the ring order and the full ring but not the wrap itself.
 
 We ran the four runs of ``make index-wrap`` one at a time rather than through
 the target. ``cmd_index_wrap`` passed on LQ (2,459,024 cycles, 411 s) and on
-LB (2,005,850 cycles, 346 s), and ``upq_index_wrap`` passed on LB (3,967,405
-cycles, 1,557 s). The LQ run of ``upq_index_wrap`` was not completed.
+LB (2,005,850 cycles, 346 s), and ``upq_index_wrap`` passed on LQ (8,773,094
+cycles, 1,812 s) and on LB (3,967,405 cycles, 1,557 s).
 
 Read and write engines, bus and power
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
