@@ -999,6 +999,15 @@ whatever the order in which the errors arrived:
 - The read errors of rows in higher slots are not reported. ERR_COUNT counts
   failed write requests only, so no read error changes it.
 
+An abort and a read error of the same UPDATE can both end it, and the order
+between them is free. The abort takes effect at the start of a row, but the
+ports do not show when a row starts, and the rows ahead of the failing one may
+still be issuing when its read fails. The job reports either READ_ERROR for
+the failing row, as above, or ABORTED. With ABORTED, COUNT is some c no
+larger than the number of valid slots below the failing row, the rows of the
+lowest c slots are written back and freed, and every other slot keeps its
+gradient, so a further UPDATE writes the rest.
+
 A failed write-back always belongs to a row in a lower slot than the first
 failing read, because no row from that one on is written back. The job then
 reports WRITE_ERROR for the first write burst that failed, as in the table
@@ -1204,7 +1213,8 @@ Ordering
 - A register write during a job follows the access rules of the register map.
   A refused write changes nothing.
 - An abort during a FENCE wait ends the FENCE as above. An abort that meets
-  the job's own failure reports the failure that came first.
+  the job's own failure reports the failure that came first, except that in
+  UPDATE the order between an abort and a read error is free (see UPDATE).
 - Software must not change the memory a running job reads or writes.
 - BACKWARD: a row evicted again in the same job is read for its next update
   only after the write-back of the previous update has been acknowledged,
