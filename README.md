@@ -11,8 +11,9 @@ can be switched off between jobs.
 Two builds come from one source tree. LQ holds int16 rows and masters an
 AHB-Lite bus with APB configuration. LB holds bfloat16 rows with binary32
 arithmetic and masters AXI4, with AXI4-Lite configuration and AXI4-Stream
-links to a neural accelerator. Both builds run every job. The LQ build is
-released as 1.0 (see Release 1.0 below); the LB build is not yet released.
+links to a neural accelerator. Both builds run every job. The LQ build was
+released as 1.0, the LB build as 2.0, and both builds with the idle-power
+target and the layout of every unit as 3.0 (see Releases below).
 
 ## Block diagram
 
@@ -55,8 +56,9 @@ released as 1.0 (see Release 1.0 below); the LB build is not yet released.
   reservation rule, realignment, and a hazard check against every write not
   yet acknowledged.
 - One write engine: bursts (cut at four beats on AHB), byte strobes, hazard
-  table, barriers, row write-backs issued as one unit, first-error capture
-  with its tag.
+  table, barriers, row write-backs issued as one unit, and first-error
+  capture that names the failing burst (its first byte and that byte's row,
+  bag or element).
 - AHB-Lite master that keeps the next address phase in the current data
   phase across bursts, clients and directions. AXI4 master with a register
   slice on every channel, read data accepted in any order and interleaved
@@ -77,12 +79,17 @@ released as 1.0 (see Release 1.0 below); the LB build is not yet released.
   rounds the row to bfloat16 to nearest even.
 - SELECT_PACK: delta and feedback, exact radix top-k with at most four
   histogram passes, packets with LEB128 index deltas, INT8 or raw values and
-  CRC-32, and the upload ring. In LB the deltas and residuals are binary32,
+  CRC-32, and the upload ring. The CRC-32 unit takes a bus word a cycle and
+  selects the last, partial word's result by its byte count without a
+  byte-serial chain. In LB the deltas and residuals are binary32,
   the INT8 scale exponent runs from -24 to 15 and raw values are bfloat16.
 - Shared binary32 units for the LB datapaths: a three-stage adder, a
   multiplier built from 16 x 16 pieces of two stages, and bfloat16 rounding.
 - A clock gate per unit, opened only for the jobs that use the unit, SRAM
   selects only on access, and the AMBA Q-channel.
+- Every output of both tops driven straight from a flop or a constant,
+  including the LB gradient port's ready (Microarchitecture, Top-level
+  outputs).
 
 ## Building and testing
 
@@ -97,10 +104,13 @@ under `build/pydeps`), runs the same steps and then `make coverage`,
 `make formal` and `make mutants`. In CI the two top-level test steps run on
 the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
-of the top-level tests uses the team's simulator. In a fresh clone with an
-empty HOME on the eight-core build machine it took 35 minutes of wall time
-and 2.3 hours of CPU time, with other runs on the machine beside it, and
-reported 470 passed, 0 failed. Other targets are listed by `make help`.
+of the top-level tests uses the team's simulator. On the release tree, in a
+fresh clone with an empty HOME on the eight-core build machine, it took 34
+minutes of wall time with the release runs (layouts, cost sweeps and rounds)
+on the machine beside it, and reported 497 passed, 0 failed. Its mutants
+step builds each mutant in a kept copy per worker and took 6 minutes of it.
+Other targets are listed by `make help`; `make model` needs the `rumur`
+package, which CI does not install.
 The synthesis, layout, simulation and equivalence tools are named only in
 `tools/`, whose `README.rst` gives their versions and which tool runs each
 step.
@@ -116,7 +126,9 @@ step.
 | `sw/` | C register header |
 | `tools/` | everything that names the team's tools |
 
-## Release 1.0
+## Releases
+
+### Release 1.0
 
 Release 1.0 is the LQ build at commit `66e22cf` (tag `lq-1.0`). Every target
 in the table below ran on that one tree and passed. The LB build is not part
@@ -134,73 +146,74 @@ of the release.
 | Formal proofs and bounded checks | pass | 12 tasks pass: 3 unbounded proofs (read-engine IDs and hazard, Q-channel), 1 cover, 8 bounded checks of depth 8 to 24 | `make formal` |
 | One-line RTL faults (30 rows) | every row killed or settled, at most two waived | 25 killed (one by an added test), 3 proved equivalent, 2 waived (M08, M18) | `make mutants` |
 
-## Measured results on this tree
+### Releases 2.0 and 3.0
 
-The tree has moved on from the release. The LB build now runs every job with
-its gradients held once, in the accumulator's bag buffer. The power
-controller denies quiescence while STATUS.FLUSH is set, STATUS[11:8] reads
-zero during a descriptor fetch, an UPDATE with several read errors reports
-the first failing row in flush order, an SGD job reserves no reorder slot for
-state words, and an LB BACKWARD that fails outside the accumulator releases
-the gradient port. Both builds run one top-level testbench. The targets below
-ran on this tree unless the row says otherwise.
+Release 2.0 is the LB build with AXI response reordering, deduplication
+eviction under heavy repetition, the full radix select, Adagrad and
+bfloat16. Release 3.0 is both builds with per-unit clock gating, the
+quiescence handshake, the idle-power target and the layout of every unit.
+Every figure below was measured on commit `1bf9432`, and the tags `lb-2.0`
+and `lq-lb-3.0` name the commit that adds this statement to it and changes
+nothing else. The tree brings the write-error report by failing
+burst, the CRC-32 unit, the registered gradient-port ready, the slot
+interlock proof for every job, the layout table check and one top-level
+testbench for most tests of both builds.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured on the release tree | Make target |
 |---|---|---|---|
-| LQ top-level tests | all pass | 91 passed, 0 failed (88 before the SELECT_PACK tests of both builds were shared, which brought `select_emit_read_error`, `select_reset` and `select_gating` to LQ) | `make test-top` |
-| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes and every BACKWARD and UPDATE write-back with SoftFloat | all pass | 114 passed, 0 failed: 111 tests, the NumPy check of 2,014 pooled vectors and of 50 SELECT_PACK jobs with 190 packets, and the SoftFloat check of 10,652 row write-backs, 0 differ in each | `make test-lb` |
-| Unit testbenches: read engine on both bus widths, top-k and packetizer on both builds, slot pipeline on both builds, binary32 units and LB optimizer arithmetic against SoftFloat | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 22 and 22, slot pipeline 45 and 48, binary32 units 13, LB optimizer arithmetic 9; 0 failed | `make test` |
+| LQ top-level tests | all pass | 100 passed, 0 failed | `make test-top` |
+| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes and every BACKWARD and UPDATE write-back with SoftFloat | all pass | 124 passed, 0 failed: 121 tests, the NumPy check of 2,020 pooled vectors and of 50 SELECT_PACK jobs with 190 packets, and the SoftFloat check of 13,852 row write-backs, 0 differ in each | `make test-lb` |
+| Unit testbenches: read engine on both bus widths, top-k and packetizer on both builds, slot pipeline on both builds, binary32 units and LB optimizer arithmetic against SoftFloat | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 24 and 24 (with the CRC-32 unit against zlib), slot pipeline 45 and 48, binary32 units 13, LB optimizer arithmetic 9; 0 failed | `make test` |
+| Seeded LQ rounds of all four jobs, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.0 million cycles) | `make rounds` |
+| Seeded LB rounds of all four jobs, bit-exact, packets decoded with their CRC checked and recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.34 million cycles); NumPy check of 200 jobs and 620 packets, 0 differ | `make rounds-lb` |
 | AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
 | AXI R-channel cycles with a beat, LB GATHER of 32-lookup bags of 64-element rows, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned (at most 8 bursts in flight) | `make bw-lb` |
-| LB gradient stream, BACKWARD of 24 bags of 32 lookups of 64-element rows with a beat offered in every cycle | a beat taken in every offered cycle but for the stalls that the slot pipeline needs | 384 of 384 beats taken; 11,481 stall cycles, every one while the lanes issue, the interlock holds or before the first issue; no idle pipeline cycle; 12,925 cycles, as before the change (12,925) | `make stream-rate-lb` |
-| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | not run on this tree; on commit `d041830` 10 points, worst ratio 0.899 (N 65,536, k 16), every point at most 4 passes | `make cost-lb` |
-| UPDATE cycles per row, 256 rows, doorbell to status block | no target in the requirements | LQ zero-wait: 8.37 (dim 8 SGD), 10.40 (dim 8 Adagrad), 129.5 and 131.5 (dim 128), AHB 97% to 99% busy. LB: 6.5 (SGD, 7.4 before SGD gave every reorder slot to rows) and 12.4 (Adagrad) at dim 8 behind 40 cycles of read latency, 2.5 and 6.6 behind 4 cycles; 34.4 to 40.1 at dim 128 | `make opt-rate` |
-| Seeded LQ rounds of all four jobs, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.0 million cycles) | `make rounds` |
-| Seeded LB rounds of all four jobs, bit-exact, packets decoded with their CRC checked and recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.3 million cycles); NumPy check of 200 jobs and 620 packets, 0 differ | `make rounds-lb` |
-| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 99.1% lines, 98.5% branches, 111 plan points hit, 3 excluded with reasons; LB 95.1% lines, 99.2% branches, 57 plan points hit, none excluded | `make coverage` |
-| Formal proofs and bounded checks, each task under a time limit of 900 s | pass | 33 tasks pass: 19 unbounded proofs (read-engine IDs and hazard at full size, beats, order and slots at 3 slots and 4-beat bursts, each on both bus widths; Q-channel on both builds with the flush rule; slot interlock of both builds for the first job; AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 6 covers, 8 bounded checks of depth 10 to 24 | `make formal` |
-| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open | `make mutants` |
-| Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | not run on this tree; as expected on commit `d041830` | `make model` |
-| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.80 ns, layout estimate 0.37 ns to spare; 529,170 cells, 89,396 registers, 24 SRAM macros (28 before the gradients were held once) | `make synth-lb` |
-| LB synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (39,647 cycles; all 21 control outputs known in the 406 cycles after reset) | `make gls-lb` |
-| LB idle power: report_power on a VCD of the synthesized netlist, idle window 16 cycles after the last job against a gather window with the R channel busy (2,048 cycles each, typical corner) | under 3% | 0.39% (idle 0.360 mW, gather 91.91 mW); every pin of the netlist annotated from the VCD in both windows | `make power-lb` |
-| Unit-by-unit layout of the LB build | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 17 units pass; worst setup slack 2.36 ns (read engine, slow corner), worst hold slack 0.05 ns (accumulator, fast corner); every routed netlist proved equal at its parameters | `make pnr-lb` |
-| Unit-by-unit layout of the LQ build | as above | all 15 units pass; worst setup slack 3.16 ns (read engine, slow corner), worst hold slack 0.09 ns (optimizer, fast corner); every routed netlist proved equal | `make pnr-lq` |
-| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.41 ns, layout estimate 0.05 ns to spare; 326,115 cells, 61,318 registers, 16 SRAM macros | `make synth` |
-| LQ synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (120,329 cycles; all 12 control outputs known in the 404 cycles after reset) | `make gls` |
+| LQ SELECT_PACK cycles against 1.1 x memory beats of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | 10 points in one run (43 minutes); worst ratio 0.945 (N 65,536, k 16,384); N 2^20 at 0.942 and 0.941; every point at most 4 passes | `make cost-lq` |
+| LB SELECT_PACK cycles against 1.1 x memory beats (read and write beats of 8 bytes added) of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 histogram passes | 10 points in one run; worst ratio 0.899 (N 65,536, k 16); N 2^20 at 0.898 and 0.896; every point at most 4 passes | `make cost-lb` |
+| LB gradient stream, BACKWARD of 24 bags of 32 lookups of 64-element rows with a beat offered in every cycle | a beat taken in every offered cycle but for the stalls that the slot pipeline needs | 384 of 384 beats taken; 11,481 stall cycles, every one while the lanes issue, the interlock holds or before the first issue; no idle pipeline cycle; 12,925 cycles | `make stream-rate-lb` |
+| UPDATE cycles per row, 256 rows, doorbell to status block | no target in the requirements | LQ zero-wait: 8.37 (dim 8 SGD), 10.40 (dim 8 Adagrad), 129.5 and 131.5 (dim 128), AHB 97% to 99% busy. LB: 6.5 (SGD) and 12.4 (Adagrad) at dim 8 behind 40 cycles of read latency, 2.5 and 6.6 behind 4 cycles; 34.4 to 40.1 at dim 128 | `make opt-rate` |
+| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.6% lines, 98.5% branches, 111 plan points hit, 3 excluded with reasons; LB 94.5% lines, 99.1% branches, 57 plan points hit, none excluded | `make coverage` |
+| Formal proofs and bounded checks, each task under a time limit of 900 s | pass | 35 tasks pass: 19 unbounded proofs (read-engine IDs and hazard at full size, beats, order and slots at 3 slots and 4-beat bursts, each on both bus widths; Q-channel on both builds with the flush rule; slot interlock of both builds for any number of jobs; AXI4 register slice, AXI4 master read, write and write order, pooled-vector packets), 8 covers, 8 bounded checks of depth 10 to 24 | `make formal` |
+| One-line RTL faults | every row killed or settled, at most two waived | 52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open; 6 minutes in CI | `make mutants` |
+| Murphi models of the read engine and the slot pipeline (both adder depths) | pass, old slot rule deadlocks | all five as expected (slot pipeline 478,013 states, LB slot pipeline 209,457) | `make model` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.22 ns in the timing report, 0.01 ns to spare in the layout estimate; 328,520 cells, 61,582 registers, 16 SRAM macros | `make synth` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.60 ns in the timing report, 0.005 ns to spare in the layout estimate; 533,020 cells, 89,661 registers, 24 SRAM macros | `make synth-lb` |
+| LQ synthesized netlist: six rounds of all four jobs, and every control output known after reset from an unknown start | pass | both pass (120,329 cycles; every control output known in the 404 cycles after reset) | `make gls` |
+| LB synthesized netlist: the same | pass | both pass (39,300 cycles; every control output known in the 406 cycles after reset) | `make gls-lb` |
 | Unit clock gates and SRAM selects 16 cycles after the last job | all low | all low on both builds | `make test-top` (`idle_power`), `make test-lb` |
+| LB idle power: report_power on a VCD of the synthesized netlist, idle window 16 cycles after the last job against a gather window with the R channel busy (2,048 cycles each, typical corner) | under 3% | 0.39% (idle 0.362 mW, gather 92.40 mW); every pin of the netlist annotated from the VCD in both windows | `make power-lb` |
+| Unit-by-unit layout of the LQ build | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 15 units pass; worst setup slack 3.16 ns (read engine, slow corner), worst hold slack 0.09 ns (optimizer, fast corner); every routed netlist proved equal | `make pnr-lq` |
+| Unit-by-unit layout of the LB build | as above | all 17 units pass; worst setup slack 2.36 ns (read engine, slow corner), worst hold slack 0.05 ns (accumulator, fast corner); every routed netlist proved equal at its parameters | `make pnr-lb` |
 
 Notes on the figures:
 
-- `make synth-lb` gave +0.40 ns in its timing report and 0.04 ns to spare in
-  its layout estimate while the framer computed the CRC of a packet's last
-  word byte by byte (that path took 13.66 ns of the 15.62 ns period), and
-  gives +0.80 ns and 0.37 ns with the CRC-32 unit, whose latest path is now in
-  the LB optimizer. Synthesis trades the estimate's spare time for area, so
-  both figures also move on paths that did not change.
 - Synthesis timing is the tool's own estimate before placement. Both builds
   are far past the 40,000 cells up to which a block is laid out whole, so
   `make pnr` lays out every unit of each top alone, one by one, at the
   parameters that `ldm_core` gives it in that build (`syn/pnr/units.txt`,
+  which `make pnr-table` checks against the elaborated tops, and
   `syn/pnr/README.rst`). The LQ build has 15 units and the LB build 17 (the
   LQ units with the AXI4 master, the AXI4-Lite slave and both stream
   adapters in place of the AHB-Lite master and the APB slave). Paths between
   units are timed only by `make synth` and `make synth-lb`.
-- A unit's layout was rerun on this tree where its RTL changed (the LB
-  stream input, and the accumulator, optimizer, read engine, command
-  processor and power controller of both builds). The other units' own
-  files are unchanged since the LB run of the whole list and the LQ run on
-  commit `d041830`. The RAM wrapper has since gained
-  the 64 x 32 macro for arrays of up to 64 words, which maps no array of
-  those units differently: the macro counts of `make synth` (16) and
-  `make synth-lb` (24, the 8 fewer 256 x 32 macros being the two gradient
-  buffers) account for every change. The packetizer of both builds has
-  since taken the CRC-32 unit, and its layout was not rerun. Neither were
-  `make gls`, `make gls-lb` and `make power-lb`, whose rows give the
-  netlists from before that change.
-- `make cost-lq` and `make cost-lb` run each point of the sweep in a process
-  of its own, `JOBS` at a time. On the release tree `make cost-lq` took 1
-  hour 52 minutes on a loaded machine.
+- Synthesis and the layouts were started on commit `b09326a`. Between it and
+  the release commit only the testbench, the documents, the work folder of
+  the layout table check and the clock list of the equivalence job of a unit
+  with two clocks changed. `make pnr-lq` and `make pnr-lb` ran side by side,
+  two cores each, 79 minutes of layout in all. The LB stream input first failed
+  its equivalence check, because the check listed only `clk` and that unit
+  also takes the ungated clock for its ready flop. The check now lists both
+  clocks for such a unit with its clock control rule off, and
+  `make pnr-lb UNIT=ldm_axis_in` was rerun whole and passed.
+- The two synthesis figures differ because the layout estimate adds wires,
+  a clock tree and port buffers to the timing report's paths. Synthesis
+  trades the estimate's spare time for area, so both move between runs on
+  paths that did not change. While the framer computed the CRC of a
+  packet's last word byte by byte, `make synth-lb` gave +0.40 ns and 0.04
+  ns to spare (framer CRC to tail, 13.66 ns of the 15.62 ns period). With
+  the CRC-32 unit it gave +0.80 ns and 0.37 ns in the first run and the
+  figures above on the release tree, where the latest paths are in the LB
+  optimizer and the LQ read engine.
 - The LB cost counts 8-byte beats of the read and the write channel together,
   with 4 cycles of read latency. Counted on the read channel alone, points
   from N 8,192 up would exceed the allowance (ratio up to about 1.3), because
@@ -208,15 +221,20 @@ Notes on the figures:
 - The power figures use the cells' pin loads only, with no clock tree and no
   wires, and the clock port's own net has no driver to price it (about 42 to
   53 uW by hand, which would take the ratio to about 0.45%).
+- The upload and command ring indices are run across 2^16 by
+  `make index-wrap` (outside CI, because each run takes 6 to 30 minutes).
+  Its four runs passed on both builds before the testbench was merged into
+  the release tree, and were not repeated on it. `make test-top` and
+  `make test-lb` run the same steps at index 256.
 
 ## Known issues
 
-Every line below is a failing check, a missed target or a feature that is
-not built, with its reason.
+Every line below is a failing check, a missed target, a weakness or a
+feature that is not built, with its reason.
 
-- Release 2.0 (LB) and release 3.0 are not stated. `make cost-lb` and
-  `make model` were not run on this tree, and the layouts of both builds were
-  not run as one `make pnr` on it (see the notes above).
+- The downlink merge (MERGE) and the other later features of the
+  requirements are not built. MERGE is planned in the Microarchitecture and
+  the design review, and no job but the five of the Features list runs.
 - Eight formal tasks stay bounded (`formal/README.rst`). The read engine's
   per-client beat count is proved only to depth 13 and its response words to
   depth 15, on both bus widths, at 3 slots and bursts of up to 4 beats: depth
@@ -225,10 +243,11 @@ not built, with its reason.
   did not finish in 10 minutes and abc pdr did not converge in 15 on either.
   The write engine's hazard table stays bounded (depth 10 and 11), and so
   does the slot pipeline's order (depth 24 LQ, 22 LB, which covers one whole
-  operation and part of the next). The slot interlock is proved by
-  k-induction only for the first job after reset; that a later job starts
-  with a drained pipeline is asserted in simulation. The simulation mirror
-  of the read-engine properties keeps the widths of 8 slots.
+  operation and part of the next). The formal environment of the slot
+  pipeline asserts reset only in the first cycle, so a reset in mid-job is
+  covered by simulation alone. The simulation mirror of the read-engine
+  properties keeps the widths of 8 slots, and the LB build has no mirror of
+  the slot pipeline's order properties.
 - Some top-level tests with the same jobs on both builds still have a body
   per build: the round regressions (`rounds_short`, `rounds_short_lb` and
   `rounds_select_lb`), the LQ `train_errors`, whose failures LB tests one by
@@ -246,8 +265,17 @@ not built, with its reason.
   both tops is not laid out, and the PDK's DRC and LVS decks were run on no
   unit but the LQ upload queue (DRC only). Hold repair adds many input
   buffers, because the minimum input delay is taken from an ideal clock
-  edge. The unit parameter table is copied by hand from the `ldm_core`
-  instances, and nothing checks that the two agree.
+  edge. `make pnr-table` elaborates the tops with the open elaborator, not
+  the synthesis tool, and compares only the parameters that a unit can be
+  given.
+- The LB stream input takes the ungated clock for its ready flop beside its
+  gated one, so its equivalence check runs with the clock control rule off,
+  and glitches on its clocks are not looked for there.
+- The layout estimate of both synthesis runs leaves only a few picoseconds
+  (0.01 ns LQ, 0.005 ns LB) on paths inside the read engine and the LB
+  optimizer, although the timing reports give +1.22 ns and +0.60 ns and
+  every unit layout meets timing by at least 2.36 ns. Synthesis spends spare
+  time on area, and the estimate moves between runs.
 - 60% of the LB idle power is the AXI4-Lite slave's 149 registers on the
   free-running clock. The target is met, and a clock gate that opens on a
   register access would remove most of it.
@@ -263,39 +291,46 @@ not built, with its reason.
 - With bags of one or two lookups the LB lanes stall between bags, because
   the bag buffer holds two bags (design review T5): at most 67% of cycles
   issue at dim 8 and 97% at dim 128. No requirement sets a gradient stream
-  rate, and `make stream-rate-lb` measures 32-lookup bags only. Review row T4
-  (an abort a few cycles after an UPDATE read error, where either report is
-  allowed) has no test.
-- `S_AXIS_TREADY` depends on the core's stop through logic in the stream
-  adapter. The LB synthesis estimate of its margin, and the design's worst
-  slack, moved between runs on untouched paths (from +0.45 ns down to a few
-  picoseconds).
+  rate, and `make stream-rate-lb` measures 32-lookup bags only.
+- The gradient port takes a beat offered in the cycle of a stop and drops
+  it, and it stays open for one cycle after CTRL.FLUSH_END clears the flush,
+  so software must read STATUS.FLUSH as 0 before it lets the accelerator
+  send a later job's gradients (design review U1 and U2). The new gradient
+  port assertions run in simulation only, and the APB slave's ready relies
+  on a rule (a register answer only for an issued access) that a checker
+  asserts in simulation but no proof covers.
 - On LQ the AHB-Lite returns reads in order, so `update_two_read_errors`
   never places the later row's error first there; LB does. Cover points
   bound in units with a gated clock may miss events while that clock is
   closed (the flush points were moved to the top's clock for this reason).
+- `update_abort_read_error` accepts ABORTED with any prefix of at most the
+  rows below the failing one written back, because the ports do not show
+  when a row starts. The write-error tests inject one failing burst a job,
+  so the choice between failing requests answered out of order on AXI4 is
+  not tested, nor is a fault on an LB bus word that two requests share, and
+  `train_state_errors_lb` takes its expected ERR_COUNT from the register for
+  the first round, where the specification allows 1 or 2.
 - The deduplication window is smaller than 256 rows for rows of more than 32
   elements: it is min(256, 8192 / P) rows with P the dimension rounded up to a
   power of two, so 128 rows at 64 elements and 64 rows at 128. The slot
   buffer is 32 KB, and 256 rows of 128 elements at 32 bits would need 128 KB.
   We keep the 32 KB figure and state the smaller window.
-- `make rounds` (25 minutes on a lightly loaded machine), `make rounds-lb`,
-  `make cost-lq`, `make cost-lb` and `make regions-lq` run outside CI.
+- `make rounds` (30 minutes under load), `make rounds-lb`, `make cost-lq`,
+  `make cost-lb`, `make index-wrap` and `make regions-lq` run outside CI.
   `make regions-lq` (two regions of 2^20 elements, about an hour) was last run
   before the write engine's four-beat bursts and not on the release tree; the
-  same test at 2^12 elements per region runs in `make test-top`.
+  same test at 2^12 elements per region runs in `make test-top`. The full
+  `make index-wrap` runs take longer than the 600 s limit of a top-level
+  test (up to 30 minutes), so CI runs the same steps at index 256.
 - The Murphi run of the LB slot pipeline has five lookups instead of six,
   because six took over five minutes; the six-lookup run (689,395 states, no
-  error) was made outside `make model`.
+  error) was made outside `make model`, which needs the `rumur` package.
 - The SELECT_PACK status block follows the acknowledgement of the producer
   index word instead of sharing its barrier, which costs one write round trip
   per job (design review R12), so that a failed producer index write shows in
-  the status block.
-- In LB the testbench accepts ITEM and ERR_ADDR of a SELECT_PACK bus error
-  anywhere in the failing AXI burst, because the whole burst fails. No test
-  wraps UPQ_PROD at 2^16 or counts NaNs near 2^20.
+  the status block. No test counts NaNs near 2^20.
 - The gate-level runs use one seed, no bound checkers and no power tests, and
   their start from X checks the control outputs only. M19 was taken out of
   the mutant table, because its line now chooses between the LQ and LB
-  quantizers and the mutant no longer builds. A `MUTANTS_ROWS` filter that
+  quantizers and the mutant no longer builds. A `52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open; 6 minutes in CI_ROWS` filter that
   names no row runs every row.
