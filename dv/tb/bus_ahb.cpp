@@ -175,6 +175,7 @@ void Bench::finish_streams() {}
 
 // LQ has no stream, so the pooled vectors are already in memory.
 void Bench::drain_stream(int cycles) { tick(cycles); }
+void Bench::check_stream(bool) {}
 
 void Bench::check_protocols() {
   for (const std::string& text : ahb.violations()) fail("AHB: %s", text.c_str());

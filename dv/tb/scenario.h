@@ -262,6 +262,12 @@ struct TestRegistrar {
   TestRegistrar(const char* name, uint32_t lq_seed, uint32_t lb_seed, TestFunction function) {
     test_registry()[name] = TestInfo{function, Bench::lb() ? lb_seed : lq_seed};
   }
+  // A test of both builds under a name and seed for each. A null name leaves
+  // that build out.
+  TestRegistrar(const char* lq_name, const char* lb_name, uint32_t lq_seed, uint32_t lb_seed, TestFunction function) {
+    const char* name = Bench::lb() ? lb_name : lq_name;
+    if (name) test_registry()[name] = TestInfo{function, Bench::lb() ? lb_seed : lq_seed};
+  }
 };
 
 // A test of the files that the build compiles
@@ -275,4 +281,17 @@ struct TestRegistrar {
 #define LDM_TEST_BOTH(name, lq_seed, lb_seed)                                \
   static void test_##name(Bench& bench);                                     \
   static TestRegistrar registrar_##name(#name, lq_seed, lb_seed, test_##name); \
+  static void test_##name(Bench& bench)
+
+// A test of both builds that keeps the name of each build's own test, for
+// names that other flows run
+#define LDM_TEST_NAMED(lq_name, lb_name, lq_seed, lb_seed)                                     \
+  static void test_##lq_name(Bench& bench);                                                    \
+  static TestRegistrar registrar_##lq_name(#lq_name, #lb_name, lq_seed, lb_seed, test_##lq_name); \
+  static void test_##lq_name(Bench& bench)
+
+// A test of the LB build alone in a file of both builds
+#define LDM_TEST_LB(name, seed)                                                \
+  static void test_##name(Bench& bench);                                       \
+  static TestRegistrar registrar_##name(nullptr, #name, 0, seed, test_##name); \
   static void test_##name(Bench& bench)

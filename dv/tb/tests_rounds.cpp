@@ -2,14 +2,14 @@
 #include <cstdio>
 #include <cstdlib>
 
-#include "select_lb.h"
+#include "select_region.h"
 
-using namespace lbsel;
+using namespace select_region;
 
 namespace {
 
 constexpr uint32_t kResidualSpan = 0x00040000;  // two arrays per table
-constexpr uint32_t kSnapSpan = 0x00040000;
+constexpr uint32_t kSnapSpan = 0x00040000;      // LB snapshots
 constexpr uint32_t kUploadSlot = 1048;
 constexpr uint32_t kUploadLog2 = 6;
 
@@ -29,31 +29,43 @@ uint32_t pick(std::mt19937& rng, std::initializer_list<uint32_t> values) {
 }
 
 RoundTable round_table(Bench& bench, uint32_t number) {
+  bool lb = Bench::lb();
   std::mt19937& rng = bench.rng;
   RoundTable round;
   uint32_t dim = pick(rng, {8, 12, 16, 24, 32, 40, 64, 100, 128});
   uint32_t rows = 64 + rng() % 500;
   uint32_t pad = rng() % 3 == 0 ? 2 * (1 + rng() % 8) : 0;
-  round.table = train_table(bench, number, dim, rows, rng() % 2, rng() % 2 ? 2 : 0, 2 * dim + pad);
+  uint32_t offset = rng() % 2 ? 2 : 0;
+  round.table = train_table(bench, number, dim, rows, rng() % 2, offset, 2 * dim + pad);
   fill_train(bench, round.table);
+  round.snap = round.table.snap;
 
-  // Snapshot: most elements equal to the row, the rest drawn afresh
-  round.snap = kSnapBase + number * kSnapSpan + (rng() % 2 ? 2 : 0);
-  bench.poke32(kTdescBase + number * ldm::kDescBytes + 16, round.snap);
-  for (uint32_t r = 0; r < rows; r++)
-    for (uint32_t e = 0; e < dim; e++) {
-      uint32_t offset = r * round.table.stride + 2 * e;
-      uint16_t value = bench.memory.read16(round.table.base + offset);
-      bench.poke16(round.snap + offset, rng() % 4 ? value : random_bf16(bench));
-    }
+  // LB snapshot: most elements equal to the row, the rest drawn afresh
+  if (lb) {
+    round.snap = kSnapBase + number * kSnapSpan + (rng() % 2 ? 2 : 0);
+    bench.poke32(kTdescBase + number * ldm::kDescBytes + 16, round.snap);
+    for (uint32_t r = 0; r < rows; r++)
+      for (uint32_t e = 0; e < dim; e++) {
+        uint32_t at = r * round.table.stride + 2 * e;
+        uint16_t value = bench.memory.read16(round.table.base + at);
+        bench.poke16(round.snap + at, rng() % 4 ? value : random_bf16(bench));
+      }
+  }
 
+  // Region and residual-in words, int32 (LQ) or binary32 (LB)
   uint32_t elements = rows * dim;
   round.count = std::min<uint32_t>(elements, 64 + rng() % 2000);
   round.first = rng() % (elements - round.count + 1);
   round.res_in = kResInBase + number * kResidualSpan;
   round.res_out = round.res_in + kResidualSpan / 2;
-  for (uint32_t i = 0; i < round.count; i++)
-    bench.poke32(round.res_in + 4 * i, rng() % 3 ? float_bits(static_cast<float>(static_cast<int>(rng() % 2001) - 1000) / 4096.0f) : 0);
+  for (uint32_t i = 0; i < round.count; i++) {
+    uint32_t value = 0;
+    if (!lb)
+      value = static_cast<uint32_t>(rng() % 201 - 100);
+    else if (rng() % 3)
+      value = float_bits(static_cast<float>(static_cast<int>(rng() % 2001) - 1000) / 4096.0f);
+    bench.poke32(round.res_in + 4 * i, value);
+  }
   return round;
 }
 
@@ -75,11 +87,12 @@ Inputs region_inputs(Bench& bench, const RoundTable& round) {
 }
 
 // ROUNDS
-// GATHER, BACKWARD with its gradients from the stream, UPDATE and SELECT_PACK
-// of one table per round, or GATHER and SELECT_PACK alone. LDM_ROUNDS sets the
-// number of rounds.
+// GATHER, BACKWARD, UPDATE and SELECT_PACK of one table per round, or GATHER
+// and SELECT_PACK alone. BACKWARD takes its gradients from the build's own
+// source. LDM_ROUNDS sets the number of rounds.
 void run_rounds(Bench& bench, bool training) {
-  uint32_t rounds = 4;
+  bool lb = Bench::lb();
+  uint32_t rounds = lb ? 4 : 6;
   if (const char* text = std::getenv("LDM_ROUNDS")) rounds = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
   std::mt19937& rng = bench.rng;
   bench.set_cycle_limit(UINT64_MAX);
@@ -88,6 +101,7 @@ void run_rounds(Bench& bench, bool training) {
   ring.count_log2 = kUploadLog2;
   select_setup(bench, ring);
   observe_writes(bench);
+  bench.log_reads = false;
   Consumer consumer{ring};
 
   std::vector<RoundTable> tables;
@@ -100,12 +114,18 @@ void run_rounds(Bench& bench, bool training) {
     int errors_before = bench.errors();
     RoundTable& round = tables[rng() % tables.size()];
     const Table& table = round.table;
-    busy_system(bench, 2 + static_cast<int>(rng() % 40));
-    bench.sink.stall_percent = static_cast<int>(rng() % 50);
+    int waits = 0;
+    if (lb) {
+      busy_system(bench, 2 + static_cast<int>(rng() % 40));
+      bench.sink.stall_percent = static_cast<int>(rng() % 50);
+    } else {
+      waits = static_cast<int>(rng() % 50);
+      bench.ahb.set_waits(waits, 1 + static_cast<int>(rng() % 4));
+    }
     bench.reads.clear();
     bench.requests.clear();
 
-    // Bag list, with a few hot rows now and then to force repeats
+    // Bag list, with a few hot rows now and then to force repeats and evictions
     Gather gather = gather_slot(0);
     gather.table = table.number;
     gather.pool = rng() % 3;
@@ -113,6 +133,16 @@ void run_rounds(Bench& bench, bool training) {
     uint32_t hot = rng() % 3 == 0 ? 1 + rng() % 8 : table.rows;
     random_bags(bench, gather, bags, 1, rng() % 4 == 0 ? 32 : 12, hot, 10);
     write_lists(bench, gather);
+    Gather backward = gather;
+    backward.pooled = gather_slot(1).pooled;
+
+    // The LQ gradients are drawn ahead of the SELECT_PACK fields and the LB
+    // pooling mode after them, so that each build keeps the stimulus of its
+    // release rounds.
+    if (!lb) {
+      backward.pool = rng() % 3;
+      write_gradients(bench, backward, table.dim, 1u << (12 + rng() % 12));
+    }
 
     // SELECT_PACK of the table's region
     SelectJob select;
@@ -126,14 +156,14 @@ void run_rounds(Bench& bench, bool training) {
     select.round = 0x100 + r;
     select.payload = 64 + rng() % 961;
 
-    uint32_t index = bench.model.regs.cmd_prod;
+    uint32_t index = bench.producer();
     uint32_t jobs = 0;
     write_gather(bench, index + jobs++, gather);
-    Gather backward = gather;
-    backward.pool = rng() % 3;
+    if (lb) backward.pool = rng() % 3;
     if (training) {
       write_backward(bench, index + jobs, backward, rng());
-      send_gradients(bench, index + jobs++, backward, table.dim);
+      if (lb) send_gradients(bench, index + jobs, backward, table.dim);
+      jobs++;
       write_update(bench, index + jobs++, table.number, rng());
     }
     write_select(bench, index + jobs++, select);
@@ -153,10 +183,12 @@ void run_rounds(Bench& bench, bool training) {
       uint32_t status = bench.status_writes()[before + n].words[3];
       bench.check((status & 0xFF) == ldm::kOk, "round %u job %u: status 0x%08x", r, n, status);
     }
-    bench.drain_stream(400);
-    bench.check_stream(false);
+    if (lb) {
+      bench.drain_stream(400);
+      bench.check_stream(false);
+    }
 
-    // Packets and residuals against the stable sort, images against the model
+    // Packets, error feedback and residuals against the stable sort
     Run run;
     for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before + jobs - 1].words[i];
     run.prod_before = prod_before;
@@ -167,12 +199,13 @@ void run_rounds(Bench& bench, bool training) {
     check_packets(bench, select, expected, run, nullptr);
     bench.check(run.packets.size() == run.status[1], "round %u: %zu packets read, COUNT %u", r, run.packets.size(),
                 run.status[1]);
-    bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count, "round %u: word 14 0x%08x, expected %u NaN elements",
-                r, run.status[2], expected.nan_count);
+    if (lb)
+      bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count,
+                  "round %u: word 14 0x%08x, expected %u NaN elements", r, run.status[2], expected.nan_count);
     dump_job(bench, select, in, run);
-    std::vector<std::string> messages;
-    bench.model.compare(bench.memory, messages, 8);
-    for (const std::string& message : messages) bench.fail("round %u: %s", r, message.c_str());
+
+    // Images, registers and interrupt lines against the model
+    compare_images(bench, "round");
     bench.reg_expect(ldm::kRegUpqProd, bench.model.regs.upq_prod, "UPQ_PROD");
     bench.reg_expect(ldm::kRegStatus, bench.model.status_idle(false), "STATUS");
     bench.reg_expect(ldm::kRegIrqStatus, bench.model.regs.irq_status, "IRQ_STATUS");
@@ -183,12 +216,15 @@ void run_rounds(Bench& bench, bool training) {
 
     bool ok = bench.errors() == errors_before;
     ok ? passed++ : failed++;
-    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s: %s\n", r,
+    char timing[32] = "";
+    if (!lb) std::snprintf(timing, sizeof timing, " waits %d%%", waits);
+    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s%s: %s\n", r,
                 table.number, table.dim, training ? (table.optimizer ? "Adagrad" : "SGD") : "no training", gather.pool,
                 backward.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
-                select.raw ? "raw" : "int8", ok ? "pass" : "FAIL");
+                select.raw ? "raw" : "int8", timing, ok ? "pass" : "FAIL");
     std::fflush(stdout);
-    if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted)) throw TestAbort("round " + std::to_string(r) + " halted the ring");
+    if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted))
+      throw TestAbort("round " + std::to_string(r) + " halted the ring");
   }
   std::printf("%u passed, %u failed\n", passed, failed);
   bench.finish();
@@ -196,7 +232,7 @@ void run_rounds(Bench& bench, bool training) {
 
 }  // namespace
 
-// make rounds-lb runs 200 rounds of this test.
-LDM_TEST(rounds_short_lb, 711) { run_rounds(bench, true); }
+// make rounds and make rounds-lb run 200 rounds of the first.
+LDM_TEST_NAMED(rounds_short, rounds_short_lb, 701, 711) { run_rounds(bench, true); }
 
-LDM_TEST(rounds_select_lb, 712) { run_rounds(bench, false); }
+LDM_TEST_LB(rounds_select_lb, 712) { run_rounds(bench, false); }
