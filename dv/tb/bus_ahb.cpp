@@ -4,6 +4,7 @@
 #include "Vtb_lq.h"
 #include "bench.h"
 #include "pins.h"
+#include "scenario.h"
 
 struct Bench::Pins : CorePins<Vtb_lq> {};
 
@@ -176,6 +177,9 @@ void Bench::finish_streams() {}
 // LQ has no stream, so the pooled vectors are already in memory.
 void Bench::drain_stream(int cycles) { tick(cycles); }
 void Bench::check_stream(bool) {}
+
+// Nor has it a gradient stream to flush.
+void end_flush(Bench&) {}
 
 void Bench::check_protocols() {
   for (const std::string& text : ahb.violations()) fail("AHB: %s", text.c_str());

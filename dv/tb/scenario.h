@@ -236,6 +236,29 @@ void expect_failure(Bench& bench, uint32_t code, const char* what);
 // Lets the engine drop what the source still sends, then ends the flush.
 void end_flush(Bench& bench);
 
+// STREAM FLUSH (LB)
+// Reads STATUS and checks FLUSH against the expectation.
+void expect_flush(Bench& bench, bool set, const char* what);
+// Drops the rest of a failed job's gradient stream, checking that the port
+// takes beats while STATUS.FLUSH is set, and ends the flush.
+void flush_failed(Bench& bench, const char* what);
+// Every lookup of the lists reached its row exactly once over the records
+// written back since the given position of the model's log.
+void expect_once(Bench& bench, const Gather& lists, size_t from, const char* what);
+
+// BUS ERRORS IN TRAINING
+// Ring, write observation and busy memory for the cases below
+void train_error_setup(Bench& bench);
+// A write error in mid-row during UPDATE (LB: SLVERR and DECERR in turn),
+// then UPDATE again. Returns the SGD table.
+Table train_row_write_error(Bench& bench);
+// An Adagrad state word write error in UPDATE (LB: then read errors on a row
+// and a state word), each followed by UPDATE again. Returns the Adagrad table.
+Table train_state_errors(Bench& bench);
+// A write error on an eviction in mid-BACKWARD, then the job continued from
+// the reported bag and lookup, and UPDATE
+void train_eviction_error(Bench& bench);
+
 // BUS OBSERVATION
 // Cycle of the first read request (AHB address phase or AXI4 AR handshake)
 // into [low, high) after the given cycle, or zero

@@ -79,11 +79,6 @@ std::vector<uint32_t> lengths_of(Bench& bench, uint32_t bags, uint32_t max_looku
   return lengths;
 }
 
-void expect_flush(Bench& bench, bool set, const char* what) {
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check(((status & ldm::kStatusFlush) != 0) == set, "%s: STATUS 0x%08x, FLUSH expected %d", what, status, set);
-}
-
 // Releases the held stream after the given cycles, or at once.
 void release_after(Bench& bench, uint32_t cycles) {
   bench.tick(static_cast<int>(cycles));

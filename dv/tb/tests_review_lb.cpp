@@ -9,11 +9,6 @@
 
 namespace {
 
-void expect_flush(Bench& bench, bool set, const char* what) {
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check(((status & ldm::kStatusFlush) != 0) == set, "%s: STATUS 0x%08x, FLUSH expected %d", what, status, set);
-}
-
 // Waits for the status block of the last job rung and its write response,
 // then checks the gates and SRAM selects 16 cycles later.
 void expect_idle_after(Bench& bench, size_t statuses, const char* what) {

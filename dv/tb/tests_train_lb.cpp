@@ -11,53 +11,6 @@ uint32_t code_of(Bench& bench, size_t from_end) {
   return bench.status_writes()[bench.status_count() - 1 - from_end].words[3] & 0xFF;
 }
 
-// Reads STATUS and checks FLUSH against the expectation.
-void expect_flush(Bench& bench, bool set, const char* what) {
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  bench.check(((status & ldm::kStatusFlush) != 0) == set, "%s: STATUS 0x%08x, FLUSH expected %d", what, status, set);
-}
-
-// Drops the rest of a failed job's gradient stream, checking that the port
-// takes beats while STATUS.FLUSH is set, and ends the flush.
-void flush_failed(Bench& bench, const char* what) {
-  expect_flush(bench, true, what);
-  // The accelerator also sends malformed junk, which must leave no error behind
-  for (int shape = 0; shape < 2; shape++) {
-    axis::GradientPacket junk;
-    junk.job = axis::Source::kNoJob;
-    junk.bag = 0xFFFF;
-    junk.words.assign(4 * (2 + bench.rng() % 4), 0x7FC00000u);
-    junk.shape = shape ? axis::GradientPacket::Shape::kLastMissing : axis::GradientPacket::Shape::kLastEarly;
-    bench.source.push(junk);
-  }
-  uint64_t before = bench.source.beats_taken();
-  size_t queued = bench.source.queued();
-  end_flush(bench);
-  if (queued) bench.check(bench.source.beats_taken() > before, "%s: no beat dropped while flushing", what);
-  // Every later BACKWARD would fail while the flush lasts
-  uint32_t status = bench.reg_read(ldm::kRegStatus);
-  if (status & ldm::kStatusFlush)
-    throw TestAbort(std::string(what) + ": STATUS.FLUSH still set after CTRL.FLUSH_END");
-}
-
-// Every lookup of the lists reached its row exactly once over the records
-// written back since the given position of the model's log.
-void expect_once(Bench& bench, const Gather& lists, size_t from, const char* what) {
-  std::map<std::pair<uint32_t, uint32_t>, int> seen;
-  const std::vector<ldm::TrainRecord>& log = bench.model.train_log;
-  for (size_t i = from; i < log.size(); i++) {
-    if (!log[i].writeback.ok) continue;
-    for (const ldm::train::Contribution& share : log[i].writeback.contributions) seen[{share.bag, share.position}]++;
-  }
-  int reported = 0;
-  for (uint32_t b = 0; b < lists.bags(); b++)
-    for (uint32_t position = 0; position < lists.offs[b + 1] - lists.offs[b]; position++) {
-      int count = seen[{b, position}];
-      if (count != 1 && reported++ < 4)
-        bench.fail("%s: bag %u lookup %u reached its row %d times", what, b, position, count);
-    }
-}
-
 }  // namespace
 
 // POOLING MODES, DIMENSIONS, OPTIMIZERS AND ALIGNMENT
@@ -119,126 +72,24 @@ LDM_TEST(train_special_lb, 803) {
 // BUS ERRORS
 // SLVERR and DECERR in the middle of a row write-back of UPDATE
 LDM_TEST(train_row_write_error_lb, 804) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 15);
-
-  // Row write error in mid-row during UPDATE. Rows below 64 take way 0 of
-  // their own set at dim 8, so UPDATE visits them in row order.
-  for (uint8_t resp : {axi::kSlverr, axi::kDecerr}) {
-    Table sgd = train_table(bench, 0, 8, 256, 0, 2);
-    fill_train(bench, sgd);
-    std::vector<uint32_t> rows;
-    for (uint32_t row = 0; row < 40; row++) rows.push_back(row);
-    std::shuffle(rows.begin(), rows.end(), bench.rng);
-    Gather lists = lists_in(0, sgd, ldm::kPoolSum);
-    bags_of_rows(bench, lists, {std::vector<uint32_t>(rows.begin(), rows.begin() + 20),
-                                std::vector<uint32_t>(rows.begin() + 20, rows.end())});
-    uint32_t index = bench.model.regs.cmd_prod;
-    write_backward(bench, index, lists);
-    send_gradients(bench, index, lists, sgd.dim);
-    run_jobs(bench, 1);
-    uint32_t victim = 15 + resp;
-    bench.inject_write_error(sgd.row_address(victim) + 6, 4, resp);
-    write_update(bench, bench.model.regs.cmd_prod, sgd.number);
-    run_jobs(bench, 1);
-    expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
-    expect_write_error(bench, 2, victim,
-                       failing_burst_address(sgd.row_address(victim), 2 * sgd.dim, sgd.row_address(victim) + 6, 4), 1,
-                       "row write error");
-    expect_flush(bench, false, "after a failed UPDATE");
-    compare_images(bench, "after the row write error");
-    restore_undefined(bench, sgd);
-    clear_and_resume(bench);
-    write_update(bench, bench.model.regs.cmd_prod, sgd.number);
-    run_jobs(bench, 1);
-    bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write error: status 0x%08x", last_word(bench, 3));
-    compare_images(bench, "after the second UPDATE");
-  }
+  train_error_setup(bench);
+  train_row_write_error(bench);
   bench.finish();
 }
 
 // Adagrad state word write error in UPDATE, then read errors on a row and a
 // state word
 LDM_TEST(train_state_errors_lb, 814) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 15);
-  Table ada = train_table(bench, 1, 12, 128, 1, 6, 30);
-  fill_train(bench, ada);
-  for (int round = 0; round < 3; round++) {
-    Gather lists = lists_in(1, ada, ldm::kPoolMean);
-    bags_of_rows(bench, lists, {{3, 9, 27, 40}, {41, 3, 100, 101, 102}, {7}});
-    uint32_t index = bench.model.regs.cmd_prod;
-    write_backward(bench, index, lists);
-    send_gradients(bench, index, lists, ada.dim);
-    run_jobs(bench, 1);
-    uint32_t row = round == 0 ? 40 : 101;
-    if (round == 0) bench.inject_write_error(ada.state_address(row), 4, axi::kDecerr);
-    if (round == 1) bench.inject_read_error(ada.row_address(row) + 8, 2, axi::kSlverr);
-    if (round == 2) bench.inject_read_error(ada.state_address(row), 4, axi::kDecerr);
-    write_update(bench, bench.model.regs.cmd_prod, ada.number);
-    run_jobs(bench, 1);
-    expect_failure(bench, round == 0 ? ldm::kWriteError : ldm::kReadError, "optimizer bus error");
-    // The beat of row 40's state word holds row 41's too, which may be written
-    // back behind the failure, so ERR_COUNT is 1 or 2. expect_failure has
-    // compared it with the model's count of the failed requests on the bus.
-    if (round == 0)
-      expect_write_error(bench, 3, row, ada.state_address(row), bench.reg_read(ldm::kRegErrCount),
-                         "state write error");
-    bench.check(last_word(bench, 0) == row, "optimizer bus error: ITEM %u, expected row %u", last_word(bench, 0), row);
-    restore_undefined(bench, ada);
-    clear_and_resume(bench);
-    write_update(bench, bench.model.regs.cmd_prod, ada.number);
-    run_jobs(bench, 1);
-    bench.check(last_code(bench) == ldm::kOk, "UPDATE after the optimizer bus error: status 0x%08x",
-                last_word(bench, 3));
-    compare_images(bench, "after the optimizer bus error");
-  }
+  train_error_setup(bench);
+  train_state_errors(bench);
   bench.finish();
 }
 
 // Write error on an eviction in mid-BACKWARD, then the job continued from the
 // reported bag and lookup with the same gradients
 LDM_TEST(train_eviction_error_lb, 815) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  busy_system(bench, 15);
-  Table evict = train_table(bench, 2, 8, 4096, 0);
-  fill_train(bench, evict);
-  std::vector<uint32_t> set = rows_in_set(evict, 21, 8);
-  Gather first = lists_in(2, evict, ldm::kPoolWeighted);
-  bags_of_rows(bench, first, {{set[0], set[1], set[2], set[3]}, {7, set[4], set[5], 8, set[6]}, {set[1], 9}});
-  std::map<uint32_t, std::vector<uint32_t>> gradients;
-  GradientPlan plan;
-  plan.values = &gradients;
-  bench.inject_write_error(evict.row_address(set[1]) + 8, 2, axi::kSlverr);
-  size_t from = bench.model.train_log.size();
-  uint32_t index = bench.model.regs.cmd_prod;
-  write_backward(bench, index, first);
-  send_gradients(bench, index, first, evict.dim, plan);
-  run_jobs(bench, 1);
-  expect_failure(bench, ldm::kWriteError, "eviction write error");
-  expect_write_error(bench, 2, set[1],
-                     failing_burst_address(evict.row_address(set[1]), 2 * evict.dim, evict.row_address(set[1]) + 8, 2),
-                     1, "eviction write error");
-  uint32_t count = last_word(bench, 1);
-  uint32_t lookup = last_word(bench, 2);
-  bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,
-              lookup);
-  flush_failed(bench, "eviction write error");
-  restore_undefined(bench, evict);
-  clear_and_resume(bench);
-  first.start = count | (lookup << 16);
-  index = bench.model.regs.cmd_prod;
-  write_backward(bench, index, first);
-  send_gradients(bench, index, first, evict.dim, plan);
-  write_update(bench, index + 1, evict.number);
-  run_jobs(bench, 2);
-  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the continued BACKWARD: status 0x%08x", last_word(bench, 3));
-  compare_images(bench, "after the continued BACKWARD");
-  first.start = 0;
-  expect_once(bench, first, from, "continued BACKWARD");
+  train_error_setup(bench);
+  train_eviction_error(bench);
   bench.finish();
 }
 

@@ -68,90 +68,13 @@ LDM_TEST(train_first_after_reset, 604) {
 }
 
 // FAILURES
+// The row, state and eviction write errors that LB runs as tests of their
+// own, then a table mismatch and an abort
 LDM_TEST(train_errors, 605) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  bench.ahb.set_waits(15, 2);
-
-  // Bus error in the middle of a row write-back of UPDATE
-  Table sgd = train_table(bench.rng, 0, 8, 256, 0);
-  write_table(bench, sgd);
-  fill_train_rows(bench, sgd);
-  std::vector<uint32_t> rows;
-  for (uint32_t row = 0; row < 40; row++) rows.push_back(row);
-  std::shuffle(rows.begin(), rows.end(), bench.rng);
-  Gather lists = lists_in(0, sgd, ldm::kPoolSum);
-  bags_of_rows(bench, lists, {std::vector<uint32_t>(rows.begin(), rows.begin() + 20),
-                              std::vector<uint32_t>(rows.begin() + 20, rows.end())});
-  write_gradients(bench, lists, sgd.dim);
-  write_backward(bench, bench.producer(), lists, 5);
-  run_jobs(bench, 1);
-  // Rows below 64 take way 0 of their own set at dim 8, so UPDATE visits them in row order
-  uint32_t victim = 15;
-  bench.inject_write_error(sgd.row_address(victim) + 4, 4);
-  write_update(bench, bench.producer(), sgd.number, 6);
-  run_jobs(bench, 1);
-  expect_failure(bench, ldm::kWriteError, "row write error in UPDATE");
-  expect_write_error(bench, 2, victim,
-                     failing_burst_address(sgd.row_address(victim), 2 * sgd.dim, sgd.row_address(victim) + 4, 4), 1,
-                     "row write error");
-  compare_images(bench, "after the row write error");
-  restore_row(bench, sgd, victim);
-  clear_and_resume(bench);
-  write_update(bench, bench.producer(), sgd.number, 7);
-  run_jobs(bench, 1);
-  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write error: status 0x%08x", last_word(bench, 3));
-  compare_images(bench, "after the second UPDATE");
-
-  // Adagrad state word write error
-  Table ada = train_table(bench.rng, 1, 16, 128, 1);
-  write_table(bench, ada);
-  fill_train_rows(bench, ada);
-  Gather ada_lists = lists_in(1, ada, ldm::kPoolMean);
-  bags_of_rows(bench, ada_lists, {{3, 9, 27, 40}, {41, 3, 100, 101, 102}, {7}});
-  write_gradients(bench, ada_lists, ada.dim);
-  write_backward(bench, bench.producer(), ada_lists, 11);
-  run_jobs(bench, 1);
-  bench.inject_write_error(ada.state_address(40), 4);
-  write_update(bench, bench.producer(), ada.number, 12);
-  run_jobs(bench, 1);
-  expect_failure(bench, ldm::kWriteError, "state write error");
-  expect_write_error(bench, 3, 40, ada.state_address(40), 1, "state write error");
-  restore_row(bench, ada, 40);
-  clear_and_resume(bench);
-  write_update(bench, bench.producer(), ada.number, 13);
-  run_jobs(bench, 1);
-  compare_images(bench, "after the state write error");
-
-  // Write error on an eviction in mid-BACKWARD, then the job continued from
-  // the reported bag and lookup
-  Table evict = train_table(bench.rng, 2, 8, 4096, 0);
-  write_table(bench, evict);
-  fill_train_rows(bench, evict);
-  std::vector<uint32_t> set = rows_in_set(evict, 21, 8);
-  Gather first = lists_in(2, evict, ldm::kPoolWeighted);
-  bags_of_rows(bench, first, {{set[0], set[1], set[2], set[3]}, {7, set[4], set[5], 8, set[6]}, {set[1], 9}});
-  write_gradients(bench, first, evict.dim);
-  bench.inject_write_error(evict.row_address(set[1]), 4);
-  write_backward(bench, bench.producer(), first, 21);
-  run_jobs(bench, 1);
-  expect_failure(bench, ldm::kWriteError, "eviction write error");
-  expect_write_error(bench, 2, set[1],
-                     failing_burst_address(evict.row_address(set[1]), 2 * evict.dim, evict.row_address(set[1]), 4), 1,
-                     "eviction write error");
-  uint32_t count = last_word(bench, 1);
-  uint32_t lookup = last_word(bench, 2);
-  bench.check(count == 1 && lookup == 2, "eviction write error: COUNT %u LOOKUP %u, expected bag 1 lookup 2", count,
-              lookup);
-  restore_row(bench, evict, set[1]);
-  clear_and_resume(bench);
-  first.start = count | (lookup << 16);
-  write_backward(bench, bench.producer(), first, 22);
-  write_update(bench, bench.producer() + 1, evict.number, 23);
-  run_jobs(bench, 2);
-  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the continued BACKWARD: status 0x%08x",
-              last_word(bench, 3));
-  compare_images(bench, "after the continued BACKWARD");
+  train_error_setup(bench);
+  Table sgd = train_row_write_error(bench);
+  Table ada = train_state_errors(bench);
+  train_eviction_error(bench);
 
   // Table mismatch, then UPDATE with an empty slot buffer
   Gather other = lists_in(3, sgd, ldm::kPoolSum);
