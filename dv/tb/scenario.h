@@ -192,6 +192,12 @@ std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vecto
 // lists in the given slot, which it returns.
 Gather restart_after_reset(Bench& bench, const Table& table, uint32_t slot);
 
+// Resets the design with bursts, victims and (LB) gradient beats in flight
+// of a BACKWARD of bag lists in the given slot, then runs BACKWARD and UPDATE
+// of fresh lists in the next slot. LB queues that BACKWARD's packets before
+// its doorbell, and they must wait for it.
+void reset_mid_backward(Bench& bench, const Table& table, uint32_t slot);
+
 // LQ gradient source: pooled gradients of every bag in memory, mostly within
 // 2^20 and now and then near the int32 limits so that slot sums saturate.
 void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t magnitude = 1u << 20);

@@ -117,3 +117,41 @@ LDM_TEST_BOTH(train_q_slots, 606, 818) {
   compare_images(bench, "end");
   bench.finish();
 }
+
+// RESET IN MID-BACKWARD
+void reset_mid_backward(Bench& bench, const Table& table, uint32_t slot) {
+  bool lb = Bench::lb();
+  Gather busy = lists_in(slot, table, ldm::kPoolSum);
+  bags_of_rows(bench, busy, bags_from_rows(bench, rows_in_set(table, 9, 10), lb ? 30 : 40, 16));
+  uint32_t index = bench.producer();
+  if (!lb) write_gradients(bench, busy, table.dim);
+  write_backward(bench, index, busy, lb ? 0 : 77);
+  if (lb) send_gradients(bench, index, busy, table.dim);
+  bench.doorbell(1);
+  if (lb) {
+    bench.wait_until([&] { return bench.source.packets_taken() >= 6 && bench.axi.reads_in_flight() > 0; }, 50000,
+                     "gradients and bursts in flight");
+  } else {
+    bench.tick(2500 + bench.rng() % 2000);
+    bench.wait_until([&] { return bench.ahb.data_phase_pending(); }, 1000, "data phase to reset in");
+  }
+  Gather again = restart_after_reset(bench, table, slot + 1);
+
+  // LB queues the packets of the next BACKWARD well before its doorbell
+  const char* what = "after a mid-job reset";
+  index = bench.producer();
+  if (!lb) write_gradients(bench, again, table.dim);
+  write_backward(bench, index, again, lb ? 0 : bench.rng());
+  if (lb) {
+    send_gradients(bench, index, again, table.dim);
+    bench.tick(200);
+  }
+  write_update(bench, index + 1, table.number, lb ? 0 : bench.rng());
+  run_jobs(bench, 2);
+  const Bench::StatusWrite& backward = bench.status_writes()[bench.status_count() - 2];
+  bench.check((backward.words[3] & 0xFF) == ldm::kOk, "%s: BACKWARD status 0x%08x", what, backward.words[3]);
+  bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE status 0x%08x", what, last_word(bench, 3));
+  bench.check(!bench.model.slots_held(), "%s: the model kept slots after UPDATE", what);
+  if (lb) bench.check(bench.source.idle(), "%s: %zu gradient packets were not taken", what, bench.source.queued());
+  compare_images(bench, what);
+}

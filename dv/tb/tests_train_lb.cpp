@@ -624,24 +624,7 @@ LDM_TEST(train_reset_lb, 812) {
   busy_system(bench, 30);
   Table table = train_table(bench, 0, 8, 2048, 1);
   fill_train(bench, table);
-  std::vector<std::vector<uint32_t>> bags = bags_from_rows(bench, rows_in_set(table, 9, 10), 30, 16);
-  Gather busy = lists_in(0, table, ldm::kPoolSum);
-  bags_of_rows(bench, busy, bags);
-  uint32_t index = bench.model.regs.cmd_prod;
-  write_backward(bench, index, busy);
-  send_gradients(bench, index, busy, table.dim);
-  bench.doorbell(1);
-  bench.wait_until([&] { return bench.source.packets_taken() >= 6 && bench.axi.reads_in_flight() > 0; }, 50000,
-                   "gradients and bursts in flight");
-  Gather again = restart_after_reset(bench, table, 1);
-  index = bench.model.regs.cmd_prod;
-  write_backward(bench, index, again);
-  send_gradients(bench, index, again, table.dim);
-  bench.tick(200);
-  write_update(bench, index + 1, table.number);
-  run_jobs(bench, 2);
-  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the reset: status 0x%08x", last_word(bench, 3));
-  compare_images(bench, "after the reset");
+  reset_mid_backward(bench, table, 0);
   bench.finish();
 }
 

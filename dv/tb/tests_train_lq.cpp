@@ -55,15 +55,7 @@ LDM_TEST(train_first_after_reset, 604) {
 
   // Reset in the middle of a BACKWARD with evictions
   bench.ahb.set_waits(30, 3);
-  Gather busy = lists_in(1, table, ldm::kPoolSum);
-  bags_of_rows(bench, busy, bags_from_rows(bench, rows_in_set(table, 9, 10), 40, 16));
-  write_gradients(bench, busy, table.dim);
-  write_backward(bench, bench.producer(), busy, 77);
-  bench.doorbell(1);
-  bench.tick(2500 + bench.rng() % 2000);
-  bench.wait_until([&] { return bench.ahb.data_phase_pending(); }, 1000, "data phase to reset in");
-  Gather again = restart_after_reset(bench, table, 2);
-  backward_update(bench, table, again, "after a mid-job reset");
+  reset_mid_backward(bench, table, 1);
   bench.finish();
 }
 
