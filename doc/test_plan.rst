@@ -80,6 +80,26 @@ builds:
   ``select_emit_read_error``, ``select_reset``, ``select_gating``,
   ``select_bad_fields``, ``select_cost``, ``spec_select_word14``
 
+Some shared bodies run under a name per build, because the release targets,
+the gate-level runs or the mutation table name them:
+
+- the round regressions, ``rounds_short`` on LQ and ``rounds_short_lb`` on
+  LB, where ``rounds_select_lb`` runs the same rounds without BACKWARD and
+  UPDATE
+- the training modes, ``train_modes`` on LQ and ``train_modes_sgd_lb`` and
+  ``train_modes_adagrad_lb`` on LB
+- the reset in mid-BACKWARD, ``train_first_after_reset`` on LQ after its
+  first job from reset, and ``train_reset_lb``
+- the training bus errors, which the LQ ``train_errors`` runs in turn before
+  its table mismatch and abort, and LB as ``train_row_write_error_lb``,
+  ``train_state_errors_lb`` and ``train_eviction_error_lb``
+
+The rounds check every SELECT_PACK against the stable sort of the keys on LQ
+as well, which covers the error-feedback check that LQ made before.
+``train_reset_lb`` also checks the BACKWARD status and the empty slot buffer
+after its UPDATE, and the LQ state word write error checks ITEM and the UPDATE
+that follows.
+
 A shared test writes its stimulus and checks once. The element format, the
 bus timing of a step and the port that a check watches come from the bench,
 and where the two builds differ in a value (the acc of an element, the size of

@@ -229,18 +229,18 @@ not built, with its reason.
   k-induction only for the first job after reset; that a later job starts
   with a drained pipeline is asserted in simulation. The simulation mirror
   of the read-engine properties keeps the widths of 8 slots.
-- Some top-level tests with the same jobs on both builds still have a body
-  per build: the round regressions (`rounds_short`, `rounds_short_lb` and
-  `rounds_select_lb`), the LQ `train_errors`, whose failures LB tests one by
-  one (`train_row_write_error_lb`, `train_state_errors_lb`,
-  `train_eviction_error_lb`), and the mid-BACKWARD resets
-  (`train_first_after_reset`, `train_reset_lb`). The training mode tests
-  share one body but keep a name per build (`train_modes`,
-  `train_modes_sgd_lb`, `train_modes_adagrad_lb`), because the mutation
-  table names them. `duplicates` reports 64 pairs in `dv/tb`. Between the
-  builds it pairs the rounds and eviction error tests, the port adapters and
-  top levels, the bursts at a 1 KB (AHB) or 4 KB (AXI4) boundary of
-  `gather_align`, and constant blocks.
+- Every top-level test with the same jobs on both builds has one body, but
+  some keep a name per build because the release targets, the gate-level
+  runs or the mutation table name them: the round regressions
+  (`rounds_short`, `rounds_short_lb`), the training modes (`train_modes`,
+  `train_modes_sgd_lb`, `train_modes_adagrad_lb`) and the reset in
+  mid-BACKWARD (`train_first_after_reset`, `train_reset_lb`). The LQ
+  `train_errors` runs in turn the training bus errors that LB runs as
+  `train_row_write_error_lb`, `train_state_errors_lb` and
+  `train_eviction_error_lb`. `duplicates` reports 65 pairs in `dv/tb`.
+  Between the builds it pairs only the port adapters and top levels, the
+  bursts at a 1 KB (AHB) or 4 KB (AXI4) boundary of `gather_align`, and
+  constant blocks.
 - The layout times each unit alone with port budgets of 30% of the period
   (60% for the bus responses of either build). The glue of `ldm_core` and of
   both tops is not laid out, and the PDK's DRC and LVS decks were run on no
