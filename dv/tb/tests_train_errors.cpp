@@ -5,7 +5,7 @@
 
 namespace {
 
-// Each build keeps the SEED words of its former test, zero on LB.
+// SEED words per build, zero on LB, so that each build keeps its stimulus
 uint32_t seed_word(uint32_t lq_seed) { return Bench::lb() ? 0 : lq_seed; }
 
 // BACKWARD at the ring index with gradients from the build's own source
