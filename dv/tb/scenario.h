@@ -192,6 +192,12 @@ std::vector<std::vector<uint32_t>> bags_from_rows(Bench& bench, const std::vecto
 // lists in the given slot, which it returns.
 Gather restart_after_reset(Bench& bench, const Table& table, uint32_t slot);
 
+// Resets the design with bursts, victims and (LB) gradient beats in flight
+// of a BACKWARD of bag lists in the given slot, then runs BACKWARD and UPDATE
+// of fresh lists in the next slot. LB queues that BACKWARD's packets before
+// its doorbell, and they must wait for it.
+void reset_mid_backward(Bench& bench, const Table& table, uint32_t slot);
+
 // LQ gradient source: pooled gradients of every bag in memory, mostly within
 // 2^20 and now and then near the int32 limits so that slot sums saturate.
 void write_gradients(Bench& bench, const Gather& lists, uint32_t dim, uint32_t magnitude = 1u << 20);
@@ -236,6 +242,29 @@ void expect_failure(Bench& bench, uint32_t code, const char* what);
 // Lets the engine drop what the source still sends, then ends the flush.
 void end_flush(Bench& bench);
 
+// STREAM FLUSH (LB)
+// Reads STATUS and checks FLUSH against the expectation.
+void expect_flush(Bench& bench, bool set, const char* what);
+// Drops the rest of a failed job's gradient stream, checking that the port
+// takes beats while STATUS.FLUSH is set, and ends the flush.
+void flush_failed(Bench& bench, const char* what);
+// Every lookup of the lists reached its row exactly once over the records
+// written back since the given position of the model's log.
+void expect_once(Bench& bench, const Gather& lists, size_t from, const char* what);
+
+// BUS ERRORS IN TRAINING
+// Ring, write observation and busy memory for the cases below
+void train_error_setup(Bench& bench);
+// A write error in mid-row during UPDATE (LB: SLVERR and DECERR in turn),
+// then UPDATE again. Returns the SGD table.
+Table train_row_write_error(Bench& bench);
+// An Adagrad state word write error in UPDATE (LB: then read errors on a row
+// and a state word), each followed by UPDATE again. Returns the Adagrad table.
+Table train_state_errors(Bench& bench);
+// A write error on an eviction in mid-BACKWARD, then the job continued from
+// the reported bag and lookup, and UPDATE
+void train_eviction_error(Bench& bench);
+
 // BUS OBSERVATION
 // Cycle of the first read request (AHB address phase or AXI4 AR handshake)
 // into [low, high) after the given cycle, or zero
@@ -262,6 +291,12 @@ struct TestRegistrar {
   TestRegistrar(const char* name, uint32_t lq_seed, uint32_t lb_seed, TestFunction function) {
     test_registry()[name] = TestInfo{function, Bench::lb() ? lb_seed : lq_seed};
   }
+  // A test of both builds under a name and seed for each. A null name leaves
+  // that build out.
+  TestRegistrar(const char* lq_name, const char* lb_name, uint32_t lq_seed, uint32_t lb_seed, TestFunction function) {
+    const char* name = Bench::lb() ? lb_name : lq_name;
+    if (name) test_registry()[name] = TestInfo{function, Bench::lb() ? lb_seed : lq_seed};
+  }
 };
 
 // A test of the files that the build compiles
@@ -275,4 +310,17 @@ struct TestRegistrar {
 #define LDM_TEST_BOTH(name, lq_seed, lb_seed)                                \
   static void test_##name(Bench& bench);                                     \
   static TestRegistrar registrar_##name(#name, lq_seed, lb_seed, test_##name); \
+  static void test_##name(Bench& bench)
+
+// A test of both builds that keeps the name of each build's own test, for
+// names that other flows run
+#define LDM_TEST_NAMED(lq_name, lb_name, lq_seed, lb_seed)                                     \
+  static void test_##lq_name(Bench& bench);                                                    \
+  static TestRegistrar registrar_##lq_name(#lq_name, #lb_name, lq_seed, lb_seed, test_##lq_name); \
+  static void test_##lq_name(Bench& bench)
+
+// A test of the LB build alone in a file of both builds
+#define LDM_TEST_LB(name, seed)                                                \
+  static void test_##name(Bench& bench);                                       \
+  static TestRegistrar registrar_##name(nullptr, #name, 0, seed, test_##name); \
   static void test_##name(Bench& bench)

@@ -227,6 +227,26 @@ Notes on the figures:
   the release tree, and were not repeated on it. `make test-top` and
   `make test-lb` run the same steps at index 256.
 
+## Since the releases
+
+The tree after the release commit changes only the testbench. The round
+regressions, the training bus errors and the reset in mid-BACKWARD are now
+written once for both builds, so every top-level test with the same jobs on
+both builds has one body. Some keep a name per build, because the release
+targets, the gate-level runs or the mutation table name them
+(`rounds_short` and `rounds_short_lb`, `train_modes` and its two LB modes,
+`train_first_after_reset` and `train_reset_lb`), and the LQ `train_errors`
+runs in turn the bus error cases that LB runs as three tests. Between the
+two builds `duplicates` now pairs only the port adapters, the top-level
+pins, the 1 KB (AHB) or 4 KB (AXI4) boundary of `gather_align` and a few
+blocks of constants. On this tree `make test-top` passed 100 tests and
+`make test-lb` 124 (121 tests and the three Python checks, with the same
+NumPy and SoftFloat counts as the release), with 44,055 and 41,608 checks
+against 39,853 and 41,605 before, and `make rounds` and `make rounds-lb`
+each passed 200 rounds with the same cycles as on the release tree. LQ
+rounds now also check every packet and residual-out against a stable sort of
+the keys.
+
 ## Known issues
 
 Every line below is a failing check, a missed target, a weakness or a
@@ -248,18 +268,6 @@ feature that is not built, with its reason.
   covered by simulation alone. The simulation mirror of the read-engine
   properties keeps the widths of 8 slots, and the LB build has no mirror of
   the slot pipeline's order properties.
-- Some top-level tests with the same jobs on both builds still have a body
-  per build: the round regressions (`rounds_short`, `rounds_short_lb` and
-  `rounds_select_lb`), the LQ `train_errors`, whose failures LB tests one by
-  one (`train_row_write_error_lb`, `train_state_errors_lb`,
-  `train_eviction_error_lb`), and the mid-BACKWARD resets
-  (`train_first_after_reset`, `train_reset_lb`). The training mode tests
-  share one body but keep a name per build (`train_modes`,
-  `train_modes_sgd_lb`, `train_modes_adagrad_lb`), because the mutation
-  table names them. `duplicates` reports 64 pairs in `dv/tb`. Between the
-  builds it pairs the rounds and eviction error tests, the port adapters and
-  top levels, the bursts at a 1 KB (AHB) or 4 KB (AXI4) boundary of
-  `gather_align`, and constant blocks.
 - The layout times each unit alone with port budgets of 30% of the period
   (60% for the bus responses of either build). The glue of `ldm_core` and of
   both tops is not laid out, and the PDK's DRC and LVS decks were run on no
