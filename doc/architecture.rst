@@ -437,6 +437,198 @@ Module                 Build Latency Stages
 ``ldm_pkt_quant_bf16`` LB    4       value and value sent, residual (3)
 ====================== ===== ======= ==========================================
 
+Downlink merge (planned)
+------------------------
+
+The MERGE job below is planned and is not yet built in this tree.
+
+The server answers each round with a sparse global update of a table region,
+sent in the uplink's packet format. Software places the round's packets in
+memory and queues a MERGE job (opcode 6) after the round's SELECT_PACK, with
+no training job between the two. MERGE reads the region of the snapshot that
+the table descriptor names (SNAP) and writes the new global model over the
+same region of the table and of a second array, SNAP_OUT, which has the
+table's stride. An element that an entry names becomes the snapshot element
+plus g, the entry's dequantized value. Every other element of the region is
+copied from the snapshot bit for bit. After a MERGE the table equals the new
+snapshot over the region, and the next SELECT_PACK sees only new local
+changes and the residual.
+
+The snapshot is never written. Software points SNAP at SNAP_OUT once every
+region of the table has merged, as it swaps the residual arrays, and merges a
+region that the round leaves unchanged with no packets, which copies it.
+The descriptor names the table, the region (FIRST and N as in SELECT_PACK),
+ROUND, SNAP_OUT and the packet array, which is the address of packet 0, the
+slot stride and the packet count P (0 to 2^20). Packet p starts at the start
+of slot p. The descriptor words and the status of MERGE will be given in the
+Loudi-EMB interface specification.
+
+Passes
+~~~~~~
+
+MERGE reads the packet array twice.
+
+- Check pass. ``ldm_dnl`` reads every packet once at bus rate and checks its
+  header and CRC-32 without decoding any entry. The header must carry the
+  MAGIC and VERSION of the format, the job's TABLE and ROUND, the FORMAT bit
+  of the build, REGION equal to FIRST, SEQ equal to p mod 2^16, ENTRIES from
+  1 to 512, LENGTH within the slot and at most 1,024, and SCALE zero for raw
+  values or finite for INT8. The first packet that fails ends the job with a
+  new status code (BAD_PACKET), the packet number as ITEM and a reason code in
+  status word 14. The job has then written nothing but its status block, and
+  a packet corrupted on the link never reaches the table.
+- Merge pass. ``ldm_dnl`` reads the packets again, decodes at least one entry
+  a cycle and passes each entry to ``ldm_dfb`` as a region index and g. It
+  checks that the payload holds exactly ENTRIES entries and ends at LENGTH,
+  that no delta takes more than three LEB128 bytes, that region indices rise
+  strictly within and across packets and that every index is below N. Once
+  the CRC has held, only a fault of the server can fail these checks. A
+  failure ends the job with BAD_PACKET and leaves the region of the table and
+  of SNAP_OUT undefined.
+
+The merge pass reads the packets again instead of keeping them from the check
+pass, because a packet array of up to 2^20 packets cannot be held on chip.
+
+Downlink decoder
+~~~~~~~~~~~~~~~~
+
+``ldm_dnl`` is a new unit on read client 9. It requests each packet from the
+start of its slot, which makes byte i of response word k the packet byte
+k x BUS_BYTES + i, the order in which ``ldm_crc32`` takes bytes. The check
+pass compares the header fields as they arrive and runs the CRC over the
+words. The merge pass skips the header and the CRC and hands the payload to
+a LEB128 decoder, which takes up to five bytes a cycle from a window over the
+words. Five bytes hold the longest entry (a delta of three bytes and a
+two-byte value), and every entry decodes in one cycle. A running sum of the
+deltas gives the region index, which starts again from zero at every packet.
+
+Each value is dequantized to the accumulator format of the build before it
+leaves the unit.
+
+- LQ. SCALE counts table LSBs, as in the uplink. An INT8 value q gives
+  g = round-half-even(q x SCALE) in LSBs. g is kept exact in 25 bits and is
+  not saturated. A raw value is an int16 in LSBs.
+- LB. An INT8 value gives q x SCALE, which is exact in binary32. A raw value
+  is a bfloat16, widened to binary32.
+
+Loudi-EMB arithmetic will state both exactly, NaN and infinity included, and
+the model will follow it.
+
+CRC check
+~~~~~~~~~
+
+``ldm_dnl`` has its own instance of ``ldm_crc32``, the bus-width CRC unit of
+the packetizer (see Delta, selection and packets). The unit takes one word a
+cycle with the count of its valid low bytes and restarts on ``start``. The
+check therefore keeps bus rate, and a short last word needs no byte-serial
+chain. A checker can use the unit in either of two ways:
+
+- Feed the header and payload only, ending with the word that holds the last
+  payload byte cut to its valid bytes, and compare ``crc_value`` with the CRC
+  stored after the payload.
+- Feed the four CRC bytes as well and compare ``crc_state`` with the fixed
+  residue 0xDEBB20E3, which every packet with a correct CRC leaves
+  (``crc_value`` is then 0x2144DF1C).
+
+The second way needs neither the stored CRC picked out of the word stream,
+where it can straddle two words, nor a word cut at the end of the payload.
+
+Merge datapath
+~~~~~~~~~~~~~~
+
+The merge is a new datapath inside ``ldm_dfb``. It streams the snapshot rows
+of the region through the existing snapshot client and the region address
+logic of the delta pass, and the region may therefore start and end inside a
+row. The entries arrive in region order and are merged into the snapshot
+stream in the same order. A lane group issues once every entry that falls
+into it has arrived. A dense region moves at the decoder's rate and a sparse
+one at the bus rate.
+
+Each build has a lane per element of its bus word (``LANES``), two int16
+elements in LQ and four bfloat16 elements in LB. An LQ lane forms
+sat16(snapshot + g). An LB lane widens the element, adds g in
+``ldm_fp32_add`` and rounds the sum to bfloat16 in ``ldm_bf16_round``, the
+optimizer's rule. An element that no entry names bypasses the adder through a
+delay line of the same length, because an add of +0 would turn -0 into +0 and
+a NaN into the canonical one.
+
+The new group goes to two new write clients, one for the table and one for
+SNAP_OUT. Each writes the region's part of every row in bursts, and nothing
+outside the region is written.
+
+=================== ========= ======================================== ===========
+Client              Direction Carries                                  Unit
+=================== ========= ======================================== ===========
+Downlink packets    read 9    packet headers, payloads and CRCs, both  ``ldm_dnl``
+                              passes
+Merged table rows   write     the region's part of each table row      ``ldm_dfb``
+SNAP_OUT rows       write     the region's part of each SNAP_OUT row   ``ldm_dfb``
+=================== ========= ======================================== ===========
+
+The numbers of the two write clients, which ERR_TAG reports, will be given
+in the Loudi-EMB interface specification.
+
+Failures and reruns
+~~~~~~~~~~~~~~~~~~~
+
+The descriptor checks are those of SELECT_PACK for the table and the region,
+plus P, the slot stride, the alignment of SNAP_OUT and SNAP_OUT within the
+engine's address rules. SNAP_OUT must not overlap the table, the snapshot or
+the packets, and the engine does not check this. A bus error or an abort ends
+the job as in SELECT_PACK. The first failure is reported, the region of the
+table and of SNAP_OUT is undefined, and the snapshot and the packets are
+untouched. The job does not say which rows were written, because the
+responses of the two write clients return in any order.
+
+MERGE changes none of its inputs. A failed, aborted or reset MERGE is cured
+by running it again from the same descriptor, and there is no field to
+continue a MERGE part way.
+
+Clock gate and quiescence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ldm_dnl`` has a clock gate of its own, open while the unit is busy or a
+MERGE is live. MERGE also uses the delta unit and leaves the gates of the
+selector, the packetizer and the upload queue closed. ``ldm_dnl`` holds only
+the running job's data, and a running job already makes the Q-channel deny.
+Its busy flag therefore adds no quiescence condition.
+
+MERGE keeps nothing on chip between jobs. Its inputs stay in memory
+unchanged, the packets are read again rather than kept, and the new model
+goes straight to memory. The quiescence rules and the idle target are
+unchanged.
+
+Cost
+~~~~
+
+A MERGE must take at most 1.1 x the memory beats of its two passes + 500
+cycles, with read and write beats added in LB, for N from 1 to 2^20, from one
+entry to an entry for every element, with INT8 and raw packets, under the
+memory settings of the SELECT_PACK cost sweeps. The check pass takes one bus
+word a cycle, and the decoder at least one entry a cycle.
+
+Dense one-byte deltas with INT8 values take two packet bytes per element and
+cost these beats per element:
+
+============================= ==== ====
+Traffic                       LQ   LB
+============================= ==== ====
+Packets, check pass           0.5  0.25
+Packets, merge pass           0.5  0.25
+Snapshot rows                 0.5  0.25
+Table rows                    0.5  0.25
+SNAP_OUT rows                 0.5  0.25
+Headers and CRCs, both passes 0.02 0.01
+Total                         2.52 1.26
+============================= ==== ====
+
+In LQ every beat uses the one AHB. The merge pass moves two beats per
+element, which leaves the decoder two cycles for each entry. In LB reads and
+writes use separate channels, and the merge pass needs only half a cycle per
+element on each, which makes the decoder set its rate. At one entry a cycle
+both builds meet the target with about 10% to spare, and the decoder must
+not fall below that rate.
+
 LB bus adapters
 ---------------
 
