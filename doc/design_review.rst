@@ -509,3 +509,75 @@ U4.
        word, and packet chunks not (Microarchitecture, Write engine).
      - ``werr_select_bursts`` on both builds (``make test-top``,
        ``make test-lb``).
+
+Review of the downlink merge plan
+---------------------------------
+
+The plan for the downlink merge was reviewed on paper, before any design
+work, by a reviewer who had no part in it. The normal round held. After a
+MERGE the table equals the new snapshot over the region, and the next
+SELECT_PACK sees only new local changes and the residual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - M1
+     - The first plan added g into the snapshot in place. A reset in the
+       merge pass after rows 0 to 20 were written, followed by the rerun
+       that software would issue, left table = snapshot = old + 2g in those
+       rows, and error feedback never sees the difference. A bus error
+       could also report a row above one that was left undefined, because
+       the responses of the two write clients return in any order.
+     - high
+     - MERGE reads the snapshot and writes the new one to SNAP_OUT, which
+       software swaps in as it does the residual arrays. The job changes
+       none of its inputs, the whole region of the table and of SNAP_OUT is
+       undefined after any failure, and a rerun cures it. The descriptor has
+       no field to continue a MERGE part way (Microarchitecture, Downlink
+       merge).
+     - Not yet written: top-level MERGE tests on both builds with a reset,
+       an abort and a bus error in each pass, each followed by a rerun
+       checked bit-exact against the model.
+   * - M2
+     - Dense INT8 updates. With a decoder of one entry a cycle in both passes
+       and one partial write per named snapshot element, LQ took about 3.5
+       cycles per element against 3.3 allowed, and LB about 2.25 against
+       2.2. Writing the snapshot in bursts lowered the LB allowance further.
+     - medium
+     - The check pass checks headers and CRC at bus rate without decoding
+       entries, the entries are decoded once, in the merge pass, and the
+       table and SNAP_OUT are written in row bursts. That is about 2.5 beats
+       per element in LQ and 1.26 in LB, met with about 10% to spare at one
+       entry a cycle (Microarchitecture, Downlink merge).
+     - Not yet written: ``make merge-cost`` over N and entry density, with
+       INT8 and raw packets, on both builds.
+   * - M3
+     - The merge arithmetic was ambiguous. With F = 8, SCALE 2.0 and q = 3,
+       one reading gave g = 6 and another 1,536. Clamping g to int16 before
+       the add gave 2,767 instead of 21,200 for a snapshot of -30,000 and
+       g = 51,200. In LB an unnamed -0 or NaN would change its bits through
+       an add of +0.
+     - medium
+     - SCALE counts table LSBs as in the uplink, g is kept exact and
+       unsaturated until sat16 of the sum, unnamed elements are copied bit
+       for bit and raw packets must carry SCALE zero. LB rounds the sum in
+       binary32 and then to bfloat16 by the optimizer's rule
+       (Microarchitecture, Downlink merge).
+     - Not yet written: directed LQ and LB merges at each of these values,
+       checked against the model and, in LB, against SoftFloat.
+   * - M4
+     - SEQ is 16 bits and the packet count had no bound. A dense update of
+       2^20 elements in small packets needs more than 65,536 packets, and
+       packet 65,536 failed the SEQ check.
+     - low
+     - P runs to 2^20 and SEQ is compared with p mod 2^16
+       (Microarchitecture, Downlink merge).
+     - Not yet written: a MERGE of more than 65,536 one-entry packets, whose
+       SEQ wraps to 0 at packet 65,536, and one in which a packet past the
+       wrap repeats the SEQ of the packet before it.
