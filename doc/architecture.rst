@@ -590,8 +590,10 @@ Clock gate and quiescence
 ``ldm_dnl`` has a clock gate of its own, open while the unit is busy or a
 MERGE is live. MERGE also uses the delta unit and leaves the gates of the
 selector, the packetizer and the upload queue closed. ``ldm_dnl`` holds only
-the running job's data, and a running job already makes the Q-channel deny.
-Its busy flag therefore adds no quiescence condition.
+the running job's data. Its busy flag joins the Q-channel's busy conditions
+beside the other units', so that a request is denied while any of its reads
+is still in flight, even though a running job already makes the Q-channel
+deny.
 
 MERGE keeps nothing on chip between jobs. Its inputs stay in memory
 unchanged, the packets are read again rather than kept, and the new model
