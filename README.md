@@ -253,8 +253,9 @@ Every line below is a failing check, a missed target, a weakness or a
 feature that is not built, with its reason.
 
 - The downlink merge (MERGE) and the other later features of the
-  requirements are not built. MERGE is planned in the Microarchitecture and
-  the design review, and no job but the five of the Features list runs.
+  requirements are not built, and no job but the five of the Features list
+  runs. MERGE is planned in the Microarchitecture (Downlink merge), and its
+  design review rows M1 to M4 have no test yet.
 - Eight formal tasks stay bounded (`formal/README.rst`). The read engine's
   per-client beat count is proved only to depth 13 and its response words to
   depth 15, on both bus widths, at 3 slots and bursts of up to 4 beats: depth
