@@ -104,11 +104,14 @@ under `build/pydeps`), runs the same steps and then `make coverage`,
 `make formal` and `make mutants`. In CI the two top-level test steps run on
 the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
-of the top-level tests uses the team's simulator. On the release tree, in a
-fresh clone with an empty HOME on the eight-core build machine, it took 34
-minutes of wall time with the release runs (layouts, cost sweeps and rounds)
-on the machine beside it, and reported 497 passed, 0 failed. Its mutants
-step builds each mutant in a kept copy per worker and took 6 minutes of it.
+of the top-level tests uses the team's simulator. In a fresh clone with an
+empty HOME on the eight-core build machine it reported 497 passed, 0 failed.
+On the release tree it took 34 minutes of wall time with the release runs
+(layouts, cost sweeps and rounds) on the machine beside it. With the shared
+test bodies of this tree, and the machine otherwise idle, it took 16.5
+minutes of wall time and 67 minutes of CPU time (from the machine's CPU
+counters over the run). The mutants step builds each mutant in a kept copy
+per worker and takes about 6 minutes of it.
 Other targets are listed by `make help`; `make model` needs the `rumur`
 package, which CI does not install.
 The synthesis, layout, simulation and equivalence tools are named only in
