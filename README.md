@@ -272,6 +272,9 @@ feature that is not built, with its reason.
   covered by simulation alone. The simulation mirror of the read-engine
   properties keeps the widths of 8 slots, and the LB build has no mirror of
   the slot pipeline's order properties.
+- `tests_select.cpp` still repeats some of its own setup blocks inside the
+  file, as each build's file did before (`duplicates` lists them). They are
+  not repeats between the builds.
 - The layout times each unit alone with port budgets of 30% of the period
   (60% for the bus responses of either build). The glue of `ldm_core` and of
   both tops is not laid out, and the PDK's DRC and LVS decks were run on no
