@@ -244,7 +244,7 @@ block. Unused words must be zero.
 ================ ======== ====================================================
 Control field    Bits     Meaning
 ================ ======== ====================================================
-OP               [3:0]    1 GATHER, 2 BACKWARD, 3 UPDATE, 4 SELECT_PACK, 5 FENCE
+OP               [3:0]    1 GATHER, 2 BACKWARD, 3 UPDATE, 4 SELECT_PACK, 5 FENCE, 6 MERGE
 TABLE            [6:4]    table number
 IRQ              [7]      set IRQ_STATUS.DONE when the job completes without error
 POOL             [9:8]    0 sum, 1 mean, 2 weighted sum (GATHER, BACKWARD)
@@ -279,7 +279,7 @@ Word Name           Meaning
 6    LIMIT          [23:0] reads before a timeout, zero for no limit
 ==== ============== ==========================================================
 
-The layouts of UPDATE and SELECT_PACK are given with those jobs.
+The layouts of UPDATE, SELECT_PACK and MERGE are given with those jobs.
 
 Status block
 ------------
@@ -292,9 +292,10 @@ Word Name   Meaning
 12   ITEM   failing lookup position, bag, row or element, zero on success
 13   COUNT  GATHER and BACKWARD: first bag not completed (B on success);
             UPDATE: slots written back; SELECT_PACK: packets published;
-            FENCE: reads made
+            FENCE: reads made; MERGE: entries merged
 14   LOOKUP BACKWARD: lookups of bag COUNT already applied;
-            SELECT_PACK: NaN elements and histogram passes; else zero
+            SELECT_PACK: NaN elements and histogram passes;
+            MERGE: reason code of BAD_PACKET; else zero
 15   STATUS [7:0] status code, [11:8] opcode, [31] DONE (always 1)
 ==== ====== ==================================================================
 
@@ -316,6 +317,7 @@ Code Name             Meaning
 0x0A FENCE_TIMEOUT    the FENCE word did not match within LIMIT reads
 0x0B STREAM_ERROR     a malformed gradient packet, or a stream port not ready for the job (LB)
 0x0C UNSUPPORTED      this build does not implement the job
+0x0D BAD_PACKET       a MERGE packet failed a check
 ==== ================ =========================================================
 
 Fields are checked in this order, and the first failing check gives the
@@ -355,7 +357,8 @@ Number Read client                           Number  Write client
 5      optimizer state words                 5       packets and residual corrections
 6      current rows                          6       upload ring producer index
 7      snapshot rows
-8      residuals
+8      residuals                             7       merged table rows
+9      downlink packets                      8       SNAP_OUT rows
 ====== ===================================== ======= ============================
 
 A bus error sets ERR_TAG.BUS, sets ERR_TAG.WRITE for a write client and
@@ -377,7 +380,8 @@ included, and an ERROR response on any of them fails the whole burst.
 The clients cut their writes into requests as follows:
 
 - A status block, a state word and the producer index word are one request
-  each, and so is each row written back.
+  each, and so is each row written back. MERGE writes the region's part of
+  each table row and of each SNAP_OUT row as one request each.
 - A pooled vector (LQ) is written in requests of 64 elements (256 bytes) from
   its first element, and the delta pass writes residual-out in requests of 64
   words from the region's first element. The last request of each holds the
@@ -408,6 +412,8 @@ Client Request                           ITEM of a failed burst
 5      packet                            region index of the packet's first entry
 5      residual correction run           ``(ERR_ADDR - RES_OUT) / 4``
 6      producer index word               zero
+7      region part of table row r        r
+8      region part of SNAP_OUT row r     r
 ====== ================================= ============================================
 
 The status block, a state word and the producer index word always go out as
@@ -1199,6 +1205,163 @@ abort                                       ABORTED        0     0x00
 For a read, i is the region index of the first element that the failing
 request carries. A failed write reports as given in Write bursts.
 
+MERGE
+-----
+
+MERGE brings a region of a table and of its snapshot to the new global model
+that the server sends back after a round. Software places the server's
+packets for the region in memory, one packet at the start of each slot of a
+packet array, and queues MERGE after the round's SELECT_PACK with no training
+job between the two.
+
+==== ============== ==========================================================
+Word Name           Meaning
+==== ============== ==========================================================
+2    FIRST          [22:0] flat index of the region's first element
+3    COUNT          [20:0] element count N, 1 to 2^20
+4    PACKETS        [20:0] packet count P, 0 to 2^20
+5    PKT_BASE       address of slot 0, 8-byte aligned
+6    PKT_STRIDE     [15:0] bytes from one slot to the next, a multiple of 8, at least 32
+7    ROUND          round number that every packet must carry
+8    SNAP_OUT       address of row 0 of the new snapshot, 2-byte aligned, table stride
+==== ============== ==========================================================
+
+The region is that of SELECT_PACK (section Region). Packet p (p from 0 to
+P - 1) starts at ``PKT_BASE + p * PKT_STRIDE``. Element i of the region is
+read from the snapshot at ``SNAP + row * STRIDE + 2 * element`` and written to
+the table at ``BASE + row * STRIDE + 2 * element`` and to
+``SNAP_OUT + row * STRIDE + 2 * element``. SNAP_OUT must not overlap the
+table, the snapshot or the packet array, and the packet array must not
+overlap the table or SNAP_OUT. The engine does not check this.
+
+With g_i the dequantized value of the entry that names element i, MERGE
+writes, for every element of the region:
+
+- ``snapshot_i + g_i`` as Loudi-EMB arithmetic (section Downlink merge)
+  gives it, where an entry names i,
+- ``snapshot_i`` unchanged, bit for bit, where no entry names i,
+
+to both the table and SNAP_OUT. It never writes the snapshot or the packets.
+Software points the table descriptor's SNAP at SNAP_OUT once every region of
+the table has merged, as it swaps the residual arrays, and merges a region
+that the round leaves unchanged with P zero, which copies it. The control
+word's FMT is not used.
+
+Checks
+~~~~~~
+
+Reserved bits of words 2, 3, 4 and 6, N of zero or above 2^20, P above 2^20,
+a PKT_BASE that is not 8-byte aligned, a PKT_STRIDE that is not a multiple
+of 8 or is below 32, and a SNAP_OUT that is not 2-byte aligned give BAD_FIELD,
+whatever P is. The table descriptor is checked as for SELECT_PACK
+(BAD_TABLE), and a region that ends past the table then fails with
+INDEX_RANGE and ITEM zero.
+
+Packet reads
+~~~~~~~~~~~~
+
+Each pass reads slot p as its first ``min(PKT_STRIDE, 1,048)`` bytes, in
+requests of 256 bytes from the slot start, the last request holding the
+rest, and takes the slots in order. Bytes past the end of the packet
+(``24 + LENGTH``) are read and ignored. A slot stride close to the size of
+the packets therefore keeps both passes short. The packet layout is that of
+SELECT_PACK (section Packets).
+
+Check pass
+~~~~~~~~~~
+
+The first pass checks every packet without writing anything. Packet p passes
+when every read of its slot returned without a bus error, each header field
+holds what the table gives, in the order of the table, and its CRC-32 over
+the header and payload equals the four bytes after the payload.
+
+====== ======== ===========================================================
+Reason Field    Packet p passes when
+====== ======== ===========================================================
+0x01   MAGIC    it is 0x4C
+0x02   VERSION  it is 0x01
+0x03   TABLE    it equals the control word's TABLE
+0x04   FORMAT   bit 1 is 1 in LB and 0 in LQ, and bits [7:2] are zero (bit 0
+                chooses INT8 or raw values per packet)
+0x05   ROUND    it equals ROUND
+0x06   REGION   it equals FIRST
+0x07   SEQ      it equals p mod 2^16
+0x08   ENTRIES  it is 1 to 512
+0x09   LENGTH   it is at most 1,024 and ``24 + LENGTH`` is at most PKT_STRIDE
+0x0A   SCALE    it is zero for raw values, and for INT8 values its FP16
+                exponent field [14:10] is not 31 (the scale is finite)
+0x0B   CRC      the CRC-32 is correct
+====== ======== ===========================================================
+
+The first packet that fails ends the job. A bus error on a read of its slot
+gives READ_ERROR, and otherwise the first failing row of the table gives
+BAD_PACKET with that reason. The job has then written nothing but its status
+block. With every packet passed, the merge pass starts.
+
+Merge pass
+~~~~~~~~~~
+
+The second pass reads the packets again, decodes their entries in order and
+merges them into the region. The entries of packet p are decoded from the
+start of its payload, with o the payload offset of the next entry:
+
+- Entry j starts at o, which must be below LENGTH. Its delta is the LEB128
+  group from o up to the first byte with bit 7 clear. A byte of the delta at
+  or past LENGTH fails the packet with PAYLOAD (0x0D), and three bytes with
+  bit 7 set fail it with DELTA (0x0C).
+- The value follows the delta, one byte for INT8 and two for raw values, and
+  must end at or before LENGTH (PAYLOAD).
+- The region index of entry 0 is its delta, and that of every later entry is
+  the previous index plus its delta. An index that is not above the index of
+  the entry before it, in this packet or as the last entry of the packet
+  before, fails with ORDER (0x0E). An index not below N fails with RANGE
+  (0x0F).
+- After ENTRIES entries, o must equal LENGTH (PAYLOAD).
+
+A failing entry ends the job with BAD_PACKET, ITEM p and its reason. A bus
+error on a read of slot p gives READ_ERROR instead, also when it hits a
+later word of the slot than the failing entry. These failures come from the
+server, because the CRC held. The table region and SNAP_OUT are then
+undefined.
+
+Each element of the region is written once to the table and once to
+SNAP_OUT. The part of row r that lies in the region is read from the snapshot
+as one request and written as one request to the table and one to SNAP_OUT.
+The engine writes nothing outside the region.
+
+MERGE results and failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On success COUNT is the number of entries merged (the sum of ENTRIES over the
+packets), words 12 and 14 are zero, and the table and SNAP_OUT hold the new
+values over the region. MERGE never writes the snapshot or the packet array.
+On failure COUNT is zero, word 14 holds the reason code for BAD_PACKET and
+zero otherwise, and the table region and SNAP_OUT are undefined, except after
+a failure in the check pass, which leaves them untouched. Running the same
+descriptor again after the resume gives the result that a first run would
+have given, so a failed, aborted or reset MERGE is cured by a rerun. An
+abort takes effect at once in either pass: no new read or write request
+starts after it, and requests already made complete.
+
+=========================================== ============== ===== ===============
+Failure                                     Code           ITEM  ERR_TAG[31:24]
+=========================================== ============== ===== ===============
+region past the end of the table            INDEX_RANGE    0     0x00
+packet failing a check, either pass         BAD_PACKET     p     0x00
+bus error reading slot p, either pass       READ_ERROR     p     0x89
+bus error reading snapshots                 READ_ERROR     i     0x87
+bus error writing a table row               WRITE_ERROR    r     0xC7
+bus error writing a SNAP_OUT row            WRITE_ERROR    r     0xC8
+abort                                       ABORTED        0     0x00
+=========================================== ============== ===== ===============
+
+For a read, ERR_ADDR is the start address of the failing request, and i is
+the region index of the first element of a snapshot request. A failed write
+reports as given in Write bursts. The check pass reports the first failing
+packet. In the merge pass the failures of the packets, of the snapshot
+reads and of the writes are reported in the order in which they reach the
+command processor, and the order between them is free.
+
 Ordering
 --------
 
@@ -1233,6 +1396,10 @@ Ordering
   block's acknowledgement as for every job.
 - LB streams: pooled vectors leave in bag order and gradient packets are
   taken in bag order.
+- MERGE: the merge pass starts only after every packet has passed the check
+  pass, so a failing check pass writes nothing but the status block. Its
+  reads and writes touch different memory by the rule above, and their order
+  is free.
 
 Quiescence
 ----------
@@ -1270,18 +1437,19 @@ busy. A unit that the running job does not use stays gated for the whole
 job. While a descriptor is fetched no job runs, so the units of the job
 before are gated as soon as they are idle.
 
-================================= ====== ======== ====== =========== =====
-Unit                              GATHER BACKWARD UPDATE SELECT_PACK FENCE
-================================= ====== ======== ====== =========== =====
+================================= ====== ======== ====== =========== ===== =====
+Unit                              GATHER BACKWARD UPDATE SELECT_PACK FENCE MERGE
+================================= ====== ======== ====== =========== ===== =====
 Index fetcher and deduplicator    yes    yes      yes
 Pooling lanes                     yes
 Gradient accumulator                     yes      yes
 Optimizer                                yes      yes
-Delta and feedback unit                                  yes
+Delta and feedback unit                                  yes               yes
 Top-k selector                                           yes
 Quantizer and packetizer                                 yes
 Upload queue                                             yes
-================================= ====== ======== ====== =========== =====
+Downlink decoder                                                           yes
+================================= ====== ======== ====== =========== ===== =====
 
 BACKWARD uses the optimizer because it writes back the rows that it evicts.
 In LB the pooling lanes' gate also opens while the pooled-vector port

@@ -326,3 +326,52 @@ for an element not sent) plus the residual-out word, exactly. The one
 exception is an element whose acc saturated, which needs a residual-in within
 2^16 of the int32 limits. In LB the same relation holds up to the rounding of
 ``add`` and ``sub``.
+
+Downlink merge (MERGE)
+----------------------
+
+MERGE adds the dequantized value g of an entry to the snapshot element
+``snap`` that it names. An element that no entry names is copied bit for
+bit, in both builds, so a -0 or a NaN in the snapshot stays as it is. The
+value of an entry is an int8 ``v`` when the packet's FORMAT bit 0 is zero and
+a raw 16-bit value otherwise. For INT8 the packet's SCALE holds the FP16 bits
+of a finite scale s of either sign: with sign bit sg, exponent field ex and
+fraction field fr, ``s = (-1)^sg * M * 2^E`` where ``M = 1024 + fr`` and
+``E = ex - 25`` for ex from 1 to 30, and ``M = fr`` and ``E = -24`` for a
+zero ex. Any finite scale is accepted, not only the powers of two that the
+engine itself sends.
+
+LQ merge
+~~~~~~~~
+
+SCALE counts table LSBs, as in the uplink, so the fraction bits F of the
+table do not enter.
+
+- INT8: ``g = rhe(v * (-1)^sg * M * 2^E)``, where ``rhe`` rounds to the
+  nearest integer with halves to even. ``v * M`` is exact in 19 bits, a
+  non-negative E shifts it left and a negative E shifts it right with that
+  rounding. g is kept exact, ``|g| < 2^23``, and is not saturated.
+- Raw: g is the int16 value.
+- The new element is ``sat16(snap + g)``.
+
+For example, F = 8, SCALE 2.0 (0x4000) and v = 3 give g = 6, and a snapshot
+element of -30,000 with v = 100 and SCALE 512.0 (0x6000) gives
+``sat16(-30,000 + 51,200) = 21,200``.
+
+LB merge
+~~~~~~~~
+
+- INT8: ``g = v * s`` in binary32, which is exact because ``v * M`` has at
+  most 19 significant bits and every such product lies in the normal range
+  of binary32. When v or s is zero, g is a zero whose sign bit is the
+  exclusive or of the signs of v and s.
+- Raw: ``g = f32(h)`` for the bfloat16 value h, with its bits kept (a NaN
+  value included).
+- The new element is ``bf16(add(f32(snap), g))``, with the binary32 rules and
+  the bfloat16 rounding above. A NaN snapshot or g therefore gives 0x7FC0, an
+  infinity follows IEEE 754 (``+inf`` plus ``-inf`` gives 0x7FC0), and a sum
+  at or above the rounding midpoint of the largest bfloat16 becomes an
+  infinity.
+
+For example, a named snapshot element of -0 (0x8000) with g = +0 gives +0
+(0x0000), while the same element unnamed stays 0x8000.

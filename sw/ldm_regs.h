@@ -90,6 +90,7 @@
 #define LDM_OP_UPDATE       3u
 #define LDM_OP_SELECT_PACK  4u
 #define LDM_OP_FENCE        5u
+#define LDM_OP_MERGE        6u
 
 /* POOLING MODES */
 #define LDM_POOL_SUM        0u
@@ -110,6 +111,7 @@
 #define LDM_ST_FENCE_TIMEOUT    0x0Au
 #define LDM_ST_STREAM_ERROR     0x0Bu
 #define LDM_ST_UNSUPPORTED      0x0Cu
+#define LDM_ST_BAD_PACKET       0x0Du
 
 /* CLIENTS IN ERR_TAG */
 #define LDM_RC_CMD      0u  /* descriptors and FENCE polls */
@@ -121,6 +123,7 @@
 #define LDM_RC_CUR      6u  /* current rows */
 #define LDM_RC_SNAP     7u  /* snapshot rows */
 #define LDM_RC_RES      8u  /* residuals */
+#define LDM_RC_DNL      9u  /* downlink packets */
 
 #define LDM_WC_CMD      0u  /* status blocks */
 #define LDM_WC_POOL     1u  /* pooled vectors (LQ) */
@@ -129,6 +132,8 @@
 #define LDM_WC_RES      4u  /* residual-out, delta pass */
 #define LDM_WC_PKT      5u  /* packets and residual corrections */
 #define LDM_WC_UPQ      6u  /* upload ring producer index */
+#define LDM_WC_MTAB     7u  /* merged table rows */
+#define LDM_WC_MSNAP    8u  /* SNAP_OUT rows */
 
 /* JOB DESCRIPTOR */
 #define LDM_DESC_WORDS  16
@@ -188,6 +193,41 @@
 #define LDM_SP_NAN_MASK     0x001FFFFFu
 #define LDM_SP_PASSES_SHIFT 24
 #define LDM_SP_PASSES_MASK  (0x7u << 24)
+
+/* MERGE words */
+#define LDM_JD_MG_FIRST     2   /* [22:0] first flat element */
+#define LDM_JD_MG_COUNT     3   /* [20:0] element count N */
+#define LDM_JD_MG_PACKETS   4   /* [20:0] packet count P */
+#define LDM_JD_MG_PKT_BASE  5   /* slot 0, 8-byte aligned */
+#define LDM_JD_MG_PKT_STEP  6   /* [15:0] slot stride, multiple of 8, at least 32 */
+#define LDM_JD_MG_ROUND     7
+#define LDM_JD_MG_SNAP_OUT  8   /* new snapshot row 0, table stride */
+
+#define LDM_MG_FIRST_MASK   0x007FFFFFu
+#define LDM_MG_COUNT_MASK   0x001FFFFFu
+#define LDM_MG_PACKETS_MASK 0x001FFFFFu
+#define LDM_MG_STEP_MASK    0x0000FFFFu
+#define LDM_MG_COUNT_MAX    (1u << 20)
+#define LDM_MG_PACKETS_MAX  (1u << 20)
+#define LDM_MG_STEP_MIN     32u
+#define LDM_MG_READ_MAX     1048u   /* bytes of a slot that each pass reads at most */
+
+/* MERGE reason codes in status word 14 (BAD_PACKET) */
+#define LDM_BP_MAGIC        0x01u
+#define LDM_BP_VERSION      0x02u
+#define LDM_BP_TABLE        0x03u
+#define LDM_BP_FORMAT       0x04u
+#define LDM_BP_ROUND        0x05u
+#define LDM_BP_REGION       0x06u
+#define LDM_BP_SEQ          0x07u
+#define LDM_BP_ENTRIES      0x08u
+#define LDM_BP_LENGTH       0x09u
+#define LDM_BP_SCALE        0x0Au
+#define LDM_BP_CRC          0x0Bu
+#define LDM_BP_DELTA        0x0Cu
+#define LDM_BP_PAYLOAD      0x0Du
+#define LDM_BP_ORDER        0x0Eu
+#define LDM_BP_RANGE        0x0Fu
 
 /* FENCE words */
 #define LDM_JD_FN_ADDR      2

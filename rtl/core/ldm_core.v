@@ -1426,6 +1426,32 @@ module ldm_core #(
   assign wr_req_word_item[LDM_WC_OSTATE] = 1'b0;
   assign wr_req_word_item[LDM_WC_RES]    = 1'b1;
   assign wr_req_word_item[LDM_WC_UPQ]    = 1'b0;
+  assign wr_req_word_item[LDM_WC_MTAB]   = 1'b0;
+  assign wr_req_word_item[LDM_WC_MSNAP]  = 1'b0;
+
+  // DOWNLINK CLIENTS, IDLE UNTIL THE MERGE UNITS ARE CONNECTED
+  assign rd_req_valid[LDM_RC_DNL]               = 1'b0;
+  assign rd_req_addr[LDM_RC_DNL*32+:32]         = 32'd0;
+  assign rd_req_bytes[LDM_RC_DNL*9+:9]          = 9'd0;
+  assign rd_rsp_ready[LDM_RC_DNL]               = 1'b0;
+  assign wr_req_valid[LDM_WC_MTAB]              = 1'b0;
+  assign wr_req_addr[LDM_WC_MTAB*32+:32]        = 32'd0;
+  assign wr_req_bytes[LDM_WC_MTAB*9+:9]         = 9'd0;
+  assign wr_req_item[LDM_WC_MTAB*24+:24]        = 24'd0;
+  assign wr_req_more[LDM_WC_MTAB]               = 1'b0;
+  assign wr_req_barrier[LDM_WC_MTAB]            = 1'b0;
+  assign wr_dat_valid[LDM_WC_MTAB]              = 1'b0;
+  assign wr_dat_data[LDM_WC_MTAB*BUS_W+:BUS_W]  = {BUS_W{1'b0}};
+  assign wr_dat_last[LDM_WC_MTAB]               = 1'b0;
+  assign wr_req_valid[LDM_WC_MSNAP]             = 1'b0;
+  assign wr_req_addr[LDM_WC_MSNAP*32+:32]       = 32'd0;
+  assign wr_req_bytes[LDM_WC_MSNAP*9+:9]        = 9'd0;
+  assign wr_req_item[LDM_WC_MSNAP*24+:24]       = 24'd0;
+  assign wr_req_more[LDM_WC_MSNAP]              = 1'b0;
+  assign wr_req_barrier[LDM_WC_MSNAP]           = 1'b0;
+  assign wr_dat_valid[LDM_WC_MSNAP]             = 1'b0;
+  assign wr_dat_data[LDM_WC_MSNAP*BUS_W+:BUS_W] = {BUS_W{1'b0}};
+  assign wr_dat_last[LDM_WC_MSNAP]              = 1'b0;
 
   ldm_wr #(
       .NWC        (NWC),

@@ -30,6 +30,15 @@ localparam integer LDM_JD_SP_RES_OUT = 6;
 localparam integer LDM_JD_SP_ROUND   = 7;
 localparam integer LDM_JD_SP_PAYLOAD = 8;  // [10:0] payload bytes, 64 to 1024
 
+// MERGE
+localparam integer LDM_JD_MG_FIRST    = 2;  // [22:0] first flat element
+localparam integer LDM_JD_MG_COUNT    = 3;  // [20:0] element count N
+localparam integer LDM_JD_MG_PACKETS  = 4;  // [20:0] packet count P
+localparam integer LDM_JD_MG_PKT_BASE = 5;  // packet 0, 8-byte aligned
+localparam integer LDM_JD_MG_PKT_STEP = 6;  // [15:0] slot stride, multiple of 8, at least 32
+localparam integer LDM_JD_MG_ROUND    = 7;
+localparam integer LDM_JD_MG_SNAP_OUT = 8;  // new snapshot row 0, table stride
+
 // FENCE
 localparam integer LDM_JD_FN_ADDR     = 2;
 localparam integer LDM_JD_FN_MASK     = 3;

@@ -10,14 +10,14 @@ module ldm_core_cov (
     input wire         job_abort,
     input wire [  3:0] st_op,
 
-    input wire [8:0] rd_rsp_valid,
-    input wire [8:0] rd_rsp_err,
+    input wire [9:0] rd_rsp_valid,
+    input wire [9:0] rd_rsp_err,
 
-    input wire [6:0] wr_req_valid,
-    input wire [6:0] wr_req_ready,
-    input wire [6:0] wr_req_barrier,
-    input wire [6:0] wr_ack_valid,
-    input wire [6:0] wr_ack_err,
+    input wire [8:0] wr_req_valid,
+    input wire [8:0] wr_req_ready,
+    input wire [8:0] wr_req_barrier,
+    input wire [8:0] wr_ack_valid,
+    input wire [8:0] wr_ack_err,
     input wire [7:0] haz_valid
 );
 
@@ -124,7 +124,7 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) job_abort && (st_op == LDM_OP_FENCE));
 
   // BUS ERRORS BY READ CLIENT
-  wire [8:0] rd_fail = rd_rsp_valid & rd_rsp_err;
+  wire [9:0] rd_fail = rd_rsp_valid & rd_rsp_err;
 
   c_rd_err_cmd :
   cover property (@(posedge clk) disable iff (!rst_n) rd_fail[LDM_RC_CMD]);
@@ -146,7 +146,7 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) rd_fail[LDM_RC_RES]);
 
   // BUS ERRORS BY WRITE CLIENT
-  wire [6:0] wr_fail = wr_ack_valid & wr_ack_err;
+  wire [8:0] wr_fail = wr_ack_valid & wr_ack_err;
 
   c_wr_err_status :
   cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_CMD]);
@@ -165,7 +165,7 @@ module ldm_core_cov (
 
   // WRITE BARRIERS
   // A barrier taken while other writes are still in the hazard table must wait for them.
-  wire [6:0] barrier_take = wr_req_valid & wr_req_ready & wr_req_barrier;
+  wire [8:0] barrier_take = wr_req_valid & wr_req_ready & wr_req_barrier;
 
   c_wr_barrier_status :
   cover property (@(posedge clk) disable iff (!rst_n) barrier_take[LDM_WC_CMD]);
