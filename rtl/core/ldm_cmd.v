@@ -1,8 +1,8 @@
 // Command processor that runs the descriptor ring, dispatches jobs and writes their status.
 module ldm_cmd #(
     parameter integer BUS_W = 32,
-    parameter integer NRC = 9,
-    parameter [15:0] JOBS = 16'h003E  // one bit per opcode that the build implements
+    parameter integer NRC = 10,
+    parameter [15:0] JOBS = 16'h007E  // one bit per opcode that the build implements
 ) (
     input wire clk,
     input wire rst_n,
@@ -106,6 +106,14 @@ module ldm_cmd #(
     input wire [31:0] dfb_addr,
     input wire [ 3:0] dfb_client,
     input wire [20:0] dfb_nan,
+    input wire        dnl_done,
+    input wire        dnl_fail,
+    input wire [ 7:0] dnl_code,
+    input wire [23:0] dnl_item,
+    input wire [31:0] dnl_addr,
+    input wire [ 3:0] dnl_client,
+    input wire [ 7:0] dnl_reason,
+    input wire [20:0] dnl_count,
     input wire        topk_done,
     input wire        topk_fail,
     input wire [ 7:0] topk_code,
@@ -184,6 +192,8 @@ module ldm_cmd #(
   reg                 topk_seen;
   reg                 pkt_seen;
   reg                 upq_seen;
+  reg                 dnl_seen;
+  reg  [        20:0] merge_count;  // entries merged, from the decoder's done
 
   // RESULT
   reg                 res_fail;
@@ -298,7 +308,8 @@ module ldm_cmd #(
   wire [LDM_CLIW-1:0] cap_client;
   wire [31:0] cap_addr;
   wire cap_gradient;
-  wire bus_event;
+  wire cap_packet;
+  wire stop_event;
 
   ldm_cmd_report u_report (
       .cur_op      (cur_op),
@@ -325,6 +336,12 @@ module ldm_cmd #(
       .opt_item    (opt_item),
       .opt_addr    (opt_addr),
       .opt_client  (opt_client),
+      .dnl_done    (dnl_done),
+      .dnl_fail    (dnl_fail),
+      .dnl_code    (dnl_code),
+      .dnl_item    (dnl_item),
+      .dnl_addr    (dnl_addr),
+      .dnl_client  (dnl_client),
       .dfb_done    (dfb_done),
       .dfb_fail    (dfb_fail),
       .dfb_code    (dfb_code),
@@ -356,33 +373,40 @@ module ldm_cmd #(
       .cap_client  (cap_client),
       .cap_addr    (cap_addr),
       .cap_gradient(cap_gradient),
-      .bus_event   (bus_event)
+      .cap_packet  (cap_packet),
+      .stop_event  (stop_event)
   );
 
   // WORK END
   // SELECT_PACK ends once its producer index write is acknowledged, so a
-  // failure of that write still shows in the status block.
+  // failure of that write still shows in the status block. MERGE ends when
+  // the decoder and the merge datapath have both reported.
   wire [15:0] job_bags = job_desc[LDM_JD_BAGS*32+:16];
   wire cur_select = (cur_op == LDM_OP_SELECT_PACK);
   wire select_parts_done = dfb_seen && topk_seen && pkt_seen;
   wire select_parts_now = (dfb_seen || dfb_done) && (topk_seen || topk_done) &&
       (pkt_seen || pkt_done);
+  wire cur_merge = (cur_op == LDM_OP_MERGE);
   wire cur_backward = (cur_op == LDM_OP_BACKWARD);
   wire cur_update = (cur_op == LDM_OP_UPDATE);
   wire cur_training = cur_backward || cur_update;
   wire gather_end = idx_seen && pool_seen && !wr_busy;
   wire training_end = (idx_seen || cur_update) && dd_seen && gacc_seen && opt_seen && !wr_busy;
   wire select_end = select_parts_done && (upq_seen || upq_done) && !wr_busy;
+  wire merge_end = dnl_seen && dfb_seen && !wr_busy;
   wire work_end = (state == J_RUN) && !gather_busy &&
-      (cur_select ? select_end : cur_training ? training_end : gather_end);
+      (cur_select ? select_end : cur_merge ? merge_end : cur_training ? training_end : gather_end);
 
   // An abort that stopped the bag list before its end fails the job. The
-  // deduplicator reports its own abort, which covers UPDATE.
+  // deduplicator reports its own abort, which covers UPDATE, and the MERGE
+  // units report theirs.
   wire [15:0] bags_done = cur_backward ? dd_count : pool_count;
   // An LB BACKWARD whose gradient stream the abort cut short counts as well.
-  wire aborted_early = job_abort && !cur_update &&
+  wire aborted_early = job_abort && !cur_update && !cur_merge &&
       (cur_select || (bags_done < job_bags) || (cur_backward && gacc_fail));
+  wire merge_failed = res_fail || cap_valid;
   wire [31:0] work_count = cur_select ? {16'd0, upq_count} :
+      cur_merge ? (merge_failed ? 32'd0 : {11'd0, merge_count}) :
       cur_training ? {16'd0, dd_count} : {16'd0, pool_count};
   wire status_err_now = wc_ack_valid && wc_ack_err;
   wire ack_end = status_acked || wc_ack_valid;
@@ -428,6 +452,8 @@ module ldm_cmd #(
       topk_seen       <= 1'b0;
       pkt_seen        <= 1'b0;
       upq_seen        <= 1'b0;
+      dnl_seen        <= 1'b0;
+      merge_count     <= 21'd0;
       res_fail        <= 1'b0;
       res_code        <= LDM_ST_OK;
       res_item        <= 24'd0;
@@ -469,8 +495,8 @@ module ldm_cmd #(
       irq_set_error <= 1'b0;
 
       // SELECT_PACK REPORTS
-      if (dfb_done) res_lookup[20:0] <= dfb_nan;
-      if (topk_done) res_lookup[26:24] <= topk_passes;
+      if (cur_select && dfb_done) res_lookup[20:0] <= dfb_nan;
+      if (cur_select && topk_done) res_lookup[26:24] <= topk_passes;
       if (upq_done) upq_seen <= 1'b1;
 
       // READ AHEAD
@@ -508,9 +534,13 @@ module ldm_cmd #(
           if (dfb_done) dfb_seen <= 1'b1;
           if (topk_done) topk_seen <= 1'b1;
           if (pkt_done) pkt_seen <= 1'b1;
+          if (dnl_done) begin
+            dnl_seen    <= 1'b1;
+            merge_count <= dnl_count;
+          end
           if (cfg_abort) job_abort <= 1'b1;
           if (cur_select && select_parts_now) job_stop <= 1'b0;
-          else if (bus_event) job_stop <= 1'b1;
+          else if (stop_event) job_stop <= 1'b1;
           if (cap_valid && !res_fail) begin
             res_fail   <= 1'b1;
             res_code   <= cap_code;
@@ -520,6 +550,7 @@ module ldm_cmd #(
             res_client <= cap_client;
             res_addr   <= cap_addr;
             gacc_claim <= cap_gradient;
+            if (cap_packet) res_lookup <= {24'd0, dnl_reason};
           end
 
           // The accumulator names the failing bag and request at its done.
@@ -646,6 +677,7 @@ module ldm_cmd #(
         topk_seen     <= 1'b0;
         pkt_seen      <= 1'b0;
         upq_seen      <= 1'b0;
+        dnl_seen      <= 1'b0;
         res_lookup    <= 32'd0;
         res_fail      <= !fe_ok;
         res_code      <= fe_verdict;
@@ -670,6 +702,9 @@ module ldm_cmd #(
           end else if (fe_op == LDM_OP_SELECT_PACK) begin
             job_rd_active <= (ONE_CLIENT << LDM_RC_CUR) | (ONE_CLIENT << LDM_RC_SNAP) |
                 (ONE_CLIENT << LDM_RC_RES);
+            state <= J_RUN;
+          end else if (fe_op == LDM_OP_MERGE) begin
+            job_rd_active <= (ONE_CLIENT << LDM_RC_SNAP) | (ONE_CLIENT << LDM_RC_DNL);
             state <= J_RUN;
           end else if (fe_op == LDM_OP_BACKWARD) begin
             job_rd_active <= (ONE_CLIENT << LDM_RC_BAG) | (ONE_CLIENT << LDM_RC_GRAD) |

@@ -2,7 +2,7 @@
 module ldm_cmd_check #(
     parameter integer POOLED_OUT = 1,  // pooled vectors go to memory (LQ)
     parameter integer INT_OPTIMIZER = 1,  // fixed-point optimizer fields LR and OPTCFG (LQ)
-    parameter [15:0] JOBS = 16'h003E  // one bit per opcode that the build implements
+    parameter [15:0] JOBS = 16'h007E  // one bit per opcode that the build implements
 ) (
     // The checks read a few fields of each descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -22,7 +22,7 @@ module ldm_cmd_check #(
   wire [1:0] pool = ctrl[LDM_CTRL_POOL_LSB+:LDM_CTRL_POOL_W];
   wire wait_word = ctrl[LDM_CTRL_WAIT];
 
-  wire op_known = (op >= LDM_OP_GATHER) && (op <= LDM_OP_FENCE);
+  wire op_known = (op >= LDM_OP_GATHER) && (op <= LDM_OP_MERGE);
   wire ctrl_bad = ((ctrl & ~LDM_CTRL_USED_MASK) != 32'd0) || (pool == 2'd3);
 
   // GATHER WORDS
@@ -102,10 +102,31 @@ module ldm_cmd_check #(
   wire        select_bad = sp_reserved_bad || sp_count_bad || sp_k_bad || sp_align_bad ||
       sp_payload_bad || sp_slot_bad;
 
+  // MERGE names its region in the same two words as SELECT_PACK.
   wire snap_odd = tdesc[LDM_TD_SNAP*32];
   wire [24:0] table_elems = {8'd0, rows} * {17'd0, dim};
   wire [24:0] region_end = {2'd0, sp_first} + {4'd0, sp_count};
   wire region_bad = (region_end > table_elems);
+
+  // MERGE WORDS
+  localparam [15:0] MIN_SLOT = 16'd32;
+
+  wire [8:0] mg_first_high = desc[LDM_JD_MG_FIRST*32+23+:9];
+  wire [31:0] mg_count_word = desc[LDM_JD_MG_COUNT*32+:32];
+  wire [31:0] mg_packets_word = desc[LDM_JD_MG_PACKETS*32+:32];
+  wire [31:0] mg_slot_word = desc[LDM_JD_MG_PKT_STEP*32+:32];
+  wire [2:0] mg_base_low = desc[LDM_JD_MG_PKT_BASE*32+:3];
+  wire mg_snap_out_odd = desc[LDM_JD_MG_SNAP_OUT*32];
+  wire [20:0] mg_count = mg_count_word[20:0];
+  wire [15:0] mg_slot = mg_slot_word[15:0];
+
+  wire mg_reserved_bad = (mg_first_high != 9'd0) || (mg_count_word[31:21] != 11'd0) ||
+      (mg_packets_word[31:21] != 11'd0) || (mg_slot_word[31:16] != 16'd0);
+  wire mg_count_bad = (mg_count == 21'd0) || (mg_count > MAX_COUNT);
+  wire mg_packets_bad = (mg_packets_word[20:0] > MAX_COUNT);
+  wire mg_slot_bad = (mg_slot[2:0] != 3'd0) || (mg_slot < MIN_SLOT);
+  wire merge_bad = mg_reserved_bad || mg_count_bad || mg_packets_bad || (mg_base_low != 3'd0) ||
+      mg_slot_bad || mg_snap_out_odd;
 
   // FENCE WORDS
   wire [1:0] fence_addr_low = desc[LDM_JD_FN_ADDR*32+:2];
@@ -139,6 +160,16 @@ module ldm_cmd_check #(
       code = train_table_bad ? LDM_ST_BAD_TABLE : LDM_ST_OK;
     end else if (op == LDM_OP_SELECT_PACK) begin
       if (select_bad) begin
+        code = LDM_ST_BAD_FIELD;
+      end else if (table_bad || snap_odd) begin
+        code = LDM_ST_BAD_TABLE;
+      end else if (region_bad) begin
+        code = LDM_ST_INDEX_RANGE;
+      end else begin
+        code = LDM_ST_OK;
+      end
+    end else if (op == LDM_OP_MERGE) begin
+      if (merge_bad) begin
         code = LDM_ST_BAD_FIELD;
       end else if (table_bad || snap_odd) begin
         code = LDM_ST_BAD_TABLE;

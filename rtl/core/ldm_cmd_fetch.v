@@ -3,7 +3,7 @@ module ldm_cmd_fetch #(
     parameter integer        BUS_W         = 32,
     parameter integer        POOLED_OUT    = 1,
     parameter integer        INT_OPTIMIZER = 1,
-    parameter         [15:0] JOBS          = 16'h003E
+    parameter         [15:0] JOBS          = 16'h007E
 ) (
     input wire clk,
     input wire rst_n,
@@ -80,7 +80,7 @@ module ldm_cmd_fetch #(
   wire [31:0] word0 = rc_rsp_data[31:0];
   wire [3:0] word0_op = word0[LDM_CTRL_OP_LSB+:LDM_CTRL_OP_W];
   wire [2:0] word0_table = word0[LDM_CTRL_TABLE_LSB+:LDM_CTRL_TABLE_W];
-  wire word0_known = (word0_op >= LDM_OP_GATHER) && (word0_op <= LDM_OP_FENCE);
+  wire word0_known = (word0_op >= LDM_OP_GATHER) && (word0_op <= LDM_OP_MERGE);
   wire word0_clean = ((word0 & ~LDM_CTRL_USED_MASK) == 32'd0) &&
       (word0[LDM_CTRL_POOL_LSB+:LDM_CTRL_POOL_W] != 2'd3);
   wire word0_table_job = word0_known && word0_clean && (word0_op != LDM_OP_FENCE);

@@ -27,6 +27,12 @@ module ldm_cmd_report (
     input wire [23:0] opt_item,
     input wire [31:0] opt_addr,
     input wire [ 3:0] opt_client,
+    input wire        dnl_done,
+    input wire        dnl_fail,
+    input wire [ 7:0] dnl_code,
+    input wire [23:0] dnl_item,
+    input wire [31:0] dnl_addr,
+    input wire [ 3:0] dnl_client,
     input wire        dfb_done,
     input wire        dfb_fail,
     input wire [ 7:0] dfb_code,
@@ -62,13 +68,14 @@ module ldm_cmd_report (
     output reg  [ 3:0] cap_client,
     output reg  [31:0] cap_addr,
     output reg         cap_gradient,  // item and address follow with the accumulator's report
-    output wire        bus_event
+    output reg         cap_packet,    // status word 14 takes the decoder's reason code
+    output wire        stop_event
 );
 
   `include "ldm_defs.vh"
 
   // REPORT TIMING
-  // GATHER and SELECT_PACK units report at their done. In BACKWARD and UPDATE
+  // GATHER, SELECT_PACK and MERGE units report at their done. In BACKWARD and UPDATE
   // the fetcher and the optimizer hold their failure from the cycle it is
   // reported, so the job stops at once. The optimizer reports a read error only
   // once the rows ahead of the failing one are written back. Those levels
@@ -81,6 +88,7 @@ module ldm_cmd_report (
   wire dd_failed = dd_done && dd_fail;
   wire gr_failed = gr_fail && backward;
   wire opt_failed = opt_fail && training && !job_go;
+  wire dnl_failed = dnl_done && dnl_fail;
   wire dfb_failed = dfb_done && dfb_fail;
   wire topk_failed = topk_done && topk_fail;
   wire pkt_failed = pkt_done && pkt_fail;
@@ -90,13 +98,18 @@ module ldm_cmd_report (
   wire idx_bus = (idx_code == LDM_ST_READ_ERROR) || (idx_code == LDM_ST_WRITE_ERROR);
   wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
   wire opt_bus = (opt_code == LDM_ST_READ_ERROR) || (opt_code == LDM_ST_WRITE_ERROR);
+  wire dnl_bus = (dnl_code == LDM_ST_READ_ERROR);
   wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR) || (dfb_code == LDM_ST_WRITE_ERROR);
   wire pkt_bus = (pkt_code == LDM_ST_WRITE_ERROR);
   wire upq_bus = (upq_code == LDM_ST_WRITE_ERROR);
 
-  assign bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) || gr_failed ||
-      (opt_failed && opt_bus) || (dfb_failed && dfb_bus) || (pkt_failed && pkt_bus) ||
-      (upq_failed && upq_bus) || wr_failed;
+  wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) || gr_failed ||
+      (opt_failed && opt_bus) || (dnl_failed && dnl_bus) || (dfb_failed && dfb_bus) ||
+      (pkt_failed && pkt_bus) || (upq_failed && upq_bus) || wr_failed;
+
+  // A MERGE stops on every failure of the decoder, so that the merge datapath
+  // does not wait for entries that will never come.
+  assign stop_event = bus_event || dnl_failed;
 
   // FIRST FAILURE
   // Within one cycle the units come in job order, then the write engine's own capture.
@@ -109,6 +122,7 @@ module ldm_cmd_report (
     cap_client   = 4'd0;
     cap_addr     = 32'd0;
     cap_gradient = 1'b0;
+    cap_packet   = 1'b0;
     if (idx_failed) begin
       cap_valid = 1'b1;
       cap_code  = idx_code;
@@ -159,6 +173,16 @@ module ldm_cmd_report (
       cap_valid = 1'b1;
       cap_code  = dd_code;
       cap_item  = dd_item;
+    end else if (dnl_failed) begin
+      cap_valid  = 1'b1;
+      cap_code   = dnl_code;
+      cap_item   = dnl_item;
+      cap_packet = (dnl_code == LDM_ST_BAD_PACKET);
+      if (dnl_bus) begin
+        cap_bus    = 1'b1;
+        cap_client = dnl_client;
+        cap_addr   = dnl_addr;
+      end
     end else if (dfb_failed) begin
       cap_valid = 1'b1;
       cap_code  = dfb_code;
