@@ -1,6 +1,6 @@
 // Power controller with a clock gate per unit and the Q-channel handshake.
 module ldm_pwr #(
-    parameter integer NGATE = 13
+    parameter integer NGATE = 14
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,6 +23,7 @@ module ldm_pwr #(
     input wire upq_busy,
     input wire gacc_busy,
     input wire opt_busy,
+    input wire dnl_busy,
     input wire bus_busy,
     input wire st_halted,
     input wire st_flush,
@@ -51,6 +52,7 @@ module ldm_pwr #(
     output wire             clk_upq,
     output wire             clk_gacc,
     output wire             clk_opt,
+    output wire             clk_dnl,
     output wire [NGATE-1:0] gate_en
 );
 
@@ -68,7 +70,8 @@ module ldm_pwr #(
   localparam integer G_UPQ = 10;
   localparam integer G_GACC = 11;
   localparam integer G_OPT = 12;
-  localparam integer NUNIT = 13;
+  localparam integer G_DNL = 13;
+  localparam integer NUNIT = 14;
 
   `include "ldm_defs.vh"
 
@@ -80,11 +83,13 @@ module ldm_pwr #(
   wire op_backward = (live_op == LDM_OP_BACKWARD);
   wire op_update = (live_op == LDM_OP_UPDATE);
   wire op_select = (live_op == LDM_OP_SELECT_PACK);
+  wire op_merge = (live_op == LDM_OP_MERGE);
 
   wire use_lists = job_live && (op_gather || op_backward || op_update);
   wire use_pool = job_live && op_gather;
   wire use_train = job_live && (op_backward || op_update);
   wire use_select = job_live && op_select;
+  wire use_merge = job_live && op_merge;
 
   // GATE ENABLES
   // A job unit's clock runs while its job runs, which covers job_go, every
@@ -102,12 +107,13 @@ module ldm_pwr #(
   assign enable[G_GATHER] = gather_busy | job_active | cmd_busy;
   assign enable[G_WR]     = wr_busy | job_active;
   assign enable[G_BUS]    = bus_busy | gather_busy | wr_busy;
-  assign enable[G_DFB]    = dfb_busy | use_select;
+  assign enable[G_DFB]    = dfb_busy | use_select | use_merge;
   assign enable[G_TOPK]   = topk_busy | use_select;
   assign enable[G_PKT]    = pkt_busy | use_select;
   assign enable[G_UPQ]    = upq_busy | use_select;
   assign enable[G_GACC]   = gacc_busy | use_train;
   assign enable[G_OPT]    = opt_busy | use_train;
+  assign enable[G_DNL]    = dnl_busy | use_merge;
 
   assign gate_en          = enable[NGATE-1:0];
 
@@ -139,12 +145,15 @@ module ldm_pwr #(
   assign clk_upq    = gclk[G_UPQ];
   assign clk_gacc   = gclk[G_GACC];
   assign clk_opt    = gclk[G_OPT];
+  assign clk_dnl    = gclk[G_DNL];
 
   // ENGINE BUSY
   // The gradient stream flush outlives a resume and is kept nowhere in memory,
-  // so it holds the domain on until software ends it.
+  // so it holds the domain on until software ends it. The downlink decoder
+  // counts on its own, so that a request is denied while any of its reads is
+  // still in flight.
   wire busy = job_active | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
-      slots_busy | st_halted | st_flush | irq_pending;
+      slots_busy | st_halted | st_flush | irq_pending | dnl_busy;
 
   // Q-CHANNEL
   localparam [1:0] Q_RUN = 2'd0;
