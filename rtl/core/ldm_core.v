@@ -99,17 +99,19 @@ module ldm_core #(
 
   localparam integer NRC = LDM_NRC;
   localparam integer NWC = LDM_NWC;
-  localparam integer NGATE = 13;
+  localparam integer NGATE = 14;
   localparam integer KEY_LANES = BUS_BYTES / 4;
 
   // JOBS OF THE BUILD
   // Both builds run every job.
   localparam [15:0] JOBS_ALL = (16'd1 << LDM_OP_GATHER) | (16'd1 << LDM_OP_BACKWARD) |
-      (16'd1 << LDM_OP_UPDATE) | (16'd1 << LDM_OP_SELECT_PACK) | (16'd1 << LDM_OP_FENCE);
+      (16'd1 << LDM_OP_UPDATE) | (16'd1 << LDM_OP_SELECT_PACK) | (16'd1 << LDM_OP_FENCE) |
+      (16'd1 << LDM_OP_MERGE);
   localparam [15:0] JOBS_LB = JOBS_ALL;
   localparam [15:0] JOBS = (ELEM_FMT == LDM_FMT_INT16) ? JOBS_ALL : JOBS_LB;
   localparam TRAIN_BUILT = JOBS[LDM_OP_BACKWARD];
-  localparam SELECT_BUILT = JOBS[LDM_OP_SELECT_PACK];
+  // MERGE runs on the delta unit, so the decoder is built with the selection units.
+  localparam SELECT_BUILT = JOBS[LDM_OP_SELECT_PACK] || JOBS[LDM_OP_MERGE];
 
   // GATED CLOCKS
   wire                    clk_regs;
@@ -124,6 +126,7 @@ module ldm_core #(
   wire                    clk_upq;
   wire                    clk_gacc;
   wire                    clk_opt;
+  wire                    clk_dnl;
 
   // CONFIGURATION FROM REGISTERS
   wire                    cfg_enable;
@@ -222,6 +225,14 @@ module ldm_core #(
   wire [            23:0] upq_item;
   wire [            31:0] upq_addr;
   wire [            15:0] upq_count;
+  wire                    dnl_done;
+  wire                    dnl_fail;
+  wire [             7:0] dnl_code;
+  wire [            23:0] dnl_item;
+  wire [            31:0] dnl_addr;
+  wire [             3:0] dnl_client;
+  wire [             7:0] dnl_reason;
+  wire [            20:0] dnl_count;
 
   // WRITE ENGINE ERROR CAPTURE
   wire                    wr_err_clear;
@@ -335,6 +346,14 @@ module ldm_core #(
   wire [            31:0] se_acc;
   wire                    se_end;
 
+  // MERGE ENTRIES, DOWNLINK DECODER TO DELTA UNIT
+  wire                    ent_start;
+  wire                    ent_valid;
+  wire                    ent_ready;
+  wire                    ent_end;
+  wire [            20:0] ent_index;
+  wire [            31:0] ent_value;
+
   // UPLOAD SLOTS, PACKETIZER TO UPLOAD QUEUE
   wire                    upq_grant_valid;
   wire                    pkt_grant_ready;
@@ -358,6 +377,7 @@ module ldm_core #(
   wire                    gacc_busy;
   wire                    gacc_unit_busy;
   wire                    opt_busy;
+  wire                    dnl_busy;
   wire                    regs_busy;
   wire                    idx_ram_sel;
   wire                    pool_ram_sel;
@@ -411,6 +431,7 @@ module ldm_core #(
       .upq_busy   (upq_busy),
       .gacc_busy  (gacc_busy),
       .opt_busy   (opt_busy),
+      .dnl_busy   (dnl_busy),
       .bus_busy   (bus_busy),
       .st_halted  (st_halted),
       .st_flush   (st_flush),
@@ -435,6 +456,7 @@ module ldm_core #(
       .clk_upq    (clk_upq),
       .clk_gacc   (clk_gacc),
       .clk_opt    (clk_opt),
+      .clk_dnl    (clk_dnl),
       .gate_en    (core_gate_en)
   );
 
@@ -585,6 +607,14 @@ module ldm_core #(
       .dfb_addr      (dfb_addr),
       .dfb_client    (dfb_client),
       .dfb_nan       (dfb_nan),
+      .dnl_done      (dnl_done),
+      .dnl_fail      (dnl_fail),
+      .dnl_code      (dnl_code),
+      .dnl_item      (dnl_item),
+      .dnl_addr      (dnl_addr),
+      .dnl_client    (dnl_client),
+      .dnl_reason    (dnl_reason),
+      .dnl_count     (dnl_count),
       .topk_done     (topk_done),
       .topk_fail     (topk_fail),
       .topk_code     (topk_code),
@@ -1039,75 +1069,146 @@ module ldm_core #(
           .ELEM_FMT (ELEM_FMT),
           .BUS_BYTES(BUS_BYTES)
       ) u_dfb (
-          .clk             (clk_dfb),
-          .rst_n           (rst_n),
-          .job_go          (job_go),
-          .job_op          (job_op),
-          .job_desc        (job_desc),
-          .job_tdesc       (job_tdesc),
-          .job_abort       (job_abort),
-          .job_stop        (job_stop),
-          .cur_req_valid   (rd_req_valid[LDM_RC_CUR]),
-          .cur_req_ready   (rd_req_ready[LDM_RC_CUR]),
-          .cur_req_addr    (rd_req_addr[LDM_RC_CUR*32+:32]),
-          .cur_req_bytes   (rd_req_bytes[LDM_RC_CUR*9+:9]),
-          .cur_rsp_valid   (rd_rsp_valid[LDM_RC_CUR]),
-          .cur_rsp_ready   (rd_rsp_ready[LDM_RC_CUR]),
-          .cur_rsp_data    (rd_rsp_data[LDM_RC_CUR*BUS_W+:BUS_W]),
-          .cur_rsp_last    (rd_rsp_last[LDM_RC_CUR]),
-          .cur_rsp_err     (rd_rsp_err[LDM_RC_CUR]),
-          .snap_req_valid  (rd_req_valid[LDM_RC_SNAP]),
-          .snap_req_ready  (rd_req_ready[LDM_RC_SNAP]),
-          .snap_req_addr   (rd_req_addr[LDM_RC_SNAP*32+:32]),
-          .snap_req_bytes  (rd_req_bytes[LDM_RC_SNAP*9+:9]),
-          .snap_rsp_valid  (rd_rsp_valid[LDM_RC_SNAP]),
-          .snap_rsp_ready  (rd_rsp_ready[LDM_RC_SNAP]),
-          .snap_rsp_data   (rd_rsp_data[LDM_RC_SNAP*BUS_W+:BUS_W]),
-          .snap_rsp_last   (rd_rsp_last[LDM_RC_SNAP]),
-          .snap_rsp_err    (rd_rsp_err[LDM_RC_SNAP]),
-          .res_req_valid   (rd_req_valid[LDM_RC_RES]),
-          .res_req_ready   (rd_req_ready[LDM_RC_RES]),
-          .res_req_addr    (rd_req_addr[LDM_RC_RES*32+:32]),
-          .res_req_bytes   (rd_req_bytes[LDM_RC_RES*9+:9]),
-          .res_rsp_valid   (rd_rsp_valid[LDM_RC_RES]),
-          .res_rsp_ready   (rd_rsp_ready[LDM_RC_RES]),
-          .res_rsp_data    (rd_rsp_data[LDM_RC_RES*BUS_W+:BUS_W]),
-          .res_rsp_last    (rd_rsp_last[LDM_RC_RES]),
-          .res_rsp_err     (rd_rsp_err[LDM_RC_RES]),
-          .rout_req_valid  (wr_req_valid[LDM_WC_RES]),
-          .rout_req_ready  (wr_req_ready[LDM_WC_RES]),
-          .rout_req_addr   (wr_req_addr[LDM_WC_RES*32+:32]),
-          .rout_req_bytes  (wr_req_bytes[LDM_WC_RES*9+:9]),
-          .rout_req_item   (wr_req_item[LDM_WC_RES*24+:24]),
-          .rout_req_more   (wr_req_more[LDM_WC_RES]),
-          .rout_req_barrier(wr_req_barrier[LDM_WC_RES]),
-          .rout_dat_valid  (wr_dat_valid[LDM_WC_RES]),
-          .rout_dat_ready  (wr_dat_ready[LDM_WC_RES]),
-          .rout_dat_data   (wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W]),
-          .rout_dat_last   (wr_dat_last[LDM_WC_RES]),
-          .rout_ack_valid  (wr_ack_valid[LDM_WC_RES]),
-          .rout_ack_err    (wr_ack_err[LDM_WC_RES]),
-          .kv_valid        (kv_valid),
-          .kv_ready        (kv_ready),
-          .kv_end          (kv_end),
-          .kv_pass         (kv_pass),
-          .kv_last         (kv_last),
-          .kv_mask         (kv_mask),
-          .kv_index        (kv_index),
-          .kv_key          (kv_key),
-          .kv_acc          (kv_acc),
-          .tk_granted      (tk_granted),
-          .tk_final_known  (tk_final_known),
-          .tk_final        (tk_final),
-          .dfb_done        (dfb_done),
-          .dfb_fail        (dfb_fail),
-          .dfb_code        (dfb_code),
-          .dfb_item        (dfb_item),
-          .dfb_addr        (dfb_addr),
-          .dfb_client      (dfb_client),
-          .dfb_nan         (dfb_nan),
-          .dfb_busy        (dfb_busy),
-          .dfb_ram_sel     (dfb_ram_sel)
+          .clk              (clk_dfb),
+          .rst_n            (rst_n),
+          .job_go           (job_go),
+          .job_op           (job_op),
+          .job_desc         (job_desc),
+          .job_tdesc        (job_tdesc),
+          .job_abort        (job_abort),
+          .job_stop         (job_stop),
+          .cur_req_valid    (rd_req_valid[LDM_RC_CUR]),
+          .cur_req_ready    (rd_req_ready[LDM_RC_CUR]),
+          .cur_req_addr     (rd_req_addr[LDM_RC_CUR*32+:32]),
+          .cur_req_bytes    (rd_req_bytes[LDM_RC_CUR*9+:9]),
+          .cur_rsp_valid    (rd_rsp_valid[LDM_RC_CUR]),
+          .cur_rsp_ready    (rd_rsp_ready[LDM_RC_CUR]),
+          .cur_rsp_data     (rd_rsp_data[LDM_RC_CUR*BUS_W+:BUS_W]),
+          .cur_rsp_last     (rd_rsp_last[LDM_RC_CUR]),
+          .cur_rsp_err      (rd_rsp_err[LDM_RC_CUR]),
+          .snap_req_valid   (rd_req_valid[LDM_RC_SNAP]),
+          .snap_req_ready   (rd_req_ready[LDM_RC_SNAP]),
+          .snap_req_addr    (rd_req_addr[LDM_RC_SNAP*32+:32]),
+          .snap_req_bytes   (rd_req_bytes[LDM_RC_SNAP*9+:9]),
+          .snap_rsp_valid   (rd_rsp_valid[LDM_RC_SNAP]),
+          .snap_rsp_ready   (rd_rsp_ready[LDM_RC_SNAP]),
+          .snap_rsp_data    (rd_rsp_data[LDM_RC_SNAP*BUS_W+:BUS_W]),
+          .snap_rsp_last    (rd_rsp_last[LDM_RC_SNAP]),
+          .snap_rsp_err     (rd_rsp_err[LDM_RC_SNAP]),
+          .res_req_valid    (rd_req_valid[LDM_RC_RES]),
+          .res_req_ready    (rd_req_ready[LDM_RC_RES]),
+          .res_req_addr     (rd_req_addr[LDM_RC_RES*32+:32]),
+          .res_req_bytes    (rd_req_bytes[LDM_RC_RES*9+:9]),
+          .res_rsp_valid    (rd_rsp_valid[LDM_RC_RES]),
+          .res_rsp_ready    (rd_rsp_ready[LDM_RC_RES]),
+          .res_rsp_data     (rd_rsp_data[LDM_RC_RES*BUS_W+:BUS_W]),
+          .res_rsp_last     (rd_rsp_last[LDM_RC_RES]),
+          .res_rsp_err      (rd_rsp_err[LDM_RC_RES]),
+          .rout_req_valid   (wr_req_valid[LDM_WC_RES]),
+          .rout_req_ready   (wr_req_ready[LDM_WC_RES]),
+          .rout_req_addr    (wr_req_addr[LDM_WC_RES*32+:32]),
+          .rout_req_bytes   (wr_req_bytes[LDM_WC_RES*9+:9]),
+          .rout_req_item    (wr_req_item[LDM_WC_RES*24+:24]),
+          .rout_req_more    (wr_req_more[LDM_WC_RES]),
+          .rout_req_barrier (wr_req_barrier[LDM_WC_RES]),
+          .rout_dat_valid   (wr_dat_valid[LDM_WC_RES]),
+          .rout_dat_ready   (wr_dat_ready[LDM_WC_RES]),
+          .rout_dat_data    (wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W]),
+          .rout_dat_last    (wr_dat_last[LDM_WC_RES]),
+          .rout_ack_valid   (wr_ack_valid[LDM_WC_RES]),
+          .rout_ack_err     (wr_ack_err[LDM_WC_RES]),
+          .kv_valid         (kv_valid),
+          .kv_ready         (kv_ready),
+          .kv_end           (kv_end),
+          .kv_pass          (kv_pass),
+          .kv_last          (kv_last),
+          .kv_mask          (kv_mask),
+          .kv_index         (kv_index),
+          .kv_key           (kv_key),
+          .kv_acc           (kv_acc),
+          .tk_granted       (tk_granted),
+          .tk_final_known   (tk_final_known),
+          .tk_final         (tk_final),
+          .ent_start        (ent_start),
+          .ent_valid        (ent_valid),
+          .ent_ready        (ent_ready),
+          .ent_end          (ent_end),
+          .ent_index        (ent_index),
+          .ent_value        (ent_value),
+          .mtab_req_valid   (wr_req_valid[LDM_WC_MTAB]),
+          .mtab_req_ready   (wr_req_ready[LDM_WC_MTAB]),
+          .mtab_req_addr    (wr_req_addr[LDM_WC_MTAB*32+:32]),
+          .mtab_req_bytes   (wr_req_bytes[LDM_WC_MTAB*9+:9]),
+          .mtab_req_item    (wr_req_item[LDM_WC_MTAB*24+:24]),
+          .mtab_req_more    (wr_req_more[LDM_WC_MTAB]),
+          .mtab_req_barrier (wr_req_barrier[LDM_WC_MTAB]),
+          .mtab_dat_valid   (wr_dat_valid[LDM_WC_MTAB]),
+          .mtab_dat_ready   (wr_dat_ready[LDM_WC_MTAB]),
+          .mtab_dat_data    (wr_dat_data[LDM_WC_MTAB*BUS_W+:BUS_W]),
+          .mtab_dat_last    (wr_dat_last[LDM_WC_MTAB]),
+          .mtab_ack_valid   (wr_ack_valid[LDM_WC_MTAB]),
+          .mtab_ack_err     (wr_ack_err[LDM_WC_MTAB]),
+          .msnap_req_valid  (wr_req_valid[LDM_WC_MSNAP]),
+          .msnap_req_ready  (wr_req_ready[LDM_WC_MSNAP]),
+          .msnap_req_addr   (wr_req_addr[LDM_WC_MSNAP*32+:32]),
+          .msnap_req_bytes  (wr_req_bytes[LDM_WC_MSNAP*9+:9]),
+          .msnap_req_item   (wr_req_item[LDM_WC_MSNAP*24+:24]),
+          .msnap_req_more   (wr_req_more[LDM_WC_MSNAP]),
+          .msnap_req_barrier(wr_req_barrier[LDM_WC_MSNAP]),
+          .msnap_dat_valid  (wr_dat_valid[LDM_WC_MSNAP]),
+          .msnap_dat_ready  (wr_dat_ready[LDM_WC_MSNAP]),
+          .msnap_dat_data   (wr_dat_data[LDM_WC_MSNAP*BUS_W+:BUS_W]),
+          .msnap_dat_last   (wr_dat_last[LDM_WC_MSNAP]),
+          .msnap_ack_valid  (wr_ack_valid[LDM_WC_MSNAP]),
+          .msnap_ack_err    (wr_ack_err[LDM_WC_MSNAP]),
+          .dfb_done         (dfb_done),
+          .dfb_fail         (dfb_fail),
+          .dfb_code         (dfb_code),
+          .dfb_item         (dfb_item),
+          .dfb_addr         (dfb_addr),
+          .dfb_client       (dfb_client),
+          .dfb_nan          (dfb_nan),
+          .dfb_busy         (dfb_busy),
+          .dfb_ram_sel      (dfb_ram_sel)
+      );
+
+      // DOWNLINK DECODER
+      ldm_dnl #(
+          .ELEM_FMT (ELEM_FMT),
+          .BUS_BYTES(BUS_BYTES)
+      ) u_dnl (
+          .clk         (clk_dnl),
+          .rst_n       (rst_n),
+          .job_go      (job_go),
+          .job_op      (job_op),
+          .job_desc    (job_desc),
+          .job_tdesc   (job_tdesc),
+          .job_abort   (job_abort),
+          .job_stop    (job_stop),
+          .pk_req_valid(rd_req_valid[LDM_RC_DNL]),
+          .pk_req_ready(rd_req_ready[LDM_RC_DNL]),
+          .pk_req_addr (rd_req_addr[LDM_RC_DNL*32+:32]),
+          .pk_req_bytes(rd_req_bytes[LDM_RC_DNL*9+:9]),
+          .pk_rsp_valid(rd_rsp_valid[LDM_RC_DNL]),
+          .pk_rsp_ready(rd_rsp_ready[LDM_RC_DNL]),
+          .pk_rsp_data (rd_rsp_data[LDM_RC_DNL*BUS_W+:BUS_W]),
+          .pk_rsp_last (rd_rsp_last[LDM_RC_DNL]),
+          .pk_rsp_err  (rd_rsp_err[LDM_RC_DNL]),
+          .ent_start   (ent_start),
+          .ent_valid   (ent_valid),
+          .ent_ready   (ent_ready),
+          .ent_end     (ent_end),
+          .ent_index   (ent_index),
+          .ent_value   (ent_value),
+          .dnl_done    (dnl_done),
+          .dnl_fail    (dnl_fail),
+          .dnl_code    (dnl_code),
+          .dnl_item    (dnl_item),
+          .dnl_addr    (dnl_addr),
+          .dnl_client  (dnl_client),
+          .dnl_reason  (dnl_reason),
+          .dnl_count   (dnl_count),
+          .dnl_busy    (dnl_busy)
       );
 
       // TOP-K SELECTOR
@@ -1154,47 +1255,47 @@ module ldm_core #(
           .ELEM_FMT (ELEM_FMT),
           .BUS_BYTES(BUS_BYTES)
       ) u_pkt (
-          .clk             (clk_pkt),
-          .rst_n           (rst_n),
-          .job_go          (job_go),
-          .job_op          (job_op),
-          .job_desc        (job_desc),
-          .job_tdesc       (job_tdesc),
-          .job_abort       (job_abort),
-          .job_stop        (job_stop),
-          .se_valid        (se_valid),
-          .se_ready        (se_ready),
-          .se_index        (se_index),
-          .se_acc          (se_acc),
-          .se_end          (se_end),
-          .pkt_req_valid   (wr_req_valid[LDM_WC_PKT]),
-          .pkt_req_ready   (wr_req_ready[LDM_WC_PKT]),
-          .pkt_req_addr    (wr_req_addr[LDM_WC_PKT*32+:32]),
-          .pkt_req_bytes   (wr_req_bytes[LDM_WC_PKT*9+:9]),
-          .pkt_req_item    (wr_req_item[LDM_WC_PKT*24+:24]),
-          .pkt_req_more    (wr_req_more[LDM_WC_PKT]),
-          .pkt_req_barrier (wr_req_barrier[LDM_WC_PKT]),
+          .clk              (clk_pkt),
+          .rst_n            (rst_n),
+          .job_go           (job_go),
+          .job_op           (job_op),
+          .job_desc         (job_desc),
+          .job_tdesc        (job_tdesc),
+          .job_abort        (job_abort),
+          .job_stop         (job_stop),
+          .se_valid         (se_valid),
+          .se_ready         (se_ready),
+          .se_index         (se_index),
+          .se_acc           (se_acc),
+          .se_end           (se_end),
+          .pkt_req_valid    (wr_req_valid[LDM_WC_PKT]),
+          .pkt_req_ready    (wr_req_ready[LDM_WC_PKT]),
+          .pkt_req_addr     (wr_req_addr[LDM_WC_PKT*32+:32]),
+          .pkt_req_bytes    (wr_req_bytes[LDM_WC_PKT*9+:9]),
+          .pkt_req_item     (wr_req_item[LDM_WC_PKT*24+:24]),
+          .pkt_req_more     (wr_req_more[LDM_WC_PKT]),
+          .pkt_req_barrier  (wr_req_barrier[LDM_WC_PKT]),
           .pkt_req_word_item(wr_req_word_item[LDM_WC_PKT]),
-          .pkt_dat_valid   (wr_dat_valid[LDM_WC_PKT]),
-          .pkt_dat_ready   (wr_dat_ready[LDM_WC_PKT]),
-          .pkt_dat_data    (wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]),
-          .pkt_dat_last    (wr_dat_last[LDM_WC_PKT]),
-          .pkt_ack_valid   (wr_ack_valid[LDM_WC_PKT]),
-          .pkt_ack_err     (wr_ack_err[LDM_WC_PKT]),
-          .upq_grant_valid (upq_grant_valid),
-          .pkt_grant_ready (pkt_grant_ready),
-          .upq_grant_addr  (upq_grant_addr),
-          .pkt_commit_valid(pkt_commit_valid),
-          .upq_commit_ready(upq_commit_ready),
-          .pkt_commit_end  (pkt_commit_end),
-          .upq_full        (upq_full),
-          .pkt_done        (pkt_done),
-          .pkt_fail        (pkt_fail),
-          .pkt_code        (pkt_code),
-          .pkt_item        (pkt_item),
-          .pkt_addr        (pkt_addr),
-          .pkt_busy        (pkt_busy),
-          .pkt_ram_sel     (pkt_ram_sel)
+          .pkt_dat_valid    (wr_dat_valid[LDM_WC_PKT]),
+          .pkt_dat_ready    (wr_dat_ready[LDM_WC_PKT]),
+          .pkt_dat_data     (wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]),
+          .pkt_dat_last     (wr_dat_last[LDM_WC_PKT]),
+          .pkt_ack_valid    (wr_ack_valid[LDM_WC_PKT]),
+          .pkt_ack_err      (wr_ack_err[LDM_WC_PKT]),
+          .upq_grant_valid  (upq_grant_valid),
+          .pkt_grant_ready  (pkt_grant_ready),
+          .upq_grant_addr   (upq_grant_addr),
+          .pkt_commit_valid (pkt_commit_valid),
+          .upq_commit_ready (upq_commit_ready),
+          .pkt_commit_end   (pkt_commit_end),
+          .upq_full         (upq_full),
+          .pkt_done         (pkt_done),
+          .pkt_fail         (pkt_fail),
+          .pkt_code         (pkt_code),
+          .pkt_item         (pkt_item),
+          .pkt_addr         (pkt_addr),
+          .pkt_busy         (pkt_busy),
+          .pkt_ram_sel      (pkt_ram_sel)
       );
 
       // UPLOAD QUEUE
@@ -1244,102 +1345,139 @@ module ldm_core #(
           .upq_busy        (upq_busy)
       );
     end else begin : g_no_select
-      assign rd_req_valid[LDM_RC_CUR]             = 1'b0;
-      assign rd_req_addr[LDM_RC_CUR*32+:32]       = 32'd0;
-      assign rd_req_bytes[LDM_RC_CUR*9+:9]        = 9'd0;
-      assign rd_rsp_ready[LDM_RC_CUR]             = 1'b0;
-      assign rd_req_valid[LDM_RC_SNAP]            = 1'b0;
-      assign rd_req_addr[LDM_RC_SNAP*32+:32]      = 32'd0;
-      assign rd_req_bytes[LDM_RC_SNAP*9+:9]       = 9'd0;
-      assign rd_rsp_ready[LDM_RC_SNAP]            = 1'b0;
-      assign rd_req_valid[LDM_RC_RES]             = 1'b0;
-      assign rd_req_addr[LDM_RC_RES*32+:32]       = 32'd0;
-      assign rd_req_bytes[LDM_RC_RES*9+:9]        = 9'd0;
-      assign rd_rsp_ready[LDM_RC_RES]             = 1'b0;
-      assign wr_req_valid[LDM_WC_RES]             = 1'b0;
-      assign wr_req_addr[LDM_WC_RES*32+:32]       = 32'd0;
-      assign wr_req_bytes[LDM_WC_RES*9+:9]        = 9'd0;
-      assign wr_req_item[LDM_WC_RES*24+:24]       = 24'd0;
-      assign wr_req_more[LDM_WC_RES]              = 1'b0;
-      assign wr_req_barrier[LDM_WC_RES]           = 1'b0;
-      assign wr_dat_valid[LDM_WC_RES]             = 1'b0;
-      assign wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W] = {BUS_W{1'b0}};
-      assign wr_dat_last[LDM_WC_RES]              = 1'b0;
-      assign wr_req_valid[LDM_WC_PKT]             = 1'b0;
-      assign wr_req_addr[LDM_WC_PKT*32+:32]       = 32'd0;
-      assign wr_req_bytes[LDM_WC_PKT*9+:9]        = 9'd0;
-      assign wr_req_item[LDM_WC_PKT*24+:24]       = 24'd0;
-      assign wr_req_more[LDM_WC_PKT]              = 1'b0;
-      assign wr_req_barrier[LDM_WC_PKT]           = 1'b0;
-      assign wr_req_word_item[LDM_WC_PKT]         = 1'b0;
-      assign wr_dat_valid[LDM_WC_PKT]             = 1'b0;
-      assign wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W] = {BUS_W{1'b0}};
-      assign wr_dat_last[LDM_WC_PKT]              = 1'b0;
-      assign wr_req_valid[LDM_WC_UPQ]             = 1'b0;
-      assign wr_req_addr[LDM_WC_UPQ*32+:32]       = 32'd0;
-      assign wr_req_bytes[LDM_WC_UPQ*9+:9]        = 9'd0;
-      assign wr_req_item[LDM_WC_UPQ*24+:24]       = 24'd0;
-      assign wr_req_more[LDM_WC_UPQ]              = 1'b0;
-      assign wr_req_barrier[LDM_WC_UPQ]           = 1'b0;
-      assign wr_dat_valid[LDM_WC_UPQ]             = 1'b0;
-      assign wr_dat_data[LDM_WC_UPQ*BUS_W+:BUS_W] = {BUS_W{1'b0}};
-      assign wr_dat_last[LDM_WC_UPQ]              = 1'b0;
-      assign kv_valid                             = 1'b0;
-      assign kv_ready                             = 1'b0;
-      assign kv_end                               = 1'b0;
-      assign kv_pass                              = 3'd0;
-      assign kv_last                              = 1'b0;
-      assign kv_mask                              = {KEY_LANES{1'b0}};
-      assign kv_index                             = 21'd0;
-      assign kv_key                               = {(KEY_LANES * 32) {1'b0}};
-      assign kv_acc                               = {(KEY_LANES * 32) {1'b0}};
-      assign tk_granted                           = 3'd0;
-      assign tk_final_known                       = 1'b0;
-      assign tk_final                             = 3'd0;
-      assign se_valid                             = 1'b0;
-      assign se_ready                             = 1'b0;
-      assign se_index                             = 21'd0;
-      assign se_acc                               = 32'd0;
-      assign se_end                               = 1'b0;
-      assign upq_grant_valid                      = 1'b0;
-      assign pkt_grant_ready                      = 1'b0;
-      assign upq_grant_addr                       = 32'd0;
-      assign pkt_commit_valid                     = 1'b0;
-      assign upq_commit_ready                     = 1'b0;
-      assign pkt_commit_end                       = 1'b0;
-      assign upq_full                             = 1'b0;
-      assign st_upq_prod                          = 16'd0;
-      assign dfb_done                             = 1'b0;
-      assign dfb_fail                             = 1'b0;
-      assign dfb_code                             = LDM_ST_OK;
-      assign dfb_item                             = 24'd0;
-      assign dfb_addr                             = 32'd0;
-      assign dfb_client                           = 4'd0;
-      assign dfb_nan                              = 21'd0;
-      assign dfb_busy                             = 1'b0;
-      assign dfb_ram_sel                          = 1'b0;
-      assign topk_done                            = 1'b0;
-      assign topk_fail                            = 1'b0;
-      assign topk_code                            = LDM_ST_OK;
-      assign topk_item                            = 24'd0;
-      assign topk_addr                            = 32'd0;
-      assign topk_passes                          = 3'd0;
-      assign topk_busy                            = 1'b0;
-      assign topk_ram_sel                         = 1'b0;
-      assign pkt_done                             = 1'b0;
-      assign pkt_fail                             = 1'b0;
-      assign pkt_code                             = LDM_ST_OK;
-      assign pkt_item                             = 24'd0;
-      assign pkt_addr                             = 32'd0;
-      assign pkt_busy                             = 1'b0;
-      assign pkt_ram_sel                          = 1'b0;
-      assign upq_done                             = 1'b0;
-      assign upq_fail                             = 1'b0;
-      assign upq_code                             = LDM_ST_OK;
-      assign upq_item                             = 24'd0;
-      assign upq_addr                             = 32'd0;
-      assign upq_count                            = 16'd0;
-      assign upq_busy                             = 1'b0;
+      assign rd_req_valid[LDM_RC_DNL]               = 1'b0;
+      assign rd_req_addr[LDM_RC_DNL*32+:32]         = 32'd0;
+      assign rd_req_bytes[LDM_RC_DNL*9+:9]          = 9'd0;
+      assign rd_rsp_ready[LDM_RC_DNL]               = 1'b0;
+      assign wr_req_valid[LDM_WC_MTAB]              = 1'b0;
+      assign wr_req_addr[LDM_WC_MTAB*32+:32]        = 32'd0;
+      assign wr_req_bytes[LDM_WC_MTAB*9+:9]         = 9'd0;
+      assign wr_req_item[LDM_WC_MTAB*24+:24]        = 24'd0;
+      assign wr_req_more[LDM_WC_MTAB]               = 1'b0;
+      assign wr_req_barrier[LDM_WC_MTAB]            = 1'b0;
+      assign wr_dat_valid[LDM_WC_MTAB]              = 1'b0;
+      assign wr_dat_data[LDM_WC_MTAB*BUS_W+:BUS_W]  = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_MTAB]               = 1'b0;
+      assign wr_req_valid[LDM_WC_MSNAP]             = 1'b0;
+      assign wr_req_addr[LDM_WC_MSNAP*32+:32]       = 32'd0;
+      assign wr_req_bytes[LDM_WC_MSNAP*9+:9]        = 9'd0;
+      assign wr_req_item[LDM_WC_MSNAP*24+:24]       = 24'd0;
+      assign wr_req_more[LDM_WC_MSNAP]              = 1'b0;
+      assign wr_req_barrier[LDM_WC_MSNAP]           = 1'b0;
+      assign wr_dat_valid[LDM_WC_MSNAP]             = 1'b0;
+      assign wr_dat_data[LDM_WC_MSNAP*BUS_W+:BUS_W] = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_MSNAP]              = 1'b0;
+      assign ent_start                              = 1'b0;
+      assign ent_valid                              = 1'b0;
+      assign ent_ready                              = 1'b0;
+      assign ent_end                                = 1'b0;
+      assign ent_index                              = 21'd0;
+      assign ent_value                              = 32'd0;
+      assign dnl_done                               = 1'b0;
+      assign dnl_fail                               = 1'b0;
+      assign dnl_code                               = LDM_ST_OK;
+      assign dnl_item                               = 24'd0;
+      assign dnl_addr                               = 32'd0;
+      assign dnl_client                             = 4'd0;
+      assign dnl_reason                             = 8'd0;
+      assign dnl_count                              = 21'd0;
+      assign dnl_busy                               = 1'b0;
+      assign rd_req_valid[LDM_RC_CUR]               = 1'b0;
+      assign rd_req_addr[LDM_RC_CUR*32+:32]         = 32'd0;
+      assign rd_req_bytes[LDM_RC_CUR*9+:9]          = 9'd0;
+      assign rd_rsp_ready[LDM_RC_CUR]               = 1'b0;
+      assign rd_req_valid[LDM_RC_SNAP]              = 1'b0;
+      assign rd_req_addr[LDM_RC_SNAP*32+:32]        = 32'd0;
+      assign rd_req_bytes[LDM_RC_SNAP*9+:9]         = 9'd0;
+      assign rd_rsp_ready[LDM_RC_SNAP]              = 1'b0;
+      assign rd_req_valid[LDM_RC_RES]               = 1'b0;
+      assign rd_req_addr[LDM_RC_RES*32+:32]         = 32'd0;
+      assign rd_req_bytes[LDM_RC_RES*9+:9]          = 9'd0;
+      assign rd_rsp_ready[LDM_RC_RES]               = 1'b0;
+      assign wr_req_valid[LDM_WC_RES]               = 1'b0;
+      assign wr_req_addr[LDM_WC_RES*32+:32]         = 32'd0;
+      assign wr_req_bytes[LDM_WC_RES*9+:9]          = 9'd0;
+      assign wr_req_item[LDM_WC_RES*24+:24]         = 24'd0;
+      assign wr_req_more[LDM_WC_RES]                = 1'b0;
+      assign wr_req_barrier[LDM_WC_RES]             = 1'b0;
+      assign wr_dat_valid[LDM_WC_RES]               = 1'b0;
+      assign wr_dat_data[LDM_WC_RES*BUS_W+:BUS_W]   = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_RES]                = 1'b0;
+      assign wr_req_valid[LDM_WC_PKT]               = 1'b0;
+      assign wr_req_addr[LDM_WC_PKT*32+:32]         = 32'd0;
+      assign wr_req_bytes[LDM_WC_PKT*9+:9]          = 9'd0;
+      assign wr_req_item[LDM_WC_PKT*24+:24]         = 24'd0;
+      assign wr_req_more[LDM_WC_PKT]                = 1'b0;
+      assign wr_req_barrier[LDM_WC_PKT]             = 1'b0;
+      assign wr_req_word_item[LDM_WC_PKT]           = 1'b0;
+      assign wr_dat_valid[LDM_WC_PKT]               = 1'b0;
+      assign wr_dat_data[LDM_WC_PKT*BUS_W+:BUS_W]   = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_PKT]                = 1'b0;
+      assign wr_req_valid[LDM_WC_UPQ]               = 1'b0;
+      assign wr_req_addr[LDM_WC_UPQ*32+:32]         = 32'd0;
+      assign wr_req_bytes[LDM_WC_UPQ*9+:9]          = 9'd0;
+      assign wr_req_item[LDM_WC_UPQ*24+:24]         = 24'd0;
+      assign wr_req_more[LDM_WC_UPQ]                = 1'b0;
+      assign wr_req_barrier[LDM_WC_UPQ]             = 1'b0;
+      assign wr_dat_valid[LDM_WC_UPQ]               = 1'b0;
+      assign wr_dat_data[LDM_WC_UPQ*BUS_W+:BUS_W]   = {BUS_W{1'b0}};
+      assign wr_dat_last[LDM_WC_UPQ]                = 1'b0;
+      assign kv_valid                               = 1'b0;
+      assign kv_ready                               = 1'b0;
+      assign kv_end                                 = 1'b0;
+      assign kv_pass                                = 3'd0;
+      assign kv_last                                = 1'b0;
+      assign kv_mask                                = {KEY_LANES{1'b0}};
+      assign kv_index                               = 21'd0;
+      assign kv_key                                 = {(KEY_LANES * 32) {1'b0}};
+      assign kv_acc                                 = {(KEY_LANES * 32) {1'b0}};
+      assign tk_granted                             = 3'd0;
+      assign tk_final_known                         = 1'b0;
+      assign tk_final                               = 3'd0;
+      assign se_valid                               = 1'b0;
+      assign se_ready                               = 1'b0;
+      assign se_index                               = 21'd0;
+      assign se_acc                                 = 32'd0;
+      assign se_end                                 = 1'b0;
+      assign upq_grant_valid                        = 1'b0;
+      assign pkt_grant_ready                        = 1'b0;
+      assign upq_grant_addr                         = 32'd0;
+      assign pkt_commit_valid                       = 1'b0;
+      assign upq_commit_ready                       = 1'b0;
+      assign pkt_commit_end                         = 1'b0;
+      assign upq_full                               = 1'b0;
+      assign st_upq_prod                            = 16'd0;
+      assign dfb_done                               = 1'b0;
+      assign dfb_fail                               = 1'b0;
+      assign dfb_code                               = LDM_ST_OK;
+      assign dfb_item                               = 24'd0;
+      assign dfb_addr                               = 32'd0;
+      assign dfb_client                             = 4'd0;
+      assign dfb_nan                                = 21'd0;
+      assign dfb_busy                               = 1'b0;
+      assign dfb_ram_sel                            = 1'b0;
+      assign topk_done                              = 1'b0;
+      assign topk_fail                              = 1'b0;
+      assign topk_code                              = LDM_ST_OK;
+      assign topk_item                              = 24'd0;
+      assign topk_addr                              = 32'd0;
+      assign topk_passes                            = 3'd0;
+      assign topk_busy                              = 1'b0;
+      assign topk_ram_sel                           = 1'b0;
+      assign pkt_done                               = 1'b0;
+      assign pkt_fail                               = 1'b0;
+      assign pkt_code                               = LDM_ST_OK;
+      assign pkt_item                               = 24'd0;
+      assign pkt_addr                               = 32'd0;
+      assign pkt_busy                               = 1'b0;
+      assign pkt_ram_sel                            = 1'b0;
+      assign upq_done                               = 1'b0;
+      assign upq_fail                               = 1'b0;
+      assign upq_code                               = LDM_ST_OK;
+      assign upq_item                               = 24'd0;
+      assign upq_addr                               = 32'd0;
+      assign upq_count                              = 16'd0;
+      assign upq_busy                               = 1'b0;
 
       // The upload ring registers have no reader, because no SELECT_PACK starts.
       wire unused_upload = &{
@@ -1375,7 +1513,14 @@ module ldm_core #(
         clk_dfb,
         clk_topk,
         clk_pkt,
-        clk_upq
+        clk_upq,
+        clk_dnl,
+        ent_start,
+        ent_valid,
+        ent_ready,
+        ent_end,
+        ent_index,
+        ent_value
       };
     end
   endgenerate
@@ -1420,6 +1565,7 @@ module ldm_core #(
   // WRITE ENGINE
   // Residual words carry one region index each, so their items step by word. The
   // packetizer marks its correction runs the same way and its packet chunks not.
+  // Merged rows report their row number whatever burst fails.
   assign wr_req_word_item[LDM_WC_CMD]    = 1'b0;
   assign wr_req_word_item[LDM_WC_POOL]   = 1'b0;
   assign wr_req_word_item[LDM_WC_OROW]   = 1'b0;
@@ -1428,30 +1574,6 @@ module ldm_core #(
   assign wr_req_word_item[LDM_WC_UPQ]    = 1'b0;
   assign wr_req_word_item[LDM_WC_MTAB]   = 1'b0;
   assign wr_req_word_item[LDM_WC_MSNAP]  = 1'b0;
-
-  // DOWNLINK CLIENTS, IDLE UNTIL THE MERGE UNITS ARE CONNECTED
-  assign rd_req_valid[LDM_RC_DNL]               = 1'b0;
-  assign rd_req_addr[LDM_RC_DNL*32+:32]         = 32'd0;
-  assign rd_req_bytes[LDM_RC_DNL*9+:9]          = 9'd0;
-  assign rd_rsp_ready[LDM_RC_DNL]               = 1'b0;
-  assign wr_req_valid[LDM_WC_MTAB]              = 1'b0;
-  assign wr_req_addr[LDM_WC_MTAB*32+:32]        = 32'd0;
-  assign wr_req_bytes[LDM_WC_MTAB*9+:9]         = 9'd0;
-  assign wr_req_item[LDM_WC_MTAB*24+:24]        = 24'd0;
-  assign wr_req_more[LDM_WC_MTAB]               = 1'b0;
-  assign wr_req_barrier[LDM_WC_MTAB]            = 1'b0;
-  assign wr_dat_valid[LDM_WC_MTAB]              = 1'b0;
-  assign wr_dat_data[LDM_WC_MTAB*BUS_W+:BUS_W]  = {BUS_W{1'b0}};
-  assign wr_dat_last[LDM_WC_MTAB]               = 1'b0;
-  assign wr_req_valid[LDM_WC_MSNAP]             = 1'b0;
-  assign wr_req_addr[LDM_WC_MSNAP*32+:32]       = 32'd0;
-  assign wr_req_bytes[LDM_WC_MSNAP*9+:9]        = 9'd0;
-  assign wr_req_item[LDM_WC_MSNAP*24+:24]       = 24'd0;
-  assign wr_req_more[LDM_WC_MSNAP]              = 1'b0;
-  assign wr_req_barrier[LDM_WC_MSNAP]           = 1'b0;
-  assign wr_dat_valid[LDM_WC_MSNAP]             = 1'b0;
-  assign wr_dat_data[LDM_WC_MSNAP*BUS_W+:BUS_W] = {BUS_W{1'b0}};
-  assign wr_dat_last[LDM_WC_MSNAP]              = 1'b0;
 
   ldm_wr #(
       .NWC        (NWC),

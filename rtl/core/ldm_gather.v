@@ -1,6 +1,6 @@
 // Read engine: burst issue, reorder buffer and in-order return per client.
 module ldm_gather #(
-    parameter integer NRC         = 9,
+    parameter integer NRC         = 10,
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
     parameter integer NHAZ        = 8,

@@ -1,6 +1,6 @@
 // Write engine: client arbitration, hazard table, burst building, acknowledgements and error capture.
 module ldm_wr #(
-    parameter integer NWC         = 7,
+    parameter integer NWC         = 9,
     parameter integer BUS_BYTES   = 4,
     parameter integer BURST_BOUND = 1024,
     parameter integer NHAZ        = 8,
@@ -239,6 +239,7 @@ module ldm_wr #(
   wire [8:0] answer_offset = answer_addr[8:0] - entry_lo_q[b_entry][8:0];
   wire [6:0] answer_words;
   wire [23:0] answer_item;
+  reg [LDM_CLIW-1:0] answer_client;
 
   // ACCEPTED REQUEST FIELDS
   always @* begin
@@ -499,6 +500,12 @@ module ldm_wr #(
   assign answer_words = entry_word_item_q[b_entry] ? answer_offset[8:2] : 7'd0;
   assign answer_item  = entry_item_q[b_entry] + {17'd0, answer_words};
 
+  // The tag's client field is wider than the client index for small client counts.
+  always @* begin
+    answer_client = {LDM_CLIW{1'b0}};
+    answer_client[CLIENT_W-1:0] = entry_client_q[b_entry];
+  end
+
   always @(posedge clk) begin
     if (b_fire) entry_answer_q[b_entry] <= answer_next;
     if (accept_fire) entry_answer_q[accept_entry_q] <= accept_addr;
@@ -688,7 +695,7 @@ module ldm_wr #(
         end
         if (wr_err_clear || !err_valid_q) begin
           err_valid_q <= 1'b1;
-          err_tag_q   <= {{(LDM_CLIW - CLIENT_W) {1'b0}}, entry_client_q[b_entry], answer_item};
+          err_tag_q   <= {answer_client, answer_item};
           err_addr_q  <= answer_addr;
         end
       end
