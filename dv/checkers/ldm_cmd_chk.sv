@@ -1,7 +1,7 @@
 // Assertions on the command processor's channels, job sequence and publication order.
 module ldm_cmd_chk #(
     parameter integer BUS_W = 32,
-    parameter integer NRC   = 9
+    parameter integer NRC   = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -49,7 +49,11 @@ module ldm_cmd_chk #(
     input wire dfb_seen,
     input wire topk_seen,
     input wire pkt_seen,
-    input wire upq_seen
+    input wire upq_seen,
+    input wire dnl_seen,
+    input wire dnl_done,
+    input wire dnl_fail,
+    input wire [2:0] state
 );
 
   `include "ldm_defs.vh"
@@ -100,6 +104,8 @@ module ldm_cmd_chk #(
   localparam [NRC-1:0] ROW_CLIENTS = (1 << LDM_RC_OROW);
   localparam [NRC-1:0] STATE_CLIENTS = (1 << LDM_RC_OSTATE);
   localparam [NRC-1:0] LIST_CLIENTS = (1 << LDM_RC_BAG) | (1 << LDM_RC_GRAD);
+  localparam [NRC-1:0] MERGE_CLIENTS = (1 << LDM_RC_SNAP) | (1 << LDM_RC_DNL);
+  localparam [2:0] J_RUN = 3'd2;
 
   // The state word client is active only under Adagrad
   wire job_adagrad = (job_tdesc[LDM_TD_SHAPE*32+LDM_TD_OPT_LSB+:LDM_TD_OPT_W] == LDM_OPT_ADAGRAD);
@@ -156,6 +162,13 @@ module ldm_cmd_chk #(
   assert property (@(posedge clk) disable iff (!past_valid)
       wc_req_valid && (cur_op == LDM_OP_SELECT_PACK) && dfb_seen |-> topk_seen && pkt_seen &&
       upq_seen);
+  a_status_after_merge :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wc_req_valid && (cur_op == LDM_OP_MERGE) && job_open |-> dnl_seen && dfb_seen);
+  // A failing decoder stops the merge datapath, which may still wait for entries.
+  a_merge_stop :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      (state == J_RUN) && (cur_op == LDM_OP_MERGE) && dnl_done && dnl_fail |=> job_stop);
   a_ack_expected :
   assert property (@(posedge clk) disable iff (!past_valid) wc_ack_valid |-> status_open);
   a_irq_after_ack :
@@ -197,6 +210,9 @@ module ldm_cmd_chk #(
   a_backward_clients :
   assert property (@(posedge clk) disable iff (!past_valid)
       job_go && (job_op == LDM_OP_BACKWARD) |-> job_rd_active == backward_clients);
+  a_merge_clients :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      job_go && (job_op == LDM_OP_MERGE) |-> job_rd_active == MERGE_CLIENTS);
   a_update_clients :
   assert property (@(posedge clk) disable iff (!past_valid)
       job_go && (job_op == LDM_OP_UPDATE) |-> job_rd_active == update_clients);

@@ -1,6 +1,6 @@
 // Assertions on the Q-channel handshake and the clock gate enables.
 module ldm_pwr_chk #(
-    parameter integer NGATE = 13
+    parameter integer NGATE = 14
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,6 +21,7 @@ module ldm_pwr_chk #(
     input wire upq_busy,
     input wire gacc_busy,
     input wire opt_busy,
+    input wire dnl_busy,
     input wire bus_busy,
     input wire qaccept_n,
     input wire qdeny,
@@ -83,7 +84,7 @@ module ldm_pwr_chk #(
   // A job that a doorbell asks for while stopped waits until QREQn rises.
   a_stopped_quiet :
   assert property (@(posedge clk) disable iff (!past_valid)
-      q_stopped |-> !(job_active || cmd_busy || gather_busy || wr_busy || bus_busy));
+      q_stopped |-> !(job_active || cmd_busy || gather_busy || wr_busy || bus_busy || dnl_busy));
   a_active_registered :
   assert property (@(posedge clk) disable iff (!past_valid) qactive == $past(busy));
   // Sampled on the falling edge, after the asynchronous reset has settled.
@@ -106,6 +107,7 @@ module ldm_pwr_chk #(
   localparam integer G_UPQ = 10;
   localparam integer G_GACC = 11;
   localparam integer G_OPT = 12;
+  localparam integer G_DNL = 13;
 
   // UNITS OF EACH JOB
   `include "ldm_defs.vh"
@@ -128,6 +130,10 @@ module ldm_pwr_chk #(
           job_units[G_TOPK] = 1'b1;
           job_units[G_PKT]  = 1'b1;
           job_units[G_UPQ]  = 1'b1;
+        end
+        LDM_OP_MERGE: begin
+          job_units[G_DFB] = 1'b1;
+          job_units[G_DNL] = 1'b1;
         end
         default: job_units = {NGATE{1'b0}};
       endcase
@@ -157,6 +163,7 @@ module ldm_pwr_chk #(
     unit_busy[G_UPQ]  = upq_busy;
     unit_busy[G_GACC] = gacc_busy;
     unit_busy[G_OPT]  = opt_busy;
+    unit_busy[G_DNL]  = dnl_busy;
   end
 
   wire [NGATE-1:0] used_units = job_live ? job_units(live_op) : {NGATE{1'b0}};
@@ -190,6 +197,10 @@ module ldm_pwr_chk #(
   a_unused_unit_idle :
   assert property (@(posedge clk) disable iff (!past_valid)
       (unused_units & unit_busy & ~(NGATE'(1) << G_POOL)) == {NGATE{1'b0}});
+
+  // The decoder's busy holds the domain on like a running job.
+  a_busy_decoder :
+  assert property (@(posedge clk) disable iff (!past_valid) dnl_busy |-> busy);
 
   // Outside a job a job unit runs only while it is busy.
   a_idle_gate_closed :

@@ -17,7 +17,8 @@ module ldm_qchannel_chk (
     input logic dd_slots_busy,
     input logic gather_busy,
     input logic wr_busy,
-    input logic bus_busy
+    input logic bus_busy,
+    input logic dnl_busy
 );
 
   // Checks start one edge after reset, because the state is random before it.
@@ -29,7 +30,7 @@ module ldm_qchannel_chk (
   end
 
   wire engine_busy = st_busy | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
-      dd_slots_busy | st_halted | st_flush | irq_pending;
+      dd_slots_busy | st_halted | st_flush | irq_pending | dnl_busy;
 
   // PROPERTIES
   answer_once :

@@ -1,4 +1,4 @@
-// Cover points of the job mix, the bus error clients and the write barriers.
+// Cover points of the job mix, the bus error clients, the write barriers and MERGE failures.
 module ldm_core_cov (
     input wire clk,
     input wire rst_n,
@@ -18,7 +18,16 @@ module ldm_core_cov (
     input wire [8:0] wr_req_barrier,
     input wire [8:0] wr_ack_valid,
     input wire [8:0] wr_ack_err,
-    input wire [7:0] haz_valid
+    input wire [7:0] haz_valid,
+
+    input wire       ent_start,
+    input wire       dnl_done,
+    input wire       dnl_fail,
+    input wire [7:0] dnl_code,
+    input wire [7:0] dnl_reason,
+    input wire       dfb_done,
+    input wire       dfb_fail,
+    input wire [7:0] dfb_code
 );
 
   `include "ldm_defs.vh"
@@ -36,6 +45,7 @@ module ldm_core_cov (
   wire       go_update = job_go && (job_op == LDM_OP_UPDATE);
   wire       go_select = job_go && (job_op == LDM_OP_SELECT_PACK);
   wire       go_fence = job_go && (job_op == LDM_OP_FENCE);
+  wire       go_merge = job_go && (job_op == LDM_OP_MERGE);
   wire       sgd = (optimizer == LDM_OPT_SGD);
   wire       adagrad = (optimizer == LDM_OPT_ADAGRAD);
 
@@ -68,6 +78,8 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) go_select && raw);
   c_job_fence_wait :
   cover property (@(posedge clk) disable iff (!rst_n) go_fence && fence_wait);
+  c_merge_job :
+  cover property (@(posedge clk) disable iff (!rst_n) go_merge);
 
   // ROW DIMENSIONS
   c_dim_gather_8 :
@@ -122,6 +134,8 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) job_abort && (st_op == LDM_OP_SELECT_PACK));
   c_abort_fence :
   cover property (@(posedge clk) disable iff (!rst_n) job_abort && (st_op == LDM_OP_FENCE));
+  c_merge_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) job_abort && (st_op == LDM_OP_MERGE));
 
   // BUS ERRORS BY READ CLIENT
   wire [9:0] rd_fail = rd_rsp_valid & rd_rsp_err;
@@ -144,6 +158,8 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) rd_fail[LDM_RC_SNAP]);
   c_rd_err_res :
   cover property (@(posedge clk) disable iff (!rst_n) rd_fail[LDM_RC_RES]);
+  c_rd_err_dnl :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_fail[LDM_RC_DNL]);
 
   // BUS ERRORS BY WRITE CLIENT
   wire [8:0] wr_fail = wr_ack_valid & wr_ack_err;
@@ -162,6 +178,10 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_PKT]);
   c_wr_err_upq :
   cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_UPQ]);
+  c_wr_err_mtab :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_MTAB]);
+  c_wr_err_msnap :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_MSNAP]);
 
   // WRITE BARRIERS
   // A barrier taken while other writes are still in the hazard table must wait for them.
@@ -175,6 +195,59 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) barrier_take[LDM_WC_UPQ]);
   c_wr_barrier_publish_wait :
   cover property (@(posedge clk) disable iff (!rst_n) barrier_take[LDM_WC_UPQ] && (|haz_valid));
+
+  // MERGE FAILURES
+  // The merge pass starts with ent_start, so a failure before it belongs to
+  // the check pass. An abort counts in neither.
+  reg merge_pass;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) merge_pass <= 1'b0;
+    else if (job_go) merge_pass <= 1'b0;
+    else if (ent_start) merge_pass <= 1'b1;
+  end
+
+  wire in_merge = (st_op == LDM_OP_MERGE);
+  wire dnl_failed = in_merge && dnl_done && dnl_fail && (dnl_code != LDM_ST_ABORTED);
+  wire dfb_failed = in_merge && dfb_done && dfb_fail && (dfb_code != LDM_ST_ABORTED);
+  wire bad_packet = in_merge && dnl_done && dnl_fail && (dnl_code == LDM_ST_BAD_PACKET);
+
+  c_merge_fail_check :
+  cover property (@(posedge clk) disable iff (!rst_n) dnl_failed && !merge_pass);
+  c_merge_fail_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) (dnl_failed || dfb_failed) && merge_pass);
+
+  // BAD_PACKET REASONS
+  c_merge_bp_magic :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_MAGIC));
+  c_merge_bp_version :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_VERSION));
+  c_merge_bp_table :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_TABLE));
+  c_merge_bp_format :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_FORMAT));
+  c_merge_bp_round :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_ROUND));
+  c_merge_bp_region :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_REGION));
+  c_merge_bp_seq :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_SEQ));
+  c_merge_bp_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_ENTRIES));
+  c_merge_bp_length :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_LENGTH));
+  c_merge_bp_scale :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_SCALE));
+  c_merge_bp_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_CRC));
+  c_merge_bp_delta :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_DELTA));
+  c_merge_bp_payload :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_PAYLOAD));
+  c_merge_bp_order :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_ORDER));
+  c_merge_bp_range :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_packet && (dnl_reason == LDM_BP_RANGE));
 
 endmodule
 
