@@ -29,7 +29,7 @@ module tb_lq_gls (
     output logic        QACCEPTn,
     output logic        QDENY,
     output logic        QACTIVE,
-    output logic [12:0] core_gate_en,      // unit clock gate enables
+    output logic [13:0] core_gate_en,      // unit clock gate enables
     output logic        core_sram_sel_any  // any SRAM select
 );
 

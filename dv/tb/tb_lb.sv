@@ -72,7 +72,7 @@ module tb_lb (
     output logic         QACCEPTn,
     output logic         QDENY,
     output logic         QACTIVE,
-    output logic [ 12:0] core_gate_en,      // unit clock gate enables
+    output logic [ 13:0] core_gate_en,      // unit clock gate enables
     output logic         core_sram_sel_any,  // any SRAM select
     output logic [  2:0] gacc_issue_tap     // wait for gradient, interlock hold, issue
 );
