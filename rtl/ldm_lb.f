@@ -28,6 +28,9 @@ rtl/core/ldm_crc32.v
 rtl/core/ldm_dfb.v
 rtl/core/ldm_dfb_lane_f32.v
 rtl/core/ldm_dfb_rows.v
+rtl/core/ldm_dnl.v
+rtl/core/ldm_dnl_decode.v
+rtl/core/ldm_dnl_dequant.v
 rtl/core/ldm_fp32_add.v
 rtl/core/ldm_fp32_mul.v
 rtl/core/ldm_gacc.v
