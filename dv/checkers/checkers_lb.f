@@ -8,6 +8,7 @@ dv/checkers/ldm_crc32_chk.sv
 dv/checkers/ldm_dfb_chk.sv
 dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_dfb_lane_f32_chk.sv
+dv/checkers/ldm_dnl_chk.sv
 dv/checkers/ldm_fp32_add_chk.sv
 dv/checkers/ldm_fp32_mul_chk.sv
 dv/checkers/ldm_gacc_chk.sv
