@@ -27,6 +27,9 @@ rtl/core/ldm_core.v
 rtl/core/ldm_crc32.v
 rtl/core/ldm_dfb.v
 rtl/core/ldm_dfb_lane_f32.v
+rtl/core/ldm_dfb_merge.v
+rtl/core/ldm_dfb_merge_lane_bf16.v
+rtl/core/ldm_dfb_merge_walk.v
 rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_fp32_add.v
 rtl/core/ldm_fp32_mul.v

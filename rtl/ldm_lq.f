@@ -26,6 +26,9 @@ rtl/core/ldm_core.v
 rtl/core/ldm_crc32.v
 rtl/core/ldm_dfb.v
 rtl/core/ldm_dfb_lane_i16.v
+rtl/core/ldm_dfb_merge.v
+rtl/core/ldm_dfb_merge_lane_i16.v
+rtl/core/ldm_dfb_merge_walk.v
 rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_gacc.v
 rtl/core/ldm_gacc_fetch.v

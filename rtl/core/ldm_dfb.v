@@ -1,4 +1,4 @@
-// Delta and feedback unit: streams the region, writes acc to residual-out and feeds keys to selection.
+// Delta and feedback unit: streams the region, writes acc to residual-out and feeds keys to selection, and merges downlink updates.
 module ldm_dfb #(
     parameter integer ELEM_FMT  = 0,
     parameter integer BUS_BYTES = 4,
@@ -67,6 +67,44 @@ module ldm_dfb #(
     input  wire             rout_ack_valid,
     input  wire             rout_ack_err,
 
+    // ENTRIES FROM THE DOWNLINK DECODER
+    input  wire        ent_start,
+    input  wire        ent_valid,
+    output wire        ent_ready,
+    input  wire        ent_end,
+    input  wire [20:0] ent_index,
+    input  wire [31:0] ent_value,
+
+    // MERGED TABLE ROWS, WRITE CLIENT 7
+    output wire             mtab_req_valid,
+    input  wire             mtab_req_ready,
+    output wire [     31:0] mtab_req_addr,
+    output wire [      8:0] mtab_req_bytes,
+    output wire [     23:0] mtab_req_item,
+    output wire             mtab_req_more,
+    output wire             mtab_req_barrier,
+    output wire             mtab_dat_valid,
+    input  wire             mtab_dat_ready,
+    output wire [BUS_W-1:0] mtab_dat_data,
+    output wire             mtab_dat_last,
+    input  wire             mtab_ack_valid,
+    input  wire             mtab_ack_err,
+
+    // SNAP_OUT ROWS, WRITE CLIENT 8
+    output wire             msnap_req_valid,
+    input  wire             msnap_req_ready,
+    output wire [     31:0] msnap_req_addr,
+    output wire [      8:0] msnap_req_bytes,
+    output wire [     23:0] msnap_req_item,
+    output wire             msnap_req_more,
+    output wire             msnap_req_barrier,
+    output wire             msnap_dat_valid,
+    input  wire             msnap_dat_ready,
+    output wire [BUS_W-1:0] msnap_dat_data,
+    output wire             msnap_dat_last,
+    input  wire             msnap_ack_valid,
+    input  wire             msnap_ack_err,
+
     // KEY STREAM TO SELECTION
     output wire                    kv_valid,
     input  wire                    kv_ready,
@@ -84,12 +122,12 @@ module ldm_dfb #(
     input wire [2:0] tk_final,
 
     // REPORT
-    output reg         dfb_done,
-    output reg         dfb_fail,
-    output reg  [ 7:0] dfb_code,
-    output reg  [23:0] dfb_item,
-    output reg  [31:0] dfb_addr,
-    output reg  [ 3:0] dfb_client,
+    output wire        dfb_done,
+    output wire        dfb_fail,
+    output wire [ 7:0] dfb_code,
+    output wire [23:0] dfb_item,
+    output wire [31:0] dfb_addr,
+    output wire [ 3:0] dfb_client,
     output reg  [20:0] dfb_nan,
     output wire        dfb_busy,
     output wire        dfb_ram_sel
@@ -120,8 +158,13 @@ module ldm_dfb #(
   genvar lane;
 
   // JOB CONFIGURATION
-  wire go = job_go && (job_op == LDM_OP_SELECT_PACK);
+  // SELECT_PACK and MERGE share the configuration, the region start and the
+  // snapshot client. The delta pass runs only while active is set.
+  wire sp_go = job_go && (job_op == LDM_OP_SELECT_PACK);
+  wire merge_go = job_go && (job_op == LDM_OP_MERGE);
+  wire go = sp_go || merge_go;
   reg active;
+  reg merge_mode;
   reg [20:0] cfg_count;
   reg [31:0] cfg_res_in;
   reg [31:0] cfg_res_out;
@@ -131,6 +174,7 @@ module ldm_dfb #(
   reg [7:0] cfg_dim;
   reg [20:0] cfg_words;  // key beats of one pass
 
+  // FIRST and COUNT sit in the same descriptor words in both jobs
   wire [20:0] desc_count = job_desc[LDM_JD_SP_COUNT*32+:21];
   wire [20:0] desc_words = (desc_count + LANES21 - 21'd1) >> LANE_SHIFT;
 
@@ -164,7 +208,8 @@ module ldm_dfb #(
   // REGION START
   // A restoring division of FIRST by dim gives the row and element, one
   // quotient bit per cycle, and the row offset row * STRIDE builds up from
-  // the same quotient bits. The row addresses are registered one cycle before
+  // the same quotient bits. The quotient bits enter div_num from below as
+  // the numerator leaves it, so div_num ends as the row. The row addresses are registered one cycle before
   // the streams start, so no adder sits behind the wide start select.
   reg  [DIVW-1:0] div_num;
   reg  [     7:0] div_rem;
@@ -204,10 +249,10 @@ module ldm_dfb #(
       rows_live  <= 1'b0;
     end else begin
       rows_arm   <= 1'b0;
-      rows_start <= rows_arm && !halt;
+      rows_start <= rows_arm && !halt && active;
       if (rows_start) rows_live <= 1'b1;
       if (div_run) begin
-        div_num  <= {div_num[DIVW-2:0], 1'b0};
+        div_num  <= {div_num[DIVW-2:0], div_ge};
         div_rem  <= div_next;
         div_off  <= div_ge ? div_add : div_shift;
         div_left <= div_left - 5'd1;
@@ -227,6 +272,10 @@ module ldm_dfb #(
   end
 
   // ROW STREAMS
+  wire             sp_snap_req_valid;
+  wire [     31:0] sp_snap_req_addr;
+  wire [      8:0] sp_snap_req_bytes;
+  wire             sp_snap_rsp_ready;
   wire             cur_grp_valid;
   wire             snap_grp_valid;
   wire [KL*16-1:0] cur_grp_data;
@@ -285,12 +334,12 @@ module ldm_dfb #(
       .stride    (cfg_stride),
       .count     (cfg_count),
       .halt      (halt),
-      .req_valid (snap_req_valid),
+      .req_valid (sp_snap_req_valid),
       .req_ready (snap_req_ready),
-      .req_addr  (snap_req_addr),
-      .req_bytes (snap_req_bytes),
-      .rsp_valid (snap_rsp_valid),
-      .rsp_ready (snap_rsp_ready),
+      .req_addr  (sp_snap_req_addr),
+      .req_bytes (sp_snap_req_bytes),
+      .rsp_valid (snap_rsp_valid && !merge_mode),
+      .rsp_ready (sp_snap_rsp_ready),
       .rsp_data  (snap_rsp_data),
       .rsp_last  (snap_rsp_last),
       .rsp_err   (snap_rsp_err),
@@ -692,60 +741,164 @@ module ldm_dfb #(
     end
   end
 
+  // MERGE DATAPATH
+  wire        merge_snap_req_valid;
+  wire [31:0] merge_snap_req_addr;
+  wire [ 8:0] merge_snap_req_bytes;
+  wire        merge_snap_rsp_ready;
+  wire        merge_busy;
+  wire        merge_done;
+  wire        merge_fail;
+  wire [ 7:0] merge_code;
+  wire [23:0] merge_item;
+  wire [31:0] merge_addr;
+  wire [ 3:0] merge_client;
+
+  ldm_dfb_merge #(
+      .ELEM_FMT (ELEM_FMT),
+      .BUS_BYTES(BUS_BYTES)
+  ) u_merge (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .go               (merge_go),
+      .job_abort        (job_abort),
+      .job_stop         (job_stop),
+      .base             (cfg_base),
+      .snap             (cfg_snap),
+      .snap_out         (job_desc[LDM_JD_MG_SNAP_OUT*32+:32]),
+      .stride           (cfg_stride),
+      .dim              (cfg_dim),
+      .count            (cfg_count),
+      .prep             (div_run || rows_arm),
+      .start            (rows_arm),
+      .start_row        (div_num[15:0]),
+      .start_off        (div_off),
+      .start_elem       (div_rem),
+      .ent_start        (ent_start),
+      .ent_valid        (ent_valid),
+      .ent_ready        (ent_ready),
+      .ent_end          (ent_end),
+      .ent_index        (ent_index),
+      .ent_value        (ent_value),
+      .snap_req_valid   (merge_snap_req_valid),
+      .snap_req_ready   (snap_req_ready),
+      .snap_req_addr    (merge_snap_req_addr),
+      .snap_req_bytes   (merge_snap_req_bytes),
+      .snap_rsp_valid   (snap_rsp_valid && merge_mode),
+      .snap_rsp_ready   (merge_snap_rsp_ready),
+      .snap_rsp_data    (snap_rsp_data),
+      .snap_rsp_last    (snap_rsp_last),
+      .snap_rsp_err     (snap_rsp_err),
+      .mtab_req_valid   (mtab_req_valid),
+      .mtab_req_ready   (mtab_req_ready),
+      .mtab_req_addr    (mtab_req_addr),
+      .mtab_req_bytes   (mtab_req_bytes),
+      .mtab_req_item    (mtab_req_item),
+      .mtab_req_more    (mtab_req_more),
+      .mtab_req_barrier (mtab_req_barrier),
+      .mtab_dat_valid   (mtab_dat_valid),
+      .mtab_dat_ready   (mtab_dat_ready),
+      .mtab_dat_data    (mtab_dat_data),
+      .mtab_dat_last    (mtab_dat_last),
+      .mtab_ack_valid   (mtab_ack_valid),
+      .mtab_ack_err     (mtab_ack_err),
+      .msnap_req_valid  (msnap_req_valid),
+      .msnap_req_ready  (msnap_req_ready),
+      .msnap_req_addr   (msnap_req_addr),
+      .msnap_req_bytes  (msnap_req_bytes),
+      .msnap_req_item   (msnap_req_item),
+      .msnap_req_more   (msnap_req_more),
+      .msnap_req_barrier(msnap_req_barrier),
+      .msnap_dat_valid  (msnap_dat_valid),
+      .msnap_dat_ready  (msnap_dat_ready),
+      .msnap_dat_data   (msnap_dat_data),
+      .msnap_dat_last   (msnap_dat_last),
+      .msnap_ack_valid  (msnap_ack_valid),
+      .msnap_ack_err    (msnap_ack_err),
+      .done             (merge_done),
+      .fail             (merge_fail),
+      .code             (merge_code),
+      .item             (merge_item),
+      .addr             (merge_addr),
+      .client           (merge_client),
+      .busy             (merge_busy)
+  );
+
+  // SNAPSHOT CLIENT
+  assign snap_req_valid = merge_mode ? merge_snap_req_valid : sp_snap_req_valid;
+  assign snap_req_addr  = merge_mode ? merge_snap_req_addr : sp_snap_req_addr;
+  assign snap_req_bytes = merge_mode ? merge_snap_req_bytes : sp_snap_req_bytes;
+  assign snap_rsp_ready = merge_mode ? merge_snap_rsp_ready : sp_snap_rsp_ready;
+
   // JOB END
   wire drained = cur_idle && snap_idle && !res_req_valid && (res_outstanding == 16'd0) &&
       !rq_valid && (inflight == {OCCW{1'b0}}) && end_pushed && (kv_occ == {OCCW{1'b0}}) &&
       !rout_req_valid && (wr_open == {(SEGW + 1) {1'b0}}) && (wd_credit == 12'd0) &&
       !rout_dat_valid && !wd_valid && !div_run && !rows_arm;
   wire finish = active && !go && drained;
+  reg sp_done;
+  reg sp_fail;
+  reg [7:0] sp_code;
+  reg [23:0] sp_item;
+  reg [31:0] sp_addr;
+  reg [3:0] sp_client;
 
-  assign dfb_busy    = active;
+  assign dfb_busy    = active || merge_busy;
   assign dfb_ram_sel = 1'b0;
+  assign dfb_done    = merge_mode ? merge_done : sp_done;
+  assign dfb_fail    = merge_mode ? merge_fail : sp_fail;
+  assign dfb_code    = merge_mode ? merge_code : sp_code;
+  assign dfb_item    = merge_mode ? merge_item : sp_item;
+  assign dfb_addr    = merge_mode ? merge_addr : sp_addr;
+  assign dfb_client  = merge_mode ? merge_client : sp_client;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active     <= 1'b0;
+      merge_mode <= 1'b0;
       fail_q     <= 1'b0;
       aborted    <= 1'b0;
       end_pushed <= 1'b0;
       nan_count  <= 21'd0;
-      dfb_done   <= 1'b0;
-      dfb_fail   <= 1'b0;
-      dfb_code   <= LDM_ST_OK;
-      dfb_item   <= 24'd0;
-      dfb_addr   <= 32'd0;
-      dfb_client <= 4'd0;
+      sp_done    <= 1'b0;
+      sp_fail    <= 1'b0;
+      sp_code    <= LDM_ST_OK;
+      sp_item    <= 24'd0;
+      sp_addr    <= 32'd0;
+      sp_client  <= 4'd0;
       dfb_nan    <= 21'd0;
     end else if (go) begin
-      active     <= 1'b1;
+      active     <= sp_go;
+      merge_mode <= merge_go;
       fail_q     <= 1'b0;
       aborted    <= 1'b0;
       end_pushed <= 1'b0;
       nan_count  <= 21'd0;
-      dfb_done   <= 1'b0;
-      dfb_fail   <= 1'b0;
-      dfb_code   <= LDM_ST_OK;
-      dfb_item   <= 24'd0;
-      dfb_addr   <= 32'd0;
-      dfb_client <= 4'd0;
+      sp_done    <= 1'b0;
+      sp_fail    <= 1'b0;
+      sp_code    <= LDM_ST_OK;
+      sp_item    <= 24'd0;
+      sp_addr    <= 32'd0;
+      sp_client  <= 4'd0;
+      dfb_nan    <= 21'd0;
     end else begin
-      dfb_done <= 1'b0;
+      sp_done <= 1'b0;
       if (end_push) end_pushed <= 1'b1;
       nan_count <= nan_count + {19'd0, nan_step};
       if (active && job_abort && !end_pushed && !fail_q) aborted <= 1'b1;
       if (active && any_bad && !fail_q && !aborted) begin
-        fail_q     <= 1'b1;
-        dfb_code   <= bad_code;
-        dfb_item   <= {3'd0, bad_item};
-        dfb_addr   <= bad_addr;
-        dfb_client <= bad_client;
+        fail_q    <= 1'b1;
+        sp_code   <= bad_code;
+        sp_item   <= {3'd0, bad_item};
+        sp_addr   <= bad_addr;
+        sp_client <= bad_client;
       end
       if (finish) begin
-        active   <= 1'b0;
-        dfb_done <= 1'b1;
-        dfb_fail <= fail_q || aborted;
-        dfb_nan  <= nan_count;
-        if (!fail_q && aborted) dfb_code <= LDM_ST_ABORTED;
+        active  <= 1'b0;
+        sp_done <= 1'b1;
+        sp_fail <= fail_q || aborted;
+        dfb_nan <= nan_count;
+        if (!fail_q && aborted) sp_code <= LDM_ST_ABORTED;
       end
     end
   end
