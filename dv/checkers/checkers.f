@@ -4,6 +4,7 @@ dv/checkers/ldm_apb_slv_chk.sv
 dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_crc32_chk.sv
 dv/checkers/ldm_dfb_chk.sv
+dv/checkers/ldm_dfb_merge_chk.sv
 dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_gacc_chk.sv
 dv/checkers/ldm_gacc_lane_iso_chk.sv

@@ -6,6 +6,7 @@ dv/checkers/ldm_axis_out_chk.sv
 dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_crc32_chk.sv
 dv/checkers/ldm_dfb_chk.sv
+dv/checkers/ldm_dfb_merge_chk.sv
 dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_dfb_lane_f32_chk.sv
 dv/checkers/ldm_fp32_add_chk.sv

@@ -1,4 +1,4 @@
-// Bound checker for the delta unit: client handshakes, write coverage, key stream order and the report.
+// Bound checker for the delta unit: client handshakes, write coverage, key stream order, job modes and the report.
 module ldm_dfb_chk #(
     parameter integer KEY_LANES = 1,
     parameter integer BUS_W     = 32
@@ -8,6 +8,10 @@ module ldm_dfb_chk #(
 
     input wire        go,
     input wire        active,
+    input wire        merge_mode,
+    input wire        merge_busy,
+    input wire        sp_snap_req_valid,
+    input wire        merge_snap_req_valid,
     input wire        halt,
     input wire [20:0] cfg_count,
     input wire [31:0] cfg_res_out,
@@ -45,6 +49,11 @@ module ldm_dfb_chk #(
     input wire [            20:0] kv_index,
     input wire [KEY_LANES*32-1:0] kv_key,
     input wire [KEY_LANES*32-1:0] kv_acc,
+
+    input wire mtab_req_valid,
+    input wire mtab_dat_valid,
+    input wire msnap_req_valid,
+    input wire msnap_dat_valid,
 
     input wire kv_push,
     input wire kv_in_ready,
@@ -248,14 +257,30 @@ module ldm_dfb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    kv_valid && !kv_end |-> kv_mask[0] && (kv_index < cfg_count));
 
+  // JOB MODES
+  // The snapshot client belongs to one job at a time, and MERGE leaves the
+  // delta pass clients and the key stream quiet.
+  a_snap_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   merge_mode ? !sp_snap_req_valid : !merge_snap_req_valid);
+  a_merge_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   merge_mode |-> !cur_req_valid && !res_req_valid && !rout_req_valid &&
+                   !rout_dat_valid && !kv_valid && !active);
+  a_select_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   !merge_mode |-> !mtab_req_valid && !mtab_dat_valid && !msnap_req_valid &&
+                   !msnap_dat_valid && !merge_busy);
+
   // REPORT
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) dfb_done |-> job_open && !active);
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   dfb_done |-> end_taken && (acks_owed == 32'd0) && (words_owed == 32'd0));
+                   dfb_done |-> (end_taken || merge_mode) && (acks_owed == 32'd0) &&
+                   (words_owed == 32'd0));
   a_go_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !active);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !active && !merge_busy);
 
 endmodule
 
