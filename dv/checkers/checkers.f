@@ -5,6 +5,7 @@ dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_crc32_chk.sv
 dv/checkers/ldm_dfb_chk.sv
 dv/checkers/ldm_dnl_chk.sv
+dv/checkers/ldm_dfb_merge_chk.sv
 dv/checkers/ldm_fifo_chk.sv
 dv/checkers/ldm_gacc_chk.sv
 dv/checkers/ldm_gacc_lane_iso_chk.sv
