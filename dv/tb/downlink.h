@@ -30,6 +30,7 @@ struct DownlinkJob {
   uint32_t first = 0;  // FIRST, carried in REGION
   uint32_t count = 0;  // N
   bool lb = false;
+  uint32_t slot_stride = 0;  // PKT_STRIDE, used by kLengthSlot when non-zero
 };
 
 // Every field of a packet that the check or merge pass looks at, each broken
@@ -46,7 +47,7 @@ enum class DownlinkFault {
   kEntriesZero,
   kEntriesHigh,
   kLengthHigh,      // LENGTH above 1,024
-  kLengthSlot,      // 24 + LENGTH above the slot stride
+  kLengthSlot,      // 24 + LENGTH above slot_stride, or LENGTH 1,024 without one
   kScaleRaw,        // non-zero SCALE on a raw packet
   kScaleInfinite,   // SCALE exponent field 31 on an INT8 packet
   kCrc,             // one payload or CRC bit flipped
