@@ -3,11 +3,29 @@
 # of what it alone has (files ending in _lq or _lb).
 TB_DIR      := dv/tb
 TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp $(TB_DIR)/select_runs.cpp $(TB_DIR)/select_region.cpp \
+               $(TB_DIR)/downlink.cpp \
                $(filter-out %_lq.cpp %_lb.cpp,$(wildcard $(TB_DIR)/tests_*.cpp)) \
                dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp \
+               dv/model/ldm_merge.cpp \
                dv/common/ahb_slave.cpp dv/common/axi_slave.cpp
 TB_HDR      := $(wildcard $(TB_DIR)/*.h dv/model/*.h dv/common/*.h)
 TB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/$(TB_DIR)
+
+# MERGE MODEL SELF-TEST
+# The downlink builder against the model's decoder and merge arithmetic, with
+# zlib as the CRC reference. It needs no simulator.
+MERGE_MODEL_DIR := $(BUILD)/merge_model
+MERGE_MODEL_BIN := $(MERGE_MODEL_DIR)/merge_selftest
+MERGE_MODEL_SRC := dv/model/merge_selftest.cpp dv/model/ldm_merge.cpp $(TB_DIR)/downlink.cpp
+
+.PHONY: test-merge-model
+
+$(MERGE_MODEL_BIN): $(MERGE_MODEL_SRC) $(TB_HDR)
+	@mkdir -p $(MERGE_MODEL_DIR)
+	$(CXX) $(TB_CFLAGS) -Wall -Wextra -o $@ $(MERGE_MODEL_SRC) -lz
+
+test-merge-model: $(MERGE_MODEL_BIN)
+	@$(MERGE_MODEL_BIN)
 
 # LQ BUILD
 

@@ -1,0 +1,367 @@
+#include <zlib.h>
+
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstring>
+#include <random>
+
+#include "downlink.h"
+#include "ldm_fp32.h"
+#include "ldm_merge.h"
+#include "ldm_model.h"
+
+using namespace ldm;
+
+namespace {
+
+int checks = 0;
+int failures = 0;
+
+void check(bool ok, const char* pattern, ...) {
+  checks++;
+  if (ok) return;
+  failures++;
+  va_list args;
+  va_start(args, pattern);
+  std::printf("FAIL: ");
+  std::vprintf(pattern, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+constexpr uint32_t kPacketBase = 0x00400000;
+constexpr uint32_t kSnapBase = 0x01000000;
+constexpr uint32_t kTableBase = 0x02000000;
+constexpr uint32_t kSnapOutBase = 0x03000000;
+
+merge::Job make_job(const DownlinkJob& update, uint32_t dim, uint32_t packets, uint32_t stride) {
+  merge::Job job;
+  job.table = update.table;
+  job.first = update.first;
+  job.count = update.count;
+  job.packets = packets;
+  job.pkt_base = kPacketBase;
+  job.pkt_stride = stride;
+  job.round = update.round;
+  job.snap_out = kSnapOutBase;
+  job.base = kTableBase;
+  job.dim = dim;
+  job.stride = 2 * dim + 6;
+  job.rows = (update.first + update.count + dim - 1) / dim;
+  job.snap = kSnapBase;
+  return job;
+}
+
+std::vector<std::vector<uint8_t>> build_all(const DownlinkJob& update, const std::vector<DownlinkPacket>& packets) {
+  std::vector<std::vector<uint8_t>> bytes;
+  for (size_t p = 0; p < packets.size(); p++)
+    bytes.push_back(build_downlink_packet(update, static_cast<uint32_t>(p), packets[p]));
+  return bytes;
+}
+
+uint32_t largest(const std::vector<std::vector<uint8_t>>& packets) {
+  size_t size = 32;
+  for (const auto& packet : packets) size = std::max(size, packet.size());
+  return static_cast<uint32_t>((size + 7) & ~size_t(7));
+}
+
+// g by the definition, on doubles, apart from the model's integer path
+uint32_t reference_g(bool lb, bool raw, uint16_t scale, uint16_t value) {
+  if (raw) return lb ? uint32_t(value) << 16 : static_cast<uint32_t>(static_cast<int32_t>(static_cast<int16_t>(value)));
+  uint32_t field = (scale >> 10) & 0x1F;
+  double s = field ? std::ldexp(1024.0 + (scale & 0x3FF), int(field) - 25) : std::ldexp(double(scale & 0x3FF), -24);
+  if (scale & 0x8000) s = -s;
+  double v = static_cast<int8_t>(value & 0xFF);
+  if (lb) return fp32::bits(static_cast<float>(v) * static_cast<float>(s));
+  return static_cast<uint32_t>(static_cast<int32_t>(std::nearbyint(v * s)));
+}
+
+// CRC
+void crc_cases(std::mt19937& rng) {
+  DownlinkJob update{3, 0x00012345, 100, 2000, false};
+  std::vector<DownlinkPacket> packets = random_downlink(rng, update, 0.3, false, 200);
+  for (const auto& bytes : build_all(update, packets)) {
+    uint32_t length = bytes[16] | (bytes[17] << 8);
+    uint32_t stored = bytes[20 + length] | (bytes[21 + length] << 8) | (bytes[22 + length] << 16) |
+                      (uint32_t(bytes[23 + length]) << 24);
+    uint32_t zlib_crc = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), bytes.data(), 20 + length));
+    check(stored == zlib_crc, "stored CRC 0x%08x, zlib gives 0x%08x", stored, zlib_crc);
+    uint32_t model_crc = ~merge::crc32_update(0xFFFFFFFFu, bytes.data(), 20 + length);
+    check(model_crc == zlib_crc, "model CRC 0x%08x, zlib gives 0x%08x", model_crc, zlib_crc);
+    uint32_t residue = merge::crc32_update(0xFFFFFFFFu, bytes.data(), bytes.size());
+    check(residue == 0xDEBB20E3u, "CRC residue 0x%08x, expected 0xDEBB20E3", residue);
+    uint32_t whole = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), bytes.data(), bytes.size()));
+    check(whole == 0x2144DF1Cu, "zlib CRC over the stored CRC 0x%08x, expected 0x2144DF1C", whole);
+  }
+}
+
+// REVIEW VALUES
+void review_cases() {
+  uint32_t g = merge::dequantize(false, false, 0x4000, 3);
+  check(g == 6, "LQ SCALE 2.0, v 3: g %d, expected 6", static_cast<int32_t>(g));
+  g = merge::dequantize(false, false, 0x6000, 100);
+  check(g == 51200, "LQ SCALE 512.0, v 100: g %d, expected 51200", static_cast<int32_t>(g));
+  uint16_t merged = merge::merge_lq(static_cast<uint16_t>(-30000), g);
+  check(static_cast<int16_t>(merged) == 21200, "LQ -30000 + 51200 gives %d, expected 21200", int16_t(merged));
+  check(merge::merge_lq(0x7FF0, 0x100) == 0x7FFF, "LQ sum above 32767 not saturated");
+
+  check(merge::merge_lb(0x8000, 0) == 0x0000, "LB -0 + +0 gives 0x%04x, expected 0x0000", merge::merge_lb(0x8000, 0));
+  check(merge::merge_lb(0x7F80, 0xFF800000u) == 0x7FC0, "LB +inf + -inf is not the canonical NaN");
+  check(merge::merge_lb(0xFFC1, 0x3F800000u) == 0x7FC0, "LB NaN snapshot is not made canonical");
+  check(merge::dequantize(true, false, 0x8000, 5) == 0x80000000u, "LB v 5 times -0 is not -0");
+  check(merge::dequantize(true, false, 0x0000, 0xFB) == 0x80000000u, "LB v -5 times +0 is not -0");
+  check(merge::dequantize(true, false, 0x3C00, 0) == 0, "LB v 0 times 1.0 is not +0");
+  check(merge::dequantize(true, true, 0, 0xFFC1) == 0xFFC10000u, "LB raw NaN does not keep its bits");
+  check(merge::dequantize(false, false, 0x0001, 0x80) == 0, "LQ -128 times 2^-24 does not round to 0");
+  check(merge::dequantize(false, false, 0x3800, 3) == 2, "LQ 3 times 0.5 does not round to 2");
+  check(merge::dequantize(false, false, 0x3800, 0xFB) == static_cast<uint32_t>(-2), "LQ -5 times 0.5 is not -2");
+  check(merge::dequantize(false, false, 0x7BFF, 0x80) == static_cast<uint32_t>(-128 * 65504),
+        "LQ -128 times 65504 is not exact");
+
+  // Named -0 with g = +0 and unnamed -0 and NaN in one LB region
+  DownlinkJob update{1, 7, 40, 8, true};
+  DownlinkPacket packet;
+  packet.scale = 0x3C00;
+  packet.entries = {{0, 0}, {5, 2}};
+  std::vector<std::vector<uint8_t>> bytes = {build_downlink_packet(update, 0, packet)};
+  merge::Job job = make_job(update, 8, 1, 64);
+  SparseMem mem;
+  place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+  for (uint32_t i = 0; i < job.count; i++) mem.write16(merge::snapshot_address(job, i), 0x3F80);
+  mem.write16(merge::snapshot_address(job, 0), 0x8000);
+  mem.write16(merge::snapshot_address(job, 1), 0x8000);
+  mem.write16(merge::snapshot_address(job, 2), 0xFFC1);
+  merge::Decode decode = merge::decode(mem, job, true, {});
+  check(decode.code == merge::kOk && decode.count == 2, "LB review packet: code 0x%02x count %u", decode.code,
+        decode.count);
+  std::vector<uint16_t> region = merge::merged_region(mem, job, true, decode.entries);
+  check(region[0] == 0x0000, "LB named -0: 0x%04x, expected 0x0000", region[0]);
+  check(region[1] == 0x8000, "LB unnamed -0: 0x%04x, expected 0x8000", region[1]);
+  check(region[2] == 0xFFC1, "LB unnamed NaN: 0x%04x, expected 0xFFC1", region[2]);
+  check(region[5] == 0x4040, "LB 1.0 + 2.0: 0x%04x, expected 0x4040", region[5]);
+}
+
+// ROUND TRIP
+void round_trip(std::mt19937& rng, bool lb, bool raw) {
+  for (int run = 0; run < 20; run++) {
+    DownlinkJob update;
+    update.table = rng() % 8;
+    update.round = rng();
+    update.first = rng() % 1000;
+    update.count = 1 + rng() % 3000;
+    update.lb = lb;
+    double density = run % 4 == 0 ? 1.0 : 0.05 + 0.3 * (rng() % 4);
+    uint32_t limit = run % 3 == 0 ? 8 + rng() % 56 : 0;
+    std::vector<DownlinkPacket> packets = random_downlink(rng, update, density, raw, limit);
+    std::vector<std::vector<uint8_t>> bytes = build_all(update, packets);
+    uint32_t dim = 8 + rng() % 121;
+    merge::Job job = make_job(update, dim, static_cast<uint32_t>(packets.size()), largest(bytes) + 8 * (rng() % 3));
+    SparseMem mem;
+    place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+    merge::Decode decode = merge::decode(mem, job, lb, {});
+    check(decode.code == merge::kOk, "round trip %d: code 0x%02x packet %u reason %s", run, decode.code, decode.item,
+          merge::reason_name(decode.reason));
+
+    size_t n = 0;
+    uint32_t last = 0;
+    bool mismatch = false;
+    for (size_t p = 0; p < packets.size(); p++) {
+      uint32_t used = 0;
+      for (size_t j = 0; j < packets[p].entries.size(); j++, n++) {
+        const DownlinkEntry& entry = packets[p].entries[j];
+        uint32_t want = reference_g(lb, raw, packets[p].scale, entry.value);
+        if (n >= decode.entries.size() || decode.entries[n].index != entry.index || decode.entries[n].g != want)
+          mismatch = true;
+        uint32_t delta = j ? entry.index - last : entry.index;
+        used += (delta < 128 ? 1 : delta < 16384 ? 2 : 3) + (raw ? 2 : 1);
+        last = entry.index;
+      }
+      uint32_t payload = limit ? limit : 1024;
+      check(used <= payload || packets[p].entries.size() == 1, "packet %zu: payload %u above the limit %u", p, used,
+            payload);
+      if (p + 1 < packets.size()) {
+        uint32_t next = packets[p + 1].entries[0].index - last;
+        uint32_t size = (next < 128 ? 1 : next < 16384 ? 2 : 3) + (raw ? 2 : 1);
+        check(limit == 0 || used + size > limit, "packet %zu closed with room for the next entry", p);
+      }
+    }
+    check(!mismatch && n == decode.entries.size(), "round trip %d (%s %s): entries differ from the builder's", run,
+          lb ? "LB" : "LQ", raw ? "raw" : "INT8");
+  }
+}
+
+// CORRUPTIONS
+struct FaultCase {
+  DownlinkFault fault;
+  uint32_t reason;
+  const char* name;
+};
+
+const FaultCase kFaultCases[] = {
+    {DownlinkFault::kMagic, merge::kReasonMagic, "MAGIC"},
+    {DownlinkFault::kVersion, merge::kReasonVersion, "VERSION"},
+    {DownlinkFault::kTable, merge::kReasonTable, "TABLE"},
+    {DownlinkFault::kFormat, merge::kReasonFormat, "FORMAT"},
+    {DownlinkFault::kRound, merge::kReasonRound, "ROUND"},
+    {DownlinkFault::kRegion, merge::kReasonRegion, "REGION"},
+    {DownlinkFault::kSeq, merge::kReasonSeq, "SEQ"},
+    {DownlinkFault::kEntriesZero, merge::kReasonEntries, "ENTRIES zero"},
+    {DownlinkFault::kEntriesHigh, merge::kReasonEntries, "ENTRIES high"},
+    {DownlinkFault::kLengthHigh, merge::kReasonLength, "LENGTH high"},
+    {DownlinkFault::kLengthSlot, merge::kReasonLength, "LENGTH past the slot"},
+    {DownlinkFault::kScaleRaw, merge::kReasonScale, "SCALE on raw"},
+    {DownlinkFault::kScaleInfinite, merge::kReasonScale, "SCALE infinite"},
+    {DownlinkFault::kCrc, merge::kReasonCrc, "CRC"},
+    {DownlinkFault::kDeltaLong, merge::kReasonDelta, "DELTA"},
+    {DownlinkFault::kPayloadShort, merge::kReasonPayload, "PAYLOAD short"},
+    {DownlinkFault::kPayloadLong, merge::kReasonPayload, "PAYLOAD long"},
+    {DownlinkFault::kOrder, merge::kReasonOrder, "ORDER"},
+    {DownlinkFault::kRange, merge::kReasonRange, "RANGE"},
+};
+
+void corruption_cases(std::mt19937& rng) {
+  for (const FaultCase& fault : kFaultCases) {
+    int carried = 0;
+    for (int run = 0; run < 24; run++) {
+      bool lb = run % 2;
+      bool raw = (run / 2) % 2;
+      DownlinkJob update;
+      update.table = rng() % 8;
+      update.round = rng();
+      update.first = rng() % 5000;
+      update.count = 200 + rng() % 2000;
+      update.lb = lb;
+      std::vector<DownlinkPacket> packets = random_downlink(rng, update, 0.2, raw, 64 + rng() % 100);
+      std::vector<std::vector<uint8_t>> bytes = build_all(update, packets);
+      uint32_t stride = largest(bytes) + 8;
+      if (fault.fault == DownlinkFault::kLengthSlot && run % 3) update.slot_stride = stride;
+      uint32_t p = static_cast<uint32_t>(rng() % bytes.size());
+      if (!corrupt_downlink(bytes[p], fault.fault, update, rng)) continue;
+      carried++;
+      stride = std::max(stride, largest(bytes));
+      if (fault.fault == DownlinkFault::kLengthSlot) stride = update.slot_stride ? update.slot_stride : stride;
+
+      merge::Job job = make_job(update, 16 + rng() % 50, static_cast<uint32_t>(bytes.size()), stride);
+      SparseMem mem;
+      place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+      merge::Decode decode = merge::decode(mem, job, lb, {});
+      bool check_pass = fault.reason <= merge::kReasonCrc;
+      check(decode.code == merge::kBadPacket && decode.item == p && decode.reason == fault.reason &&
+                decode.check_pass == check_pass,
+            "%s in packet %u of %zu (%s %s): code 0x%02x packet %u reason %s, %s pass", fault.name, p, bytes.size(),
+            lb ? "LB" : "LQ", raw ? "raw" : "INT8", decode.code, decode.item, merge::reason_name(decode.reason),
+            decode.check_pass ? "check" : "merge");
+    }
+    check(carried >= 6, "%s carried by only %d packets of 24", fault.name, carried);
+  }
+}
+
+// READ FAULTS
+void read_fault_cases(std::mt19937& rng) {
+  for (int lb = 0; lb < 2; lb++) {
+    DownlinkJob update{2, 99, 0, 4000, lb != 0};
+    std::vector<DownlinkPacket> packets = random_downlink(rng, update, 0.5, false, 1024);
+    std::vector<std::vector<uint8_t>> bytes = build_all(update, packets);
+    merge::Job job = make_job(update, 64, static_cast<uint32_t>(bytes.size()), 2048);
+    SparseMem mem;
+    place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+    uint32_t p = 1;
+
+    // The last byte of the 1,048 read, and the first one past it
+    uint32_t slot = merge::slot_address(job, p);
+    merge::Decode decode = merge::decode(mem, job, lb, {{slot + 1047, 1, false}});
+    check(decode.code == merge::kReadError && decode.item == p && decode.err_addr == slot + 1024 && decode.check_pass,
+          "read fault at slot byte 1047: code 0x%02x item %u ERR_ADDR 0x%08x", decode.code, decode.item,
+          decode.err_addr);
+    decode = merge::decode(mem, job, lb, {{slot + 1048 + 8 * lb, 1, false}});
+    check(decode.code == merge::kOk, "read fault past the 1,048 bytes of a slot: code 0x%02x", decode.code);
+
+    // A bus error wins over a failing header of the same slot
+    std::vector<uint8_t> broken = bytes[p];
+    corrupt_downlink(broken, DownlinkFault::kMagic, update, rng);
+    place_downlink(mem, slot, job.pkt_stride, {broken});
+    decode = merge::decode(mem, job, lb, {{slot + 600, 4, false}});
+    check(decode.code == merge::kReadError && decode.item == p && decode.err_addr == slot + 512,
+          "read fault and bad MAGIC in one slot: code 0x%02x item %u ERR_ADDR 0x%08x", decode.code, decode.item,
+          decode.err_addr);
+    place_downlink(mem, slot, job.pkt_stride, {bytes[p]});
+
+    // Merge pass: a fault armed after the check pass, on a later word of a slot
+    // whose entry fails
+    std::vector<uint8_t> server = bytes[p];
+    corrupt_downlink(server, DownlinkFault::kRange, update, rng);
+    place_downlink(mem, slot, job.pkt_stride, {server});
+    BusFault late{slot + 1000, 2, false, true};
+    decode = merge::decode(mem, job, lb, {late});
+    check(decode.code == merge::kReadError && decode.item == p && !decode.check_pass && decode.err_addr == slot + 768,
+          "merge pass read fault: code 0x%02x item %u pass %s", decode.code, decode.item,
+          decode.check_pass ? "check" : "merge");
+    decode = merge::decode(mem, job, lb, {});
+    check(decode.code == merge::kBadPacket && decode.reason == merge::kReasonRange && !decode.check_pass,
+          "RANGE in the merge pass: code 0x%02x reason %s", decode.code, merge::reason_name(decode.reason));
+  }
+
+  // Short strides read the slot in one request
+  merge::Job job;
+  job.pkt_base = 0x1000;
+  job.pkt_stride = 40;
+  std::vector<WriteRequest> requests = merge::slot_requests(job, 3);
+  check(requests.size() == 1 && requests[0].addr == 0x1000 + 120 && requests[0].bytes == 40,
+        "slot requests of a 40-byte stride");
+  job.pkt_stride = 4096;
+  requests = merge::slot_requests(job, 0);
+  check(requests.size() == 5 && requests[4].bytes == 24, "slot requests of a 4,096-byte stride");
+}
+
+// ORDER ACROSS PACKETS
+void order_cases() {
+  DownlinkJob update{0, 1, 10, 100, false};
+  DownlinkPacket first;
+  first.scale = 0x3C00;
+  first.entries = {{3, 1}, {9, 1}};
+  DownlinkPacket second = first;
+  second.entries = {{9, 2}};
+  std::vector<std::vector<uint8_t>> bytes = {build_downlink_packet(update, 0, first),
+                                             build_downlink_packet(update, 1, second)};
+  merge::Job job = make_job(update, 8, 2, 64);
+  SparseMem mem;
+  place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+  merge::Decode decode = merge::decode(mem, job, false, {});
+  check(decode.code == merge::kBadPacket && decode.item == 1 && decode.reason == merge::kReasonOrder,
+        "repeated index across packets: code 0x%02x item %u reason %s", decode.code, decode.item,
+        merge::reason_name(decode.reason));
+
+  // P zero merges nothing and passes
+  job.packets = 0;
+  decode = merge::decode(mem, job, false, {});
+  check(decode.code == merge::kOk && decode.count == 0, "P zero: code 0x%02x count %u", decode.code, decode.count);
+
+  // Three-byte delta and an entry at the last element
+  update.count = 40000;
+  DownlinkPacket wide;
+  wide.raw = true;
+  wide.entries = {{0, 0x1234}, {20000, 0x8000}, {39999, 0x7FFF}};
+  bytes = {build_downlink_packet(update, 0, wide)};
+  job = make_job(update, 100, 1, 64);
+  place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+  decode = merge::decode(mem, job, false, {});
+  check(decode.code == merge::kOk && decode.count == 3 && decode.entries[2].index == 39999 &&
+            decode.entries[1].g == 0xFFFF8000u,
+        "three-byte deltas: code 0x%02x count %u", decode.code, decode.count);
+}
+
+}  // namespace
+
+int main() {
+  std::mt19937 rng(20261221);
+  crc_cases(rng);
+  review_cases();
+  for (int lb = 0; lb < 2; lb++)
+    for (int raw = 0; raw < 2; raw++) round_trip(rng, lb, raw);
+  corruption_cases(rng);
+  read_fault_cases(rng);
+  order_cases();
+  std::printf("%s merge_selftest: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
+  return failures ? 1 : 0;
+}
