@@ -1092,6 +1092,116 @@ void test_crc_word32(Bench& bench) { crc_packets(bench, false); }
 
 void test_crc_word64(Bench& bench) { crc_packets(bench, true); }
 
+// Feeds data from a start of its own, in words of the given byte counts, with
+// random bytes above each count. Returns false once a word's CRC differs
+// from zlib's.
+bool crc_feed(Bench& bench, bool wide, const std::vector<uint8_t>& data, const std::vector<uint32_t>& counts) {
+  Bench::CrcWord word;
+  word.start = true;
+  bench.crc_cycle(wide, word);
+  uint32_t at = 0;
+  for (uint32_t count : counts) {
+    word = Bench::CrcWord();
+    word.valid = true;
+    word.bytes = count;
+    word.data = bench.draw(0, UINT32_MAX) | uint64_t(bench.draw(0, UINT32_MAX)) << 32;
+    for (uint32_t b = 0; b < count; b++) {
+      word.data &= ~(uint64_t(0xFF) << (8 * b));
+      word.data |= uint64_t(data[at + b]) << (8 * b);
+    }
+    bench.crc_cycle(wide, word);
+    at += count;
+    uint32_t want = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), data.data(), at));
+    if (bench.crc_value(wide) != want) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%zu bytes, after byte %u of a %u-byte word: CRC %08x, zlib %08x", data.size(),
+                    at, count, bench.crc_value(wide), want);
+      bench.fail(text);
+      return false;
+    }
+  }
+  return true;
+}
+
+// Word counts that cut the data at bus width from its start.
+std::vector<uint32_t> bus_cuts(size_t bytes, uint32_t word_bytes) {
+  std::vector<uint32_t> counts;
+  for (size_t at = 0; at < bytes; at += word_bytes) counts.push_back(static_cast<uint32_t>(std::min<size_t>(word_bytes, bytes - at)));
+  return counts;
+}
+
+// Every byte count, 1 to the bus width, in every position of a message and
+// not only in its last word.
+void crc_ragged(Bench& bench, bool wide) {
+  const uint32_t word_bytes = wide ? 8 : 4;
+  for (uint32_t fixed = 1; fixed <= word_bytes && bench.ok(); fixed++) {
+    for (int n = 0; n < 6 && bench.ok(); n++) {
+      std::vector<uint32_t> counts(bench.draw(1, 300), fixed);
+      size_t bytes = 0;
+      for (uint32_t count : counts) bytes += count;
+      std::vector<uint8_t> data(bytes);
+      for (uint8_t& byte : data) byte = static_cast<uint8_t>(bench.draw(0, 255));
+      crc_feed(bench, wide, data, counts);
+    }
+  }
+  for (int n = 0; n < 24 && bench.ok(); n++) {
+    std::vector<uint32_t> counts(bench.draw(1, 400));
+    size_t bytes = 0;
+    for (uint32_t& count : counts) bytes += count = bench.draw(1, word_bytes);
+    std::vector<uint8_t> data(bytes);
+    for (uint8_t& byte : data) byte = static_cast<uint8_t>(bench.draw(0, 255));
+    crc_feed(bench, wide, data, counts);
+  }
+}
+
+void test_crc_ragged32(Bench& bench) { crc_ragged(bench, false); }
+
+void test_crc_ragged64(Bench& bench) { crc_ragged(bench, true); }
+
+// A receiver feeds the four stored CRC bytes as well. Every message with its
+// correct CRC appended leaves the fixed residue, and a message with one bit
+// flipped does not.
+void crc_residue(Bench& bench, bool wide) {
+  const uint32_t word_bytes = wide ? 8 : 4;
+  std::vector<uint32_t> lengths;
+  for (uint32_t length = 1; length <= 3 * word_bytes; length++) lengths.push_back(length);
+  for (int n = 0; n < 40; n++) lengths.push_back(bench.draw(20, 1044));
+  for (size_t n = 0; n < lengths.size() && bench.ok(); n++) {
+    std::vector<uint8_t> data(lengths[n]);
+    for (uint8_t& byte : data) byte = static_cast<uint8_t>(bench.draw(0, 255));
+    uint32_t crc = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), data.data(), static_cast<uInt>(data.size())));
+    for (int b = 0; b < 4; b++) data.push_back(static_cast<uint8_t>(crc >> (8 * b)));
+
+    std::vector<uint32_t> counts = bus_cuts(data.size(), word_bytes);
+    if (n % 4 == 3) {
+      counts.clear();
+      for (size_t at = 0; at < data.size();) {
+        uint32_t count = std::min<uint32_t>(bench.draw(1, word_bytes), static_cast<uint32_t>(data.size() - at));
+        counts.push_back(count);
+        at += count;
+      }
+    }
+    if (!crc_feed(bench, wide, data, counts)) return;
+    if (bench.crc_state(wide) != 0xDEBB20E3u || bench.crc_value(wide) != 0x2144DF1Cu) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%zu bytes with their CRC: remainder %08x, CRC %08x, expected %08x and %08x",
+                    data.size(), bench.crc_state(wide), bench.crc_value(wide), 0xDEBB20E3u, 0x2144DF1Cu);
+      bench.fail(text);
+      return;
+    }
+
+    uint32_t bit = bench.draw(0, static_cast<uint32_t>(8 * data.size() - 1));
+    data[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+    if (!crc_feed(bench, wide, data, bus_cuts(data.size(), word_bytes))) return;
+    if (bench.crc_state(wide) == 0xDEBB20E3u)
+      bench.fail(std::to_string(data.size()) + " bytes with bit " + std::to_string(bit) + " flipped leave the residue");
+  }
+}
+
+void test_crc_residue32(Bench& bench) { crc_residue(bench, false); }
+
+void test_crc_residue64(Bench& bench) { crc_residue(bench, true); }
+
 const std::vector<tb::Test<Bench>>& tests() {
   static const std::vector<tb::Test<Bench>> list = {
       {"random_int8", test_random_int8},
@@ -1118,6 +1228,10 @@ const std::vector<tb::Test<Bench>>& tests() {
       {"grant_hold", test_grant_hold},
       {"crc_word32", test_crc_word32},
       {"crc_word64", test_crc_word64},
+      {"crc_ragged32", test_crc_ragged32},
+      {"crc_ragged64", test_crc_ragged64},
+      {"crc_residue32", test_crc_residue32},
+      {"crc_residue64", test_crc_residue64},
   };
   return list;
 }
