@@ -378,6 +378,7 @@ class Bench : public tb::UnitBench<Vtb_dnl> {
       step();
       if (cycle_ - last_activity_ > tb::kStallLimit || cycle_ - start > max_cycles) {
         outcome.timed_out = true;
+        if (outcome.undrained) fail("done pulse with response words still owed, and none taken since");
         fail("watchdog: no progress for " + std::to_string(cycle_ - last_activity_) + " cycles (done " +
              std::to_string(outcome.dnl.count) + ", " + std::to_string(outcome.requests.size()) + " requests, " +
              std::to_string(outcome.words.size()) + " words, " + std::to_string(outcome.entries.size()) +
@@ -600,6 +601,9 @@ Setup make_setup(Bench& bench, const Shape& shape) {
 
 // Chooses the slot stride (unless the shape fixed it) and writes the packets.
 // A packet given kLengthSlot must not fit its slot, and every other packet must.
+// The corrupter does not know the stride, so the bench raises that packet's
+// LENGTH past the slot when the corrupter left it inside. LENGTH is checked
+// ahead of the CRC, so the CRC is left as it is.
 bool place(Bench& bench, Setup& s, const Shape& shape, int length_slot_packet = -1) {
   uint32_t need = 32;
   for (uint32_t p = 0; p < s.images.size(); p++)
@@ -611,7 +615,12 @@ bool place(Bench& bench, Setup& s, const Shape& shape, int length_slot_packet = 
     stride = need;
     if (!shape.stride_exact && bench.draw(0, 2) && need < 2048) stride = need + 8 * bench.draw(0, (2048 - need) / 8);
   }
-  if (length_slot_packet >= 0 && 24 + field16(s.images[length_slot_packet], 16) <= stride) return false;
+  if (length_slot_packet >= 0 && 24 + field16(s.images[length_slot_packet], 16) <= stride) {
+    if (stride > 1047) return false;
+    uint32_t length = bench.draw(stride - 23, 1024);
+    s.images[length_slot_packet][16] = static_cast<uint8_t>(length);
+    s.images[length_slot_packet][17] = static_cast<uint8_t>(length >> 8);
+  }
   s.job.desc[6] = stride;
   ldm::place_downlink(bench.mem, s.job.desc[5], stride, s.images);
   return true;
@@ -954,6 +963,7 @@ void test_faults(Bench& bench) {
         shape.count = bench.draw(64, 2000);
         shape.density = 0.25;
         shape.format = 2;
+        shape.stride_exact = fault == Fault::kLengthSlot;
         Setup s = make_setup(bench, shape);
         if (s.images.size() < 2) continue;
         int wanted = last ? static_cast<int>(s.images.size()) - 1 : static_cast<int>(bench.draw(0, static_cast<uint32_t>(s.images.size()) - 1));

@@ -16,7 +16,7 @@ $(DNL_TB_BIN): dv/tb_dnl/tb_dnl.sv $(DNL_TB_CPP) $(DNL_TB_HDR) $(DNL_TB_DEPS) $(
 	@mkdir -p $(@D)
 	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_dnl \
 	  -f $(LQ_RTL_F) -f $(CHECKERS_F) dv/tb_dnl/tb_dnl.sv $(abspath $(DNL_TB_CPP)) \
-	  -CFLAGS "$(DNL_TB_FLAGS)" \
+	  -CFLAGS "$(DNL_TB_FLAGS)" -LDFLAGS -lz \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 dnl-tb: $(DNL_TB_BIN)
@@ -43,7 +43,7 @@ $(DNL_LB_BIN): dv/tb_dnl/tb_dnl.sv $(DNL_TB_CPP) $(DNL_TB_HDR) $(DNL_LB_DEPS) $(
 	@mkdir -p $(@D)
 	@$(SIM_VERILATE) $(SIM_OPTS) -Wno-fatal --cc --exe --build -Mdir $(@D) --top-module tb_dnl \
 	  -GELEM_FMT=1 -GBUS_BYTES=8 -f $(LB_RTL_F) -f $(LB_CHECKERS_F) dv/tb_dnl/tb_dnl.sv \
-	  $(abspath $(DNL_TB_CPP)) -CFLAGS "$(DNL_TB_FLAGS) -DTB_LB=1" \
+	  $(abspath $(DNL_TB_CPP)) -CFLAGS "$(DNL_TB_FLAGS) -DTB_LB=1" -LDFLAGS -lz \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 dnl-lb-tb: $(DNL_LB_BIN)
