@@ -271,7 +271,6 @@ struct SeenEntry {
 struct SeenRequest {
   uint32_t addr = 0;
   uint32_t bytes = 0;
-  uint64_t cycle = 0;
 };
 
 struct Outcome {
@@ -302,10 +301,17 @@ struct Control {
 class Bench : public tb::UnitBench<Vtb_dnl> {
  public:
   Bench(const std::string& name, uint64_t seed)
-      : tb::UnitBench<Vtb_dnl>(name, seed), rng(seed), build_rng(static_cast<uint32_t>(seed)), port(mem, rng) {}
+      : tb::UnitBench<Vtb_dnl>(name, seed),
+        rng(seed),
+        timing(seed ^ 0x5DEECE66Dull),
+        build_rng(static_cast<uint32_t>(seed)),
+        port(mem, timing) {}
 
+  // The port and the entry sink draw from their own stream, so a seed gives
+  // the same packets whatever the timing of the design.
   SparseMem mem;
   tb::Rng rng;
+  tb::Rng timing;
   std::mt19937 build_rng;  // the downlink builder's own stream
   PacketPort port;
   uint32_t ent_ready_percent = 75;
@@ -331,7 +337,7 @@ class Bench : public tb::UnitBench<Vtb_dnl> {
 
     tb::ReadIn in;
     port.drive(in, cycle_);
-    bool ent_ready = draw(0, 99) < ent_ready_percent;
+    bool ent_ready = std::uniform_int_distribution<uint32_t>(0, 99)(timing) < ent_ready_percent;
     apply(in, ent_ready);
     dut_->eval();
 
@@ -469,7 +475,7 @@ class Bench : public tb::UnitBench<Vtb_dnl> {
     // because job_abort and job_stop may pass a register on their way in.
     if (o.halt_cycle && cycle_ > o.halt_cycle + 1 && req_valid && !previous_req_valid_) o.late_requests++;
     if (req_valid && in.req_ready) {
-      o.requests.push_back({dut_->pk_req_addr, dut_->pk_req_bytes, cycle_});
+      o.requests.push_back({dut_->pk_req_addr, dut_->pk_req_bytes});
       if (done_before) o.after_done++;
     }
     if (in.rsp_valid && dut_->pk_rsp_ready) {
@@ -526,7 +532,6 @@ struct Setup {
   ldm::DownlinkJob link;
   std::vector<ldm::DownlinkPacket> packets;
   std::vector<std::vector<uint8_t>> images;
-  std::vector<uint32_t> faulted;  // packet numbers given a fault
 };
 
 uint32_t field16(const std::vector<uint8_t>& bytes, uint32_t at) {
@@ -637,7 +642,6 @@ int break_packet(Bench& bench, Setup& s, Fault fault, int wanted) {
     std::vector<uint8_t> bytes = s.images[p];
     if (!ldm::corrupt_downlink(bytes, fault, s.link, bench.build_rng)) continue;
     s.images[p] = bytes;
-    s.faulted.push_back(p);
     return static_cast<int>(p);
   }
   return -1;
