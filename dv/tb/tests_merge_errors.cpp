@@ -1,0 +1,927 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <random>
+#include <utility>
+#include <vector>
+
+#include "downlink.h"
+#include "ldm_merge.h"
+#include "select_runs.h"
+#include "write_error_check.h"
+
+namespace {
+
+// MERGE JOB
+constexpr uint32_t kMergeOp = 6;
+constexpr uint32_t kBadPacket = 0x0D;
+constexpr uint32_t kSnapOutBase = 0x02000000;
+constexpr uint32_t kPacketBase = 0x02800000;
+constexpr uint32_t kSlotRequest = 256;  // bytes of one packet read request
+constexpr uint32_t kSlotReadMax = 1048;
+constexpr uint32_t kDnlClient = 9;
+constexpr uint32_t kSnapClient = 7;
+constexpr uint32_t kTableWriteClient = 7;
+constexpr uint32_t kSnapOutWriteClient = 8;
+
+// BAD_PACKET REASONS
+constexpr uint32_t kReasonMagic = 0x01;
+constexpr uint32_t kReasonVersion = 0x02;
+constexpr uint32_t kReasonTable = 0x03;
+constexpr uint32_t kReasonFormat = 0x04;
+constexpr uint32_t kReasonRound = 0x05;
+constexpr uint32_t kReasonRegion = 0x06;
+constexpr uint32_t kReasonSeq = 0x07;
+constexpr uint32_t kReasonEntries = 0x08;
+constexpr uint32_t kReasonLength = 0x09;
+constexpr uint32_t kReasonScale = 0x0A;
+constexpr uint32_t kReasonCrc = 0x0B;
+constexpr uint32_t kReasonDelta = 0x0C;
+constexpr uint32_t kReasonPayload = 0x0D;
+constexpr uint32_t kReasonOrder = 0x0E;
+constexpr uint32_t kReasonRange = 0x0F;
+
+struct Merge {
+  SelectTable table;
+  uint32_t first = 0;
+  uint32_t count = 0;
+  uint32_t round = 1;
+  uint32_t snap_out = kSnapOutBase + 4;
+  uint32_t pkt_base = kPacketBase;
+  uint32_t stride = 528;
+  bool irq = true;
+  std::vector<ldm::DownlinkPacket> update;
+  std::vector<std::vector<uint8_t>> bytes;  // packets as placed
+
+  ldm::DownlinkJob identity() const {
+    ldm::DownlinkJob job;
+    job.table = table.number;
+    job.round = round;
+    job.first = first;
+    job.count = count;
+    job.lb = Bench::lb();
+    return job;
+  }
+  uint32_t packets() const { return static_cast<uint32_t>(bytes.size()); }
+  uint32_t slot(uint32_t p) const { return pkt_base + p * stride; }
+  uint32_t offset(uint32_t i) const {
+    uint32_t flat = first + i;
+    return (flat / table.dim) * table.stride + 2 * (flat % table.dim);
+  }
+  uint32_t first_row() const { return first / table.dim; }
+  uint32_t last_row() const { return (first + count - 1) / table.dim; }
+
+  // The region's part of row r: its first element, that element's region
+  // index and the element count
+  void row_part(uint32_t row, uint32_t* element, uint32_t* index, uint32_t* elements) const {
+    uint32_t low = std::max(first, row * table.dim);
+    uint32_t high = std::min(first + count, (row + 1) * table.dim);
+    *element = low - row * table.dim;
+    *index = low - first;
+    *elements = high - low;
+  }
+};
+
+void merge_words(const Merge& merge, uint32_t words[16]) {
+  for (int i = 0; i < 16; i++) words[i] = 0;
+  words[0] = ldm::control_word(kMergeOp, merge.table.number, merge.irq);
+  words[2] = merge.first;
+  words[3] = merge.count;
+  words[4] = merge.packets();
+  words[5] = merge.pkt_base;
+  words[6] = merge.stride;
+  words[7] = merge.round;
+  words[8] = merge.snap_out;
+}
+
+ldm::merge::Decode model_decode(Bench& bench, const Merge& merge, const std::vector<ldm::BusFault>& faults) {
+  uint32_t words[16];
+  merge_words(merge, words);
+  uint32_t tdesc[16];
+  for (int i = 0; i < 16; i++)
+    tdesc[i] = bench.model.mem.read32(kTdescBase + merge.table.number * ldm::kDescBytes + 4 * i);
+  return ldm::merge::decode(bench.model.mem, ldm::merge::job_from_descriptor(words, tdesc), Bench::lb(), faults);
+}
+
+// SERVER UPDATE
+// Finite FP16 scales of either sign, mostly of moderate size and now and then
+// anywhere in the finite range, subnormals included
+uint16_t random_scale(Bench& bench) {
+  uint32_t exponent = bench.rng() % 5 == 0 ? bench.rng() % 31 : 8 + bench.rng() % 15;
+  uint32_t sign = bench.rng() % 4 == 0 ? 0x8000 : 0;
+  return static_cast<uint16_t>(sign | (exponent << 10) | (bench.rng() & 0x3FF));
+}
+
+uint16_t raw_value(Bench& bench) {
+  if (Bench::lb()) return bench.rng() % 10 == 0 ? special_bf16(bench) : random_bf16(bench);
+  if (bench.rng() % 8 == 0) return static_cast<uint16_t>(bench.rng());
+  return static_cast<uint16_t>(static_cast<int16_t>(bench.rng() % 8001) - 4000);
+}
+
+uint16_t row_value(Bench& bench) {
+  if (Bench::lb()) return bench.rng() % 10 == 0 ? special_bf16(bench) : random_bf16(bench);
+  if (bench.rng() % 6 == 0) return static_cast<uint16_t>(bench.rng());
+  return static_cast<uint16_t>(static_cast<int16_t>(bench.rng() % 20001) - 10000);
+}
+
+// Entries at about the given density, always naming the region's first and
+// last elements. The lower half of the region goes out in INT8 packets and
+// the upper half in raw packets.
+std::vector<ldm::DownlinkPacket> server_update(Bench& bench, const Merge& merge, double density,
+                                               uint32_t payload_limit) {
+  std::uniform_real_distribution<double> coin(0.0, 1.0);
+  std::vector<ldm::DownlinkEntry> low;
+  std::vector<ldm::DownlinkEntry> high;
+  for (uint32_t i = 0; i < merge.count; i++) {
+    if (i != 0 && i != merge.count - 1 && coin(bench.rng) >= density) continue;
+    if (i < merge.count / 2)
+      low.push_back({i, static_cast<uint16_t>(bench.rng() & 0xFF)});
+    else
+      high.push_back({i, raw_value(bench)});
+  }
+  std::vector<ldm::DownlinkPacket> packets = ldm::split_downlink(low, false, 0x3C00, payload_limit);
+  for (ldm::DownlinkPacket& packet : packets) packet.scale = random_scale(bench);
+  std::vector<ldm::DownlinkPacket> raw = ldm::split_downlink(high, true, 0, payload_limit);
+  packets.insert(packets.end(), raw.begin(), raw.end());
+  return packets;
+}
+
+// Writes one slot in both images. A packet longer than the slot is cut to it.
+void store_packet(Bench& bench, const Merge& merge, uint32_t p) {
+  std::vector<std::vector<uint8_t>> one{merge.bytes[p]};
+  if (one[0].size() > merge.stride) one[0].resize(merge.stride);
+  ldm::place_downlink(bench.memory, merge.slot(p), merge.stride, one);
+  ldm::place_downlink(bench.model.mem, merge.slot(p), merge.stride, one);
+}
+
+void place_update(Bench& bench, Merge& merge) {
+  merge.bytes.clear();
+  for (uint32_t p = 0; p < merge.update.size(); p++)
+    merge.bytes.push_back(ldm::build_downlink_packet(merge.identity(), p, merge.update[p]));
+  std::vector<std::vector<uint8_t>> slots = merge.bytes;
+  for (std::vector<uint8_t>& slot : slots)
+    if (slot.size() > merge.stride) slot.resize(merge.stride);
+  ldm::place_downlink(bench.memory, merge.pkt_base, merge.stride, slots);
+  ldm::place_downlink(bench.model.mem, merge.pkt_base, merge.stride, slots);
+}
+
+// Table, snapshot and SNAP_OUT rows that the region touches, whole rows, so
+// that a write past the region shows
+void fill_rows(Bench& bench, const Merge& merge) {
+  for (uint32_t row = merge.first_row(); row <= merge.last_row(); row++) {
+    for (uint32_t e = 0; e < merge.table.dim; e++) {
+      uint32_t offset = row * merge.table.stride + 2 * e;
+      bench.poke16(merge.table.base + offset, row_value(bench));
+      bench.poke16(merge.table.snap + offset, row_value(bench));
+      bench.poke16(merge.snap_out + offset, row_value(bench));
+    }
+  }
+}
+
+// Table 3 of 48-element rows six bytes apart, with every array starting off
+// the bus word, and a region that starts and ends inside a row
+Merge standard_merge(Bench& bench, uint32_t count, double density, uint32_t payload_limit) {
+  Merge merge;
+  merge.table = select_table(3, 48, 160, 2 * 48 + 6);
+  merge.table.base = kRowsBase + 2;
+  merge.table.snap = kSnapBase + 6;
+  merge.first = 37;
+  merge.count = count;
+  merge.round = 0x5EED0000u | (bench.rng() & 0xFFFF);
+  write_select_table(bench, merge.table);
+  fill_rows(bench, merge);
+  merge.update = server_update(bench, merge, density, payload_limit);
+  place_update(bench, merge);
+  return merge;
+}
+
+// TRAFFIC
+// Write bytes and read requests of the running job as they happen. Every
+// write beat also goes to the model.
+struct Traffic {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;  // address, bytes
+  std::map<uint32_t, uint32_t> reads_at;              // read requests by start address
+  uint64_t first_snapshot_read = 0;
+  uint64_t first_table_write = 0;
+  uint32_t snap_low = 0;
+  uint32_t snap_high = 0;
+  uint32_t table_low = 0;
+  uint32_t table_high = 0;
+
+  void clear() {
+    writes.clear();
+    reads_at.clear();
+    first_snapshot_read = 0;
+    first_table_write = 0;
+  }
+  uint32_t reads(uint32_t addr) const {
+    auto found = reads_at.find(addr);
+    return found == reads_at.end() ? 0 : found->second;
+  }
+  void request(uint64_t cycle, uint32_t addr, bool write) {
+    if (!write) {
+      reads_at[addr]++;
+      if (!first_snapshot_read && addr >= snap_low && addr < snap_high) first_snapshot_read = cycle;
+    } else if (!first_table_write && addr >= table_low && addr < table_high) {
+      first_table_write = cycle;
+    }
+  }
+};
+
+void watch(Bench& bench, Traffic& traffic, const Merge& merge) {
+  traffic.snap_low = (merge.table.snap + merge.first_row() * merge.table.stride) & ~7u;
+  traffic.snap_high = merge.table.snap + (merge.last_row() + 1) * merge.table.stride;
+  traffic.table_low = (merge.table.base + merge.first_row() * merge.table.stride) & ~7u;
+  traffic.table_high = merge.table.base + (merge.last_row() + 1) * merge.table.stride;
+  Traffic* seen = &traffic;
+  bench.address_hook = [seen](const ahb::Address& address) {
+    if (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)
+      seen->request(address.cycle, address.addr, address.write);
+  };
+  bench.request_hook = [seen](const axi::Request& request) {
+    seen->request(request.cycle, request.addr, request.write);
+  };
+  bench.beat_hook = [&bench, seen](const ahb::Beat& beat) {
+    if (!beat.write) return;
+    bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
+    seen->writes.push_back({beat.addr, 1u << beat.size});
+  };
+  bench.write_hook = [&bench, seen](const axi::WriteBeat& beat) {
+    for (uint32_t i = 0; i < 8; i++) {
+      if (!((beat.strb >> i) & 1)) continue;
+      bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
+      seen->writes.push_back({beat.addr + i, 1});
+    }
+  };
+}
+
+void unwatch(Bench& bench) {
+  bench.address_hook = nullptr;
+  bench.request_hook = nullptr;
+  bench.beat_hook = nullptr;
+  bench.write_hook = nullptr;
+}
+
+bool in_region(const Merge& merge, uint32_t array, uint32_t addr) {
+  if (addr < array) return false;
+  uint32_t row = (addr - array) / merge.table.stride;
+  uint32_t byte = (addr - array) % merge.table.stride;
+  if (row >= merge.table.rows || byte >= 2 * merge.table.dim) return false;
+  uint32_t flat = row * merge.table.dim + byte / 2;
+  return flat >= merge.first && flat < merge.first + merge.count;
+}
+
+// Every byte that the job wrote lies in its status block or, with region
+// set, in the region's part of a table or SNAP_OUT row.
+void expect_writes(Bench& bench, const Traffic& traffic, const Merge& merge, uint32_t status_addr, bool region,
+                   const char* what) {
+  size_t stray = 0;
+  uint32_t first_stray = 0;
+  for (const std::pair<uint32_t, uint32_t>& write : traffic.writes) {
+    for (uint32_t k = 0; k < write.second; k++) {
+      uint32_t addr = write.first + k;
+      bool allowed = addr >= status_addr && addr < status_addr + 16;
+      if (region)
+        allowed = allowed || in_region(merge, merge.table.base, addr) || in_region(merge, merge.snap_out, addr);
+      if (!allowed && stray++ == 0) first_stray = addr;
+    }
+  }
+  bench.check(stray == 0, "%s: %zu bytes written outside the status block%s, the first at 0x%08x", what, stray,
+              region ? " and the region" : "", first_stray);
+}
+
+// RUNS
+uint32_t status_address(Bench& bench, uint32_t index) { return bench.model.entry_address(index) + ldm::kStatusOffset; }
+
+uint32_t start_merge(Bench& bench, Traffic& traffic, const Merge& merge) {
+  uint32_t index = bench.producer();
+  uint32_t words[16];
+  merge_words(merge, words);
+  write_descriptor(bench, index, words);
+  traffic.clear();
+  bench.doorbell(1);
+  return index;
+}
+
+uint64_t budget(const Merge& merge) { return 400000 + 64ull * merge.packets() + 16ull * merge.count; }
+
+void expect_status(Bench& bench, uint32_t code, uint32_t item, uint32_t count, uint32_t word14, const char* what) {
+  const Bench::StatusWrite& block = bench.status_writes().back();
+  uint32_t want = 0x80000000u | (kMergeOp << 8) | code;
+  bench.check(block.words[3] == want, "%s: STATUS word 0x%08x, expected 0x%08x", what, block.words[3], want);
+  bench.check(block.words[0] == item, "%s: ITEM %u, expected %u", what, block.words[0], item);
+  bench.check(block.words[1] == count, "%s: COUNT %u, expected %u", what, block.words[1], count);
+  bench.check(block.words[2] == word14, "%s: word 14 0x%08x, expected 0x%08x", what, block.words[2], word14);
+}
+
+void expect_error_registers(Bench& bench, uint32_t index, uint32_t code, uint32_t tag, uint32_t addr,
+                            const char* what) {
+  bench.tick(4);
+  uint32_t want_code = ((index & 0xFFFF) << 16) | (kMergeOp << 8) | code;
+  uint32_t seen_code = bench.reg_read(ldm::kRegErrCode);
+  bench.check(seen_code == want_code, "%s: ERR_CODE 0x%08x, expected 0x%08x", what, seen_code, want_code);
+  uint32_t seen_tag = bench.reg_read(ldm::kRegErrTag);
+  bench.check(seen_tag == tag, "%s: ERR_TAG 0x%08x, expected 0x%08x", what, seen_tag, tag);
+  uint32_t seen_addr = bench.reg_read(ldm::kRegErrAddr);
+  bench.check(seen_addr == addr, "%s: ERR_ADDR 0x%08x, expected 0x%08x", what, seen_addr, addr);
+  uint32_t seen_count = bench.reg_read(ldm::kRegErrCount);
+  bench.check(seen_count == 0, "%s: ERR_COUNT %u, expected 0", what, seen_count);
+}
+
+// The table and SNAP_OUT hold the new model over the region, element by
+// element from the model's decoder and merge arithmetic, and the images
+// agree everywhere else.
+void expect_merged(Bench& bench, const Merge& merge, const char* what) {
+  ldm::merge::Decode decoded = model_decode(bench, merge, {});
+  bench.check(decoded.code == ldm::kOk, "%s: the model fails the packets (code 0x%02x, ITEM %u, reason 0x%02x)", what,
+              decoded.code, decoded.item, decoded.reason);
+  expect_status(bench, ldm::kOk, 0, decoded.count, 0, what);
+
+  std::vector<bool> named(merge.count, false);
+  std::vector<uint32_t> g(merge.count, 0);
+  for (const ldm::merge::Entry& entry : decoded.entries) {
+    if (entry.index >= merge.count) continue;
+    named[entry.index] = true;
+    g[entry.index] = entry.g;
+  }
+  size_t wrong = 0;
+  for (uint32_t i = 0; i < merge.count; i++) {
+    uint32_t offset = merge.offset(i);
+    uint16_t snap = bench.model.mem.read16(merge.table.snap + offset);
+    uint16_t want = snap;
+    if (named[i]) want = Bench::lb() ? ldm::merge::merge_lb(snap, g[i]) : ldm::merge::merge_lq(snap, g[i]);
+    uint16_t table = bench.memory.read16(merge.table.base + offset);
+    uint16_t out = bench.memory.read16(merge.snap_out + offset);
+    if (table == want && out == want) continue;
+    if (wrong++ < 8)
+      bench.fail("%s: element %u (%s, snapshot 0x%04x): table 0x%04x, SNAP_OUT 0x%04x, expected 0x%04x", what, i,
+                 named[i] ? "named" : "not named", snap, table, out, want);
+  }
+  if (wrong > 8) bench.fail("%s: %zu elements differ in all", what, wrong);
+  compare_images(bench, what);
+}
+
+// The same descriptor once more after the failure, which must give what a
+// first run gives
+void rerun(Bench& bench, Traffic& traffic, const Merge& merge, const char* what) {
+  char label[160];
+  std::snprintf(label, sizeof label, "%s, rerun", what);
+  clear_and_resume(bench);
+  size_t before = bench.status_count();
+  uint32_t index = start_merge(bench, traffic, merge);
+  bench.wait_jobs(before + 1, budget(merge));
+  expect_merged(bench, merge, label);
+  expect_writes(bench, traffic, merge, status_address(bench, index), true, label);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+
+  // A failed rerun halts the ring, which would stop every case after it.
+  if (last_code(bench) != ldm::kOk) clear_and_resume(bench);
+}
+
+// Waits until the trigger holds or the job has written its status block.
+// Returns false, with a failure, when the job ended first.
+bool wait_for(Bench& bench, const std::function<bool()>& trigger, size_t before, uint64_t cycles, const char* what) {
+  bench.wait_until([&] { return trigger() || bench.status_count() > before; }, cycles, what);
+  if (bench.status_count() > before) {
+    bench.fail("the MERGE ended before %s", what);
+    return false;
+  }
+  return true;
+}
+
+// BAD PACKETS
+struct FaultCase {
+  ldm::DownlinkFault fault;
+  uint32_t reason;
+  const char* name;
+};
+
+const FaultCase kCheckFaults[] = {
+    {ldm::DownlinkFault::kMagic, kReasonMagic, "MAGIC"},
+    {ldm::DownlinkFault::kVersion, kReasonVersion, "VERSION"},
+    {ldm::DownlinkFault::kTable, kReasonTable, "TABLE"},
+    {ldm::DownlinkFault::kFormat, kReasonFormat, "FORMAT"},
+    {ldm::DownlinkFault::kRound, kReasonRound, "ROUND"},
+    {ldm::DownlinkFault::kRegion, kReasonRegion, "REGION"},
+    {ldm::DownlinkFault::kSeq, kReasonSeq, "SEQ"},
+    {ldm::DownlinkFault::kEntriesZero, kReasonEntries, "ENTRIES zero"},
+    {ldm::DownlinkFault::kEntriesHigh, kReasonEntries, "ENTRIES above 512"},
+    {ldm::DownlinkFault::kLengthHigh, kReasonLength, "LENGTH above 1,024"},
+    {ldm::DownlinkFault::kLengthSlot, kReasonLength, "LENGTH past the slot"},
+    {ldm::DownlinkFault::kScaleRaw, kReasonScale, "SCALE on raw values"},
+    {ldm::DownlinkFault::kScaleInfinite, kReasonScale, "SCALE not finite"},
+    {ldm::DownlinkFault::kCrc, kReasonCrc, "CRC"},
+};
+
+const FaultCase kMergeFaults[] = {
+    {ldm::DownlinkFault::kDeltaLong, kReasonDelta, "DELTA of four bytes"},
+    {ldm::DownlinkFault::kPayloadShort, kReasonPayload, "PAYLOAD short of ENTRIES"},
+    {ldm::DownlinkFault::kPayloadLong, kReasonPayload, "PAYLOAD past the last entry"},
+    {ldm::DownlinkFault::kOrder, kReasonOrder, "ORDER"},
+    {ldm::DownlinkFault::kRange, kReasonRange, "RANGE"},
+};
+
+// The middle packet of the update that can carry the fault
+uint32_t target_packet(const Merge& merge, ldm::DownlinkFault fault) {
+  std::vector<uint32_t> fit;
+  for (uint32_t p = 0; p < merge.update.size(); p++) {
+    const ldm::DownlinkPacket& packet = merge.update[p];
+    if (fault == ldm::DownlinkFault::kScaleRaw && !packet.raw) continue;
+    if (fault == ldm::DownlinkFault::kScaleInfinite && packet.raw) continue;
+    if (fault == ldm::DownlinkFault::kOrder && packet.entries.size() < 2) continue;
+    fit.push_back(p);
+  }
+  return fit.empty() ? merge.packets() / 2 : fit[fit.size() / 2];
+}
+
+// Packet p replaced by the given bytes fails with the reason in the given
+// pass, then the packet is restored and the same descriptor runs again.
+void bad_packet_run(Bench& bench, Traffic& traffic, Merge& merge, uint32_t p, const std::vector<uint8_t>& bad,
+                    uint32_t reason, bool check_pass, const char* what) {
+  std::vector<uint8_t> good = merge.bytes[p];
+  merge.bytes[p] = bad;
+  store_packet(bench, merge, p);
+
+  // Model
+  ldm::merge::Decode decoded = model_decode(bench, merge, {});
+  bench.check(decoded.code == kBadPacket && decoded.item == p && decoded.reason == reason &&
+                  decoded.check_pass == check_pass,
+              "%s: the model gives code 0x%02x ITEM %u reason 0x%02x in the %s pass, expected BAD_PACKET %u 0x%02x "
+              "in the %s pass",
+              what, decoded.code, decoded.item, decoded.reason, decoded.check_pass ? "check" : "merge", p, reason,
+              check_pass ? "check" : "merge");
+
+  // Failing run
+  size_t before = bench.status_count();
+  uint32_t index = start_merge(bench, traffic, merge);
+  bench.wait_jobs(before + 1, budget(merge));
+  expect_status(bench, kBadPacket, p, 0, reason, what);
+  expect_error_registers(bench, index, kBadPacket, p, 0, what);
+  expect_failure(bench, kBadPacket, what);
+  expect_writes(bench, traffic, merge, status_address(bench, index), !check_pass, what);
+  compare_images(bench, what);
+
+  merge.bytes[p] = good;
+  store_packet(bench, merge, p);
+  rerun(bench, traffic, merge, what);
+}
+
+void bad_packet_case(Bench& bench, Traffic& traffic, Merge& merge, const FaultCase& fault, uint32_t p,
+                     bool check_pass) {
+  char what[128];
+  std::snprintf(what, sizeof what, "%s in packet %u of %u", fault.name, p, merge.packets());
+  std::vector<uint8_t> bad = merge.bytes[p];
+  bool carried = ldm::corrupt_downlink(bad, fault.fault, merge.identity(), bench.rng);
+  bench.check(carried, "%s: the packet cannot carry the fault", what);
+  if (!carried) return;
+  bad_packet_run(bench, traffic, merge, p, bad, fault.reason, check_pass, what);
+}
+
+// Row requests of the array next to the given row that a fault of two
+// bytes fails. In LB a fault fails the whole beat, which the end of one row
+// and the start of the next can share.
+uint32_t requests_hit(const Merge& merge, uint32_t array, uint32_t row, uint32_t fault) {
+  uint32_t hits = 0;
+  for (uint32_t r = std::max(row, merge.first_row() + 1) - 1; r <= std::min(row + 1, merge.last_row()); r++) {
+    uint32_t element = 0;
+    uint32_t index = 0;
+    uint32_t elements = 0;
+    merge.row_part(r, &element, &index, &elements);
+    if (failing_burst_address(array + r * merge.table.stride + 2 * element, 2 * elements, fault, 2) != 0) hits++;
+  }
+  return hits;
+}
+
+uint32_t burst_middle(const ldm::WriteBurst& burst) { return (burst.first + (burst.end - burst.first) / 2) & ~1u; }
+
+// A MERGE of count elements with one entry in each packet, in slots of 32
+// bytes, packet p naming element p
+Merge one_entry_packets(Bench& bench, uint32_t count) {
+  Merge merge;
+  merge.table = select_table(2, 128, (5 + count) / 128 + 2, 2 * 128 + 4);
+  merge.table.base = kRowsBase + 6;
+  merge.table.snap = kSnapBase + 2;
+  merge.first = 5;
+  merge.count = count;
+  merge.round = 0x2F000000u | (bench.rng() & 0xFFFF);
+  merge.stride = 32;
+  write_select_table(bench, merge.table);
+  fill_rows(bench, merge);
+  for (uint32_t i = 0; i < count; i++) {
+    ldm::DownlinkPacket packet;
+    packet.raw = bench.rng() % 4 == 0;
+    packet.scale = packet.raw ? 0 : random_scale(bench);
+    packet.entries.push_back({i, packet.raw ? raw_value(bench) : static_cast<uint16_t>(bench.rng() & 0xFF)});
+    merge.update.push_back(packet);
+  }
+  place_update(bench, merge);
+  return merge;
+}
+
+}  // namespace
+
+// BAD_PACKET IN THE CHECK PASS
+// Each header check and the CRC fail in turn in the middle packet that can
+// carry them, and the CRC once more in the last packet. The job writes
+// nothing but its status block, and the same descriptor with the packet
+// restored then merges exactly.
+LDM_TEST_BOTH(merge_bad_packet_check, 1701, 1711) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 1200, 0.25, 200);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  bench.check(merge.packets() >= 4, "%u packets, the test needs four", merge.packets());
+
+  for (const FaultCase& fault : kCheckFaults)
+    bad_packet_case(bench, traffic, merge, fault, target_packet(merge, fault.fault), true);
+
+  // CRC of the last packet
+  bad_packet_case(bench, traffic, merge, kCheckFaults[13], merge.packets() - 1, true);
+  unwatch(bench);
+  bench.finish();
+}
+
+// BAD_PACKET IN THE MERGE PASS
+// The entry checks fail in turn, then ORDER across a packet boundary (the
+// first index of a packet equal to the last of the packet before) and RANGE
+// on an index of exactly N in the last packet. The table region and SNAP_OUT
+// are undefined after each, nothing else is written, and the rerun of the
+// repaired update is exact.
+LDM_TEST_BOTH(merge_bad_packet_merge, 1702, 1712) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 1200, 0.25, 200);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  bench.check(merge.packets() >= 4, "%u packets, the test needs four", merge.packets());
+
+  for (const FaultCase& fault : kMergeFaults)
+    bad_packet_case(bench, traffic, merge, fault, target_packet(merge, fault.fault), false);
+
+  // ORDER across packets
+  {
+    uint32_t p = merge.packets() / 2;
+    ldm::DownlinkPacket packet = merge.update[p];
+    packet.entries[0].index = merge.update[p - 1].entries.back().index;
+    std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), p, packet);
+    char what[96];
+    std::snprintf(what, sizeof what, "ORDER across packets %u and %u", p - 1, p);
+    bad_packet_run(bench, traffic, merge, p, bad, kReasonOrder, false, what);
+  }
+
+  // RANGE at N
+  {
+    uint32_t p = merge.packets() - 1;
+    ldm::DownlinkPacket packet = merge.update[p];
+    packet.entries.back().index = merge.count;
+    std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), p, packet);
+    bad_packet_run(bench, traffic, merge, p, bad, kReasonRange, false, "RANGE at index N in the last packet");
+  }
+  unwatch(bench);
+  bench.finish();
+}
+
+// SEQ ACROSS 2^16
+// 65,540 packets of one entry each. Packet 65,537 first repeats SEQ 0 of
+// packet 65,536, which fails the check pass there. With SEQ 1 restored the
+// same descriptor merges every element, packet 65,536 passing with SEQ 0.
+LDM_TEST_BOTH(merge_seq_wrap, 1703, 1713) {
+  bench.set_cycle_limit(60000000);
+  bench.log_reads = false;
+  standard_setup(bench, 4);
+  const uint32_t count = 65540;
+  Merge merge = one_entry_packets(bench, count);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  bench.check(merge.bytes[65536][12] == 0 && merge.bytes[65536][13] == 0, "packet 65,536 does not carry SEQ 0");
+
+  const uint32_t repeat = 65537;
+  std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), 65536, merge.update[repeat]);
+  bad_packet_run(bench, traffic, merge, repeat, bad, kReasonSeq, true, "SEQ 0 repeated by packet 65,537");
+  unwatch(bench);
+  bench.finish();
+}
+
+// READ ERRORS
+// A packet read fails in the check pass on the header of the middle slot and
+// past the packet in the last request of the last slot, and in the merge pass
+// in the second request of the middle slot, armed once the merge pass reads
+// slot 0 again. A snapshot read fails on the region's first, partial row and
+// on a whole row in the middle. Each failure is followed by the same
+// descriptor, clean.
+LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 2000, 0.3, 480);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  uint32_t packets = merge.packets();
+  bench.check(packets >= 3, "%u packets, the test needs three", packets);
+  uint32_t middle = packets / 2;
+  char what[128];
+
+  // Check pass
+  struct SlotCase {
+    uint32_t packet;
+    uint32_t byte;
+  };
+  for (const SlotCase& c : {SlotCase{middle, 4}, SlotCase{packets - 1, std::min(merge.stride, kSlotReadMax) - 8}}) {
+    uint32_t fault = merge.slot(c.packet) + c.byte;
+    uint32_t request = merge.slot(c.packet) + (c.byte / kSlotRequest) * kSlotRequest;
+    std::snprintf(what, sizeof what, "check pass read of slot %u at byte %u", c.packet, c.byte);
+    bench.inject_read_error(fault, 2);
+    size_t before = bench.status_count();
+    uint32_t index = start_merge(bench, traffic, merge);
+    bench.wait_jobs(before + 1, budget(merge));
+    expect_status(bench, ldm::kReadError, c.packet, 0, 0, what);
+    expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kDnlClient << 24) | c.packet, request, what);
+    expect_failure(bench, ldm::kReadError, what);
+    expect_writes(bench, traffic, merge, status_address(bench, index), false, what);
+    compare_images(bench, what);
+    rerun(bench, traffic, merge, what);
+  }
+
+  // Merge pass
+  {
+    uint32_t fault = merge.slot(middle) + kSlotRequest + 44;
+    std::snprintf(what, sizeof what, "merge pass read of slot %u", middle);
+    size_t before = bench.status_count();
+    uint32_t index = start_merge(bench, traffic, merge);
+    if (wait_for(bench, [&] { return traffic.reads(merge.pkt_base) >= 2; }, before, budget(merge),
+                 "the merge pass's read of slot 0")) {
+      if (Bench::lb())
+        bench.axi.inject_read_error(fault, 2);
+      else
+        bench.ahb.inject_read_error(fault, 2);
+      ldm::BusFault armed{fault, 2, false};
+      armed.emit_only = true;
+      bench.model.faults.push_back(armed);
+    }
+    bench.wait_jobs(before + 1, budget(merge));
+    expect_status(bench, ldm::kReadError, middle, 0, 0, what);
+    expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kDnlClient << 24) | middle,
+                           merge.slot(middle) + kSlotRequest, what);
+    expect_failure(bench, ldm::kReadError, what);
+    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+    compare_images(bench, what);
+    rerun(bench, traffic, merge, what);
+  }
+
+  // Snapshot rows
+  for (uint32_t row : {merge.first_row(), (merge.first_row() + merge.last_row()) / 2}) {
+    uint32_t element = 0;
+    uint32_t item = 0;
+    uint32_t elements = 0;
+    merge.row_part(row, &element, &item, &elements);
+    uint32_t request = merge.table.snap + row * merge.table.stride + 2 * element;
+    bench.inject_read_error((request + elements) & ~1u, 2);
+    std::snprintf(what, sizeof what, "snapshot read of row %u", row);
+    size_t before = bench.status_count();
+    uint32_t index = start_merge(bench, traffic, merge);
+    bench.wait_jobs(before + 1, budget(merge));
+    expect_status(bench, ldm::kReadError, item, 0, 0, what);
+    expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kSnapClient << 24) | item, request, what);
+    expect_failure(bench, ldm::kReadError, what);
+    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+    compare_images(bench, what);
+    rerun(bench, traffic, merge, what);
+  }
+  unwatch(bench);
+  bench.finish();
+}
+
+// WRITE ERRORS
+// A table row write fails in the middle burst of a whole row and in the first
+// burst of the region's first, partial row, and a SNAP_OUT row write in its
+// last burst. ITEM is the row, ERR_ADDR the first byte of the failing burst.
+LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 2000, 0.3, 480);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  uint32_t middle_row = (merge.first_row() + merge.last_row()) / 2;
+
+  struct WriteCase {
+    uint32_t client;
+    uint32_t row;
+    bool last_burst;
+  };
+  for (const WriteCase& c : {WriteCase{kTableWriteClient, middle_row, false},
+                             WriteCase{kTableWriteClient, merge.first_row(), false},
+                             WriteCase{kSnapOutWriteClient, middle_row + 3, true}}) {
+    uint32_t element = 0;
+    uint32_t item = 0;
+    uint32_t elements = 0;
+    merge.row_part(c.row, &element, &item, &elements);
+    uint32_t array = c.client == kTableWriteClient ? merge.table.base : merge.snap_out;
+    uint32_t request = array + c.row * merge.table.stride + 2 * element;
+    uint32_t bytes = 2 * elements;
+    std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, bytes, Bench::lb());
+    size_t burst = c.row == merge.first_row() ? 0 : c.last_burst ? bursts.size() - 1 : bursts.size() / 2;
+    uint32_t fault = burst_middle(bursts[burst]);
+    while (burst > 0 && requests_hit(merge, array, c.row, fault) != 1) fault = burst_middle(bursts[--burst]);
+    bench.check(requests_hit(merge, array, c.row, fault) == 1, "row %u: no burst whose fault fails one request",
+                c.row);
+    uint32_t err_addr = failing_burst_address(request, bytes, fault, 2);
+    char what[128];
+    std::snprintf(what, sizeof what, "%s row %u, burst %zu of %zu",
+                  c.client == kTableWriteClient ? "table" : "SNAP_OUT", c.row, burst, bursts.size());
+
+    bench.inject_write_error(fault, 2);
+    size_t before = bench.status_count();
+    uint32_t index = start_merge(bench, traffic, merge);
+    bench.wait_jobs(before + 1, budget(merge));
+    expect_write_error(bench, c.client, c.row, err_addr, 1, what);
+    expect_status(bench, ldm::kWriteError, c.row, 0, 0, what);
+    bench.check((bench.reg_read(ldm::kRegErrCode) & 0xFFF) == ((kMergeOp << 8) | ldm::kWriteError),
+                "%s: ERR_CODE does not name a MERGE WRITE_ERROR", what);
+    expect_failure(bench, ldm::kWriteError, what);
+    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+    compare_images(bench, what);
+    rerun(bench, traffic, merge, what);
+  }
+  unwatch(bench);
+  bench.finish();
+}
+
+// ABORT
+// CTRL.ABORT in the check pass, written at a delay after the read of slot 1
+// goes out, and in the merge pass after the first snapshot read or the first
+// table write. The job ends ABORTED with ITEM, COUNT, word 14 and the ERR
+// registers zero. An abort in the check pass leaves every byte but the status
+// block untouched. The reads that still went out after the abort are printed.
+LDM_TEST_BOTH(merge_abort, 1706, 1716) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 3000, 0.3, 480);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  bench.check(merge.packets() >= 4, "%u packets, the test needs four", merge.packets());
+
+  enum Trigger { kSlotRead, kSnapshotRead, kTableWrite };
+  const char* trigger_name[] = {"the read of slot 1", "the first snapshot read", "the first table write"};
+  struct Case {
+    Trigger trigger;
+    uint32_t delay;
+  };
+  for (const Case& c : {Case{kSlotRead, 0}, Case{kSlotRead, 12}, Case{kSnapshotRead, 0}, Case{kSnapshotRead, 12},
+                        Case{kTableWrite, 0}, Case{kTableWrite, 24}}) {
+    char what[96];
+    std::snprintf(what, sizeof what, "abort %u cycles after %s", c.delay, trigger_name[c.trigger]);
+    size_t before = bench.status_count();
+    uint32_t index = start_merge(bench, traffic, merge);
+    auto trigger = [&] {
+      if (c.trigger == kSlotRead) return traffic.reads(merge.slot(1)) > 0;
+      if (c.trigger == kSnapshotRead) return traffic.first_snapshot_read != 0;
+      return traffic.first_table_write != 0;
+    };
+    if (wait_for(bench, trigger, before, budget(merge), trigger_name[c.trigger])) {
+      bench.tick(static_cast<int>(c.delay));
+      bench.check(bench.status_count() == before, "%s: the MERGE ended before the abort", what);
+      bench.abort_job();
+    }
+    uint64_t abort_at = bench.cycle();
+    size_t writes_before = traffic.writes.size();
+    bench.wait_jobs(before + 1, budget(merge));
+    size_t late_reads = bench.reads_in(merge.pkt_base, merge.slot(merge.packets()), abort_at) +
+                        bench.reads_in(traffic.snap_low, traffic.snap_high, abort_at);
+    std::printf("%s: %zu read beats and %zu write beats after the abort\n", what, late_reads,
+                traffic.writes.size() - writes_before);
+
+    expect_status(bench, ldm::kAborted, 0, 0, 0, what);
+    expect_error_registers(bench, index, ldm::kAborted, 0, 0, what);
+    expect_failure(bench, ldm::kAborted, what);
+    if (c.trigger == kSlotRead) {
+      bench.check(traffic.first_snapshot_read == 0 && traffic.reads(merge.pkt_base) == 1,
+                  "%s: the merge pass started, the abort did not land in the check pass", what);
+      expect_writes(bench, traffic, merge, status_address(bench, index), false, what);
+    } else {
+      expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+    }
+    compare_images(bench, what);
+    rerun(bench, traffic, merge, what);
+  }
+  unwatch(bench);
+  bench.finish();
+}
+
+// RESET IN MID-MERGE
+// The engine and the bus models are reset together in the check pass (at the
+// read of slot 2) and in the merge pass (after the first table write). A
+// register read starts in the first cycle after the reset. Software then sets
+// the ring up again and runs the same descriptor, which must merge exactly
+// whatever the lost job left in the table and SNAP_OUT.
+LDM_TEST_BOTH(merge_reset, 1707, 1717) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 3000, 0.3, 480);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  for (int stage = 0; stage < 2; stage++) {
+    const char* what = stage == 0 ? "reset in the check pass" : "reset in the merge pass";
+    size_t before = bench.status_count();
+    start_merge(bench, traffic, merge);
+    auto trigger = [&] {
+      return stage == 0 ? traffic.reads(merge.slot(2)) > 0 : traffic.first_table_write != 0;
+    };
+    if (wait_for(bench, trigger, before, budget(merge), what)) bench.tick(stage == 0 ? 6 : 40);
+    bench.check(bench.status_count() == before, "%s: the MERGE ended before the reset", what);
+    bench.reset(4);
+    bench.reg_expect(ldm::kRegStatus, 0, "STATUS in the first cycle after the reset");
+    bench.tick(2);
+    standard_setup(bench, 4);
+
+    before = bench.status_count();
+    uint32_t index = start_merge(bench, traffic, merge);
+    bench.wait_jobs(before + 1, budget(merge));
+    expect_merged(bench, merge, what);
+    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  }
+  unwatch(bench);
+  bench.finish();
+}
+
+// QUIESCENCE AND IDLE GATES
+// A Q-channel request is denied in each pass of a MERGE and after it while
+// DONE is pending, and accepted once DONE is cleared. Sixteen cycles after
+// the MERGE completes, and after one that fails in the merge pass, every unit
+// clock gate is closed and every SRAM select is low, with no register access
+// in the window.
+namespace {
+
+void expect_idle_after(Bench& bench, uint64_t rise, const char* what) {
+  while (bench.cycle() < rise + 16) bench.tick();
+  bool reported = false;
+  for (int i = 0; i < 64; i++) {
+    if (!bench.power_idle() && !reported) {
+      bench.fail("%s: %" PRIu64 " cycles after completion: gate enables 0x%04x, SRAM select %d", what,
+                 bench.cycle() - rise, bench.gate_enables(), bench.sram_select());
+      reported = true;
+    }
+    bench.tick();
+  }
+}
+
+}  // namespace
+
+LDM_TEST_BOTH(merge_quiesce_idle, 1708, 1718) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 3000, 0.3, 480);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+
+  // During the passes
+  size_t before = bench.status_count();
+  uint64_t done_edges = bench.irq.done_edges();
+  uint32_t index = start_merge(bench, traffic, merge);
+  if (wait_for(bench, [&] { return traffic.reads(merge.slot(1)) > 0; }, before, budget(merge), "the read of slot 1"))
+    expect_deny(bench, "in the MERGE check pass");
+  if (wait_for(bench, [&] { return traffic.first_table_write != 0; }, before, budget(merge),
+               "the first table write"))
+    expect_deny(bench, "in the MERGE merge pass");
+
+  // Idle after completion
+  bench.wait_until([&] { return bench.irq.done_edges() > done_edges; }, budget(merge), "irq_done after the MERGE");
+  expect_idle_after(bench, bench.irq.last_done_rise(), "after a MERGE");
+  bench.wait_jobs(before + 1, budget(merge));
+  expect_merged(bench, merge, "MERGE under Q-channel requests");
+  expect_writes(bench, traffic, merge, status_address(bench, index), true, "MERGE under Q-channel requests");
+
+  // After the MERGE
+  expect_deny(bench, "after a MERGE with DONE pending");
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.tick(5);
+  expect_accept(bench, "after a MERGE");
+  hold_stopped(bench, bench.status_count(), "after a MERGE");
+  release_quiesce(bench);
+
+  // A MERGE that fails in the merge pass
+  uint32_t p = target_packet(merge, ldm::DownlinkFault::kOrder);
+  std::vector<uint8_t> good = merge.bytes[p];
+  bool carried = ldm::corrupt_downlink(merge.bytes[p], ldm::DownlinkFault::kOrder, merge.identity(), bench.rng);
+  bench.check(carried, "packet %u cannot carry an ORDER fault", p);
+  store_packet(bench, merge, p);
+  before = bench.status_count();
+  uint64_t error_edges = bench.irq.error_edges();
+  start_merge(bench, traffic, merge);
+  bench.wait_until([&] { return bench.irq.error_edges() > error_edges; }, budget(merge),
+                   "irq_error after the failed MERGE");
+  expect_idle_after(bench, bench.irq.last_error_rise(), "after a failed MERGE");
+  bench.wait_jobs(before + 1, budget(merge));
+  expect_status(bench, kBadPacket, p, 0, kReasonOrder, "ORDER with the Q-channel idle after it");
+  expect_failure(bench, kBadPacket, "ORDER with the Q-channel idle after it");
+  expect_deny(bench, "while halted after a failed MERGE");
+  merge.bytes[p] = good;
+  store_packet(bench, merge, p);
+  rerun(bench, traffic, merge, "ORDER with the Q-channel idle after it");
+  bench.tick(5);
+  expect_accept(bench, "after the rerun");
+  release_quiesce(bench);
+  unwatch(bench);
+  bench.finish();
+}
