@@ -840,6 +840,7 @@ LDM_TEST_BOTH(merge_reset, 1707, 1717) {
     expect_merged(bench, merge, what);
     expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
     bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+    if (last_code(bench) != ldm::kOk) clear_and_resume(bench);
   }
   unwatch(bench);
   bench.finish();
