@@ -179,11 +179,11 @@ void fill_rows(Bench& bench, const Merge& merge) {
   }
 }
 
-// Table 3 of 48-element rows six bytes apart, with every array starting off
+// Table 3 of 128-element rows six bytes apart, with every array starting off
 // the bus word, and a region that starts and ends inside a row
 Merge standard_merge(Bench& bench, uint32_t count, double density, uint32_t payload_limit) {
   Merge merge;
-  merge.table = select_table(3, 48, 160, 2 * 48 + 6);
+  merge.table = select_table(3, 128, 160, 2 * 128 + 6);
   merge.table.base = kRowsBase + 2;
   merge.table.snap = kSnapBase + 6;
   merge.first = 37;
@@ -201,13 +201,16 @@ Merge standard_merge(Bench& bench, uint32_t count, double density, uint32_t payl
 // write beat also goes to the model.
 struct Traffic {
   std::vector<std::pair<uint32_t, uint32_t>> writes;  // address, bytes
-  std::map<uint32_t, uint32_t> reads_at;              // read requests by start address
+  std::map<uint32_t, uint32_t> reads_at;              // read requests at each slot start
   uint64_t first_snapshot_read = 0;
   uint64_t first_table_write = 0;
   uint32_t snap_low = 0;
   uint32_t snap_high = 0;
   uint32_t table_low = 0;
   uint32_t table_high = 0;
+  uint32_t slots_low = 0;
+  uint32_t slots_high = 0;
+  uint32_t slot_stride = 0;
 
   void clear() {
     writes.clear();
@@ -221,7 +224,7 @@ struct Traffic {
   }
   void request(uint64_t cycle, uint32_t addr, bool write) {
     if (!write) {
-      reads_at[addr]++;
+      if (addr >= slots_low && addr < slots_high && (addr - slots_low) % slot_stride == 0) reads_at[addr]++;
       if (!first_snapshot_read && addr >= snap_low && addr < snap_high) first_snapshot_read = cycle;
     } else if (!first_table_write && addr >= table_low && addr < table_high) {
       first_table_write = cycle;
@@ -234,6 +237,9 @@ void watch(Bench& bench, Traffic& traffic, const Merge& merge) {
   traffic.snap_high = merge.table.snap + (merge.last_row() + 1) * merge.table.stride;
   traffic.table_low = (merge.table.base + merge.first_row() * merge.table.stride) & ~7u;
   traffic.table_high = merge.table.base + (merge.last_row() + 1) * merge.table.stride;
+  traffic.slots_low = merge.pkt_base;
+  traffic.slots_high = merge.slot(merge.packets());
+  traffic.slot_stride = merge.stride;
   Traffic* seen = &traffic;
   bench.address_hook = [seen](const ahb::Address& address) {
     if (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)
@@ -607,10 +613,10 @@ LDM_TEST_BOTH(merge_seq_wrap, 1703, 1713) {
 // READ ERRORS
 // A packet read fails in the check pass on the header of the middle slot and
 // past the packet in the last request of the last slot, and in the merge pass
-// in the second request of the middle slot, armed once the merge pass reads
-// slot 0 again. A snapshot read fails on the region's first, partial row and
-// on a whole row in the middle. Each failure is followed by the same
-// descriptor, clean.
+// in the second request of the middle slot (DECERR in LB), armed once the
+// merge pass reads slot 0 again. A snapshot read fails on the region's first,
+// partial row and on a whole row in the middle. Each failure is followed by
+// the same descriptor, clean.
 LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
   standard_setup(bench, 4);
   memory_waits(bench, 15, 3);
@@ -652,7 +658,7 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
     if (wait_for(bench, [&] { return traffic.reads(merge.pkt_base) >= 2; }, before, budget(merge),
                  "the merge pass's read of slot 0")) {
       if (Bench::lb())
-        bench.axi.inject_read_error(fault, 2);
+        bench.axi.inject_read_error(fault, 2, axi::kDecerr);
       else
         bench.ahb.inject_read_error(fault, 2);
       ldm::BusFault armed{fault, 2, false};
@@ -696,6 +702,7 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
 // A table row write fails in the middle burst of a whole row and in the first
 // burst of the region's first, partial row, and a SNAP_OUT row write in its
 // last burst. ITEM is the row, ERR_ADDR the first byte of the failing burst.
+// In LB the SNAP_OUT write answers DECERR and the others SLVERR.
 LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
   standard_setup(bench, 4);
   memory_waits(bench, 15, 3);
@@ -730,7 +737,7 @@ LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
     std::snprintf(what, sizeof what, "%s row %u, burst %zu of %zu",
                   c.client == kTableWriteClient ? "table" : "SNAP_OUT", c.row, burst, bursts.size());
 
-    bench.inject_write_error(fault, 2);
+    bench.inject_write_error(fault, 2, c.client == kSnapOutWriteClient ? axi::kDecerr : axi::kSlverr);
     size_t before = bench.status_count();
     uint32_t index = start_merge(bench, traffic, merge);
     bench.wait_jobs(before + 1, budget(merge));
