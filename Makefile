@@ -58,6 +58,7 @@ help:
 	@echo "make bw-lq, bw-lb        GATHER bus occupancy of each build"
 	@echo "make stream-rate-lb      BACKWARD gradient stream rate and its stalls (LB)"
 	@echo "make cost-lq, cost-lb    SELECT_PACK cost sweep, N from 1 to 2^20 (not in CI)"
+	@echo "make merge-cost          MERGE cost sweep of both builds, or merge-cost-lq, merge-cost-lb alone (not in CI)"
 	@echo "make rounds, rounds-lb   200 seeded rounds of every job (not in CI)"
 	@echo "make regions-lq          two SELECT_PACK regions of 2^20 elements (not in CI)"
 	@echo "make index-wrap          command and upload ring indices across 2^16, both builds (not in CI)"

@@ -2,10 +2,11 @@
 # compile into both binaries. Each build adds its port adapter and the tests
 # of what it alone has (files ending in _lq or _lb).
 TB_DIR      := dv/tb
+TB_MERGE    := dv/model/ldm_merge.cpp $(TB_DIR)/downlink.cpp
 TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp $(TB_DIR)/select_runs.cpp $(TB_DIR)/select_region.cpp \
                $(filter-out %_lq.cpp %_lb.cpp,$(wildcard $(TB_DIR)/tests_*.cpp)) \
                dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp \
-               dv/common/ahb_slave.cpp dv/common/axi_slave.cpp
+               dv/common/ahb_slave.cpp dv/common/axi_slave.cpp $(TB_MERGE)
 TB_HDR      := $(wildcard $(TB_DIR)/*.h dv/model/*.h dv/common/*.h)
 TB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/$(TB_DIR)
 
@@ -26,7 +27,7 @@ TOP_RTL     := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(TOP_CHECKERS_F) 
 TOP_CFLAGS  := $(TB_CFLAGS)
 TOP_LDFLAGS := -lz
 
-.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq rounds regions-lq opt-rate top-build top-trace
+.PHONY: test-top test-top-verilator test-top-nochk bw-lq cost-lq merge-cost merge-cost-lq rounds regions-lq opt-rate top-build top-trace
 
 top-build: $(TOP_BIN)
 
@@ -87,6 +88,38 @@ cost-lq: $(TOP_BIN)
 	    END { printf "LQ SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
 	  exit $$status
 
+# MERGE cost sweep of one build, N from 1 to 2^20, each point in a process of
+# its own, JOBS at a time, the two largest first. test-top and test-lb run the
+# small points.
+MERGE_COST_POINTS := 1048576:100:int8:1024 1048576:one:raw:1024 100000:100:int8:1024 100000:50:raw:64 \
+                     100000:1:int8:256 30000:100:int8:256 30000:1:int8:64 20000:100:raw:256 \
+                     10000:one:int8:1024 10000:1:raw:1024 10000:50:int8:1024 10000:100:raw:256 \
+                     8192:100:int8:1024 8192:one:raw:1024 3000:100:raw:1024 1000:1:raw:1024 \
+                     1000:50:int8:256 1000:100:int8:64 1000:one:raw:1024 300:1:int8:1024 \
+                     100:100:raw:64 100:one:int8:1024 100:50:int8:64 10:100:int8:64 10:50:raw:64 \
+                     1:one:int8:64 1:one:raw:1024
+merge_cost_sweep = \
+  rm -rf $(2) && mkdir -p $(2); \
+  printf '%s\n' $(MERGE_COST_POINTS) | xargs -P $(JOBS) -I{} sh -c \
+    'LDM_MERGE_POINTS=full LDM_MERGE_POINT={} $(1) +test=merge_cost > $(2)/point_{}.log 2>&1'; \
+  status=0; \
+  for point in $(MERGE_COST_POINTS); do \
+    log=$(2)/point_$$point.log; \
+    grep -h '^$(3) MERGE cost: N' $$log || { echo "$(3) MERGE cost: point $$point not measured (see $$log)"; status=1; }; \
+    grep -q '^PASS merge_cost' $$log || status=1; \
+  done; \
+  cat $(2)/point_*.log | awk '/^$(3) MERGE cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
+    END { printf "$(3) MERGE cost: %d points, worst ratio %.3f (target: at most 1.0)\n", n, worst }'; \
+  exit $$status
+
+merge-cost-lq: $(TOP_BIN)
+	@$(call merge_cost_sweep,$(TOP_BIN),$(TOP_DIR)/logs/merge_cost_lq,LQ)
+
+# Both builds one after the other, so that JOBS bounds the processes
+merge-cost:
+	@status=0; $(MAKE) --no-print-directory merge-cost-lq || status=1; \
+	  $(MAKE) --no-print-directory merge-cost-lb || status=1; exit $$status
+
 # The seeded round regression, 200 rounds of rounds_short (LDM_ROUNDS sets the count)
 ROUNDS ?= 200
 rounds: $(TOP_BIN)
@@ -129,7 +162,7 @@ LB_DUMP     := $(LB_DIR)/pool
 LB_SELECT_DUMP := $(LB_DIR)/select
 LB_TRAIN    := $(LB_DIR)/train
 
-.PHONY: test-lb bw-lb opt-rate-lb stream-rate-lb cost-lb rounds-lb lb-build lb-trace index-wrap
+.PHONY: test-lb bw-lb opt-rate-lb stream-rate-lb cost-lb merge-cost-lb rounds-lb lb-build lb-trace index-wrap
 
 lb-build: $(LB_BIN)
 
@@ -192,6 +225,9 @@ cost-lb: $(LB_BIN)
 	  cat $(LB_DIR)/logs/cost_lb/point_*.log | awk '/^LB SELECT_PACK cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
 	    END { printf "LB SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
 	  exit $$status
+
+merge-cost-lb: $(LB_BIN)
+	@$(call merge_cost_sweep,$(LB_BIN),$(LB_DIR)/logs/merge_cost_lb,LB)
 
 # The seeded LB round regression, 200 rounds of rounds_short_lb (LDM_ROUNDS
 # sets the count), with the NumPy check of every SELECT_PACK
