@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "merge_runs.h"
 #include "select_region.h"
 
 using namespace select_region;
@@ -12,12 +13,17 @@ constexpr uint32_t kResidualSpan = 0x00040000;  // two arrays per table
 constexpr uint32_t kSnapSpan = 0x00040000;      // LB snapshots
 constexpr uint32_t kUploadSlot = 1048;
 constexpr uint32_t kUploadLog2 = 6;
+constexpr uint32_t kSnapOutBase = 0x03400000;  // second snapshot array of each table
+constexpr uint32_t kSnapOutSpan = 0x00040000;
+constexpr uint32_t kDownlinkBase = 0x03800000;
 
-// A table with its snapshot, its fixed SELECT_PACK region and its two
-// residual arrays
+// A table with its two snapshot arrays, its fixed SELECT_PACK region and its
+// two residual arrays
 struct RoundTable {
   Table table;
   uint32_t snap = 0;
+  uint32_t snap_area = 0;   // array that holds the snapshot
+  uint32_t spare_area = 0;  // array that the next MERGE writes
   uint32_t first = 0;
   uint32_t count = 0;
   uint32_t res_in = 0;
@@ -52,6 +58,9 @@ RoundTable round_table(Bench& bench, uint32_t number) {
       }
   }
 
+  round.snap_area = round.snap & ~7u;
+  round.spare_area = kSnapOutBase + number * kSnapOutSpan;
+
   // Region and residual-in words, int32 (LQ) or binary32 (LB)
   uint32_t elements = rows * dim;
   round.count = std::min<uint32_t>(elements, 64 + rng() % 2000);
@@ -69,8 +78,8 @@ RoundTable round_table(Bench& bench, uint32_t number) {
   return round;
 }
 
-// The region's inputs as the design's memory holds them
-Inputs region_inputs(Bench& bench, const RoundTable& round) {
+// The region's inputs as the given image holds them
+Inputs region_inputs(const SparseMem& image, const RoundTable& round) {
   Inputs in;
   SelectTable shape = select_table(round.table.number, round.table.dim, round.table.rows, round.table.stride);
   shape.base = round.table.base;
@@ -79,23 +88,63 @@ Inputs region_inputs(Bench& bench, const RoundTable& round) {
   job.first = round.first;
   job.count = round.count;
   for (uint32_t i = 0; i < round.count; i++) {
-    in.cur.push_back(bench.memory.read16(current_address(shape, job, i)));
-    in.snap.push_back(bench.memory.read16(snapshot_address(shape, job, i)));
-    in.res.push_back(bench.memory.read32(round.res_in + 4 * i));
+    in.cur.push_back(image.read16(current_address(shape, job, i)));
+    in.snap.push_back(image.read16(snapshot_address(shape, job, i)));
+    in.res.push_back(image.read32(round.res_in + 4 * i));
   }
   return in;
 }
 
+// A server update of the round's region: no entry, every element named or a
+// random share, INT8 or raw values, and a random payload limit. The slot
+// stride fits the limit and now and then leaves room to spare.
+struct ServerUpdate {
+  MergeJob merge;
+  bool raw = false;
+  uint32_t entries = 0;
+};
+
+ServerUpdate server_update(Bench& bench, std::mt19937& server, const RoundTable& round, uint32_t number) {
+  ServerUpdate update;
+  MergeJob& merge = update.merge;
+  merge.table = round.table.number;
+  merge.first = round.first;
+  merge.count = round.count;
+  merge.round = 0x100 + number;
+  merge.pkt_base = kDownlinkBase;
+  merge.snap_out = round.spare_area + 2 * (server() % 4);
+  uint32_t payload = 64 + server() % 961;
+  merge.pkt_stride = merge_stride(payload) + (server() % 4 == 0 ? 8 * (server() % 64) : 0);
+  double density = 0;
+  switch (server() % 6) {
+    case 0: density = 0; break;
+    case 1: density = 1; break;
+    case 2: density = 0.005; break;
+    default: density = std::uniform_real_distribution<double>(0.01, 0.9)(server); break;
+  }
+  update.raw = server() % 2;
+  std::vector<ldm::DownlinkPacket> packets;
+  if (density > 0) packets = ldm::random_downlink(server, downlink_of(merge), density, update.raw, payload);
+  update.entries = place_update(bench, merge, packets);
+  return update;
+}
+
 // ROUNDS
-// GATHER, BACKWARD, UPDATE and SELECT_PACK of one table per round, or GATHER
-// and SELECT_PACK alone. BACKWARD takes its gradients from the build's own
-// source. LDM_ROUNDS sets the number of rounds.
+// GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE of one table per round, or
+// GATHER, SELECT_PACK and MERGE alone. BACKWARD takes its gradients from the
+// build's own source. LDM_ROUNDS sets the number of rounds.
 void run_rounds(Bench& bench, bool training) {
   bool lb = Bench::lb();
   uint32_t rounds = lb ? 4 : 6;
   if (const char* text = std::getenv("LDM_ROUNDS")) rounds = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
   std::mt19937& rng = bench.rng;
   bench.set_cycle_limit(UINT64_MAX);
+
+  // The server's updates draw from a generator of their own, seeded from a
+  // copy of the bench's, so that the rounds keep the stimulus they had
+  // before MERGE joined them.
+  std::mt19937 seed_source = bench.rng;
+  std::mt19937 server(seed_source() ^ 0x5EB7E5A1u);
   UploadRing ring;
   ring.slot = kUploadSlot;
   ring.count_log2 = kUploadLog2;
@@ -167,15 +216,31 @@ void run_rounds(Bench& bench, bool training) {
       write_update(bench, index + jobs++, table.number, rng());
     }
     write_select(bench, index + jobs++, select);
+    ServerUpdate update = server_update(bench, server, round, r);
+    const MergeJob& merge = update.merge;
+    write_merge(bench, index + jobs++, merge);
+
+    // MERGE rewrites the region of the table, so the inputs of SELECT_PACK
+    // are taken from the model once the job before it has ended. SELECT_PACK
+    // changes none of them.
     size_t before = bench.status_count();
     size_t logged = consumer.log.size();
     uint32_t prod_before = bench.model.regs.upq_prod;
     bench.doorbell(jobs);
     uint64_t start = bench.cycle();
+    Inputs in;
+    bool captured = false;
     while (bench.status_count() < before + jobs) {
       if (bench.cycle() - start > 3000000) throw TestAbort("watchdog: round " + std::to_string(r) + " did not end");
-      bench.tick(64);
-      consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
+      bench.tick();
+      if (!captured && bench.status_count() >= before + jobs - 2) {
+        bench.check(bench.status_count() < before + jobs,
+                    "round %u: MERGE ended before the SELECT_PACK inputs were taken", r);
+        bench.sync_model();
+        in = region_inputs(bench.model.mem, round);
+        captured = true;
+      }
+      if ((bench.cycle() - start) % 64 == 0) consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
     }
     bench.wait_jobs(before + jobs);
     consumer.drain(bench, bench.reg_read(ldm::kRegUpqProd));
@@ -190,11 +255,10 @@ void run_rounds(Bench& bench, bool training) {
 
     // Packets, error feedback and residuals against the stable sort
     Run run;
-    for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before + jobs - 1].words[i];
+    for (int i = 0; i < 4; i++) run.status[i] = bench.status_writes()[before + jobs - 2].words[i];
     run.prod_before = prod_before;
     run.prod_after = bench.model.regs.upq_prod;
     for (size_t n = logged; n < consumer.log.size(); n++) run.packets.push_back(consumer.log[n]);
-    Inputs in = region_inputs(bench, round);
     Expected expected = expect_from(in, select.k);
     check_packets(bench, select, expected, run, nullptr);
     bench.check(run.packets.size() == run.status[1], "round %u: %zu packets read, COUNT %u", r, run.packets.size(),
@@ -203,6 +267,13 @@ void run_rounds(Bench& bench, bool training) {
       bench.check((run.status[2] & 0x1FFFFF) == expected.nan_count,
                   "round %u: word 14 0x%08x, expected %u NaN elements", r, run.status[2], expected.nan_count);
     dump_job(bench, select, in, run);
+
+    // MERGE status, then the new snapshot for the next round
+    const uint32_t* merged = bench.status_writes()[before + jobs - 1].words;
+    bench.check(merged[1] == update.entries, "round %u: MERGE COUNT %u, expected %u entries", r, merged[1],
+                update.entries);
+    bench.check(merged[0] == 0 && merged[2] == 0, "round %u: MERGE words 12 and 14 0x%08x 0x%08x, expected zero", r,
+                merged[0], merged[2]);
 
     // Images, registers and interrupt lines against the model
     compare_images(bench, "round");
@@ -214,14 +285,23 @@ void run_rounds(Bench& bench, bool training) {
     bench.reg_write(ldm::kRegIrqStatus, 3);
     std::swap(round.res_in, round.res_out);
 
+    // Only this region of the table is ever selected, so its MERGE is the
+    // last of the table's round and SNAP moves to SNAP_OUT at once.
+    bench.poke32(kTdescBase + table.number * ldm::kDescBytes + 16, merge.snap_out);
+    round.snap = merge.snap_out;
+    round.table.snap = merge.snap_out;
+    std::swap(round.snap_area, round.spare_area);
+
     bool ok = bench.errors() == errors_before;
     ok ? passed++ : failed++;
     char timing[32] = "";
     if (!lb) std::snprintf(timing, sizeof timing, " waits %d%%", waits);
-    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s%s: %s\n", r,
-                table.number, table.dim, training ? (table.optimizer ? "Adagrad" : "SGD") : "no training", gather.pool,
-                backward.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
-                select.raw ? "raw" : "int8", timing, ok ? "pass" : "FAIL");
+    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s, merge P %u "
+                "entries %u stride %u %s%s: %s\n",
+                r, table.number, table.dim, training ? (table.optimizer ? "Adagrad" : "SGD") : "no training",
+                gather.pool, backward.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
+                select.raw ? "raw" : "int8", merge.packets, update.entries, merge.pkt_stride,
+                update.raw ? "raw" : "int8", timing, ok ? "pass" : "FAIL");
     std::fflush(stdout);
     if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted))
       throw TestAbort("round " + std::to_string(r) + " halted the ring");
