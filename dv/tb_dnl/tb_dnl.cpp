@@ -102,7 +102,7 @@ struct Request {
 };
 
 // The cuts of one pass over slot p.
-std::vector<Request> slot_requests(const merge::Job& job, uint32_t p) {
+std::vector<Request> bench_slot_requests(const merge::Job& job, uint32_t p) {
   std::vector<Request> list;
   uint32_t slot = job.pkt_base + p * job.pkt_stride;
   uint32_t window = std::min(job.pkt_stride, kReadWindow);
@@ -657,7 +657,7 @@ merge::Decode expect(Bench& bench, const Setup& s, const Control& control) {
   merge::Decode want = merge::decode(bench.mem, fields, kLb, armed);
   if (control.merge_faults.empty() || (want.code != kOk && want.check_pass)) return want;
   for (uint32_t p = 0; p < fields.packets; p++) {
-    for (const Request& request : slot_requests(fields, p)) {
+    for (const Request& request : bench_slot_requests(fields, p)) {
       bool hit = false;
       for (const ldm::BusFault& fault : control.merge_faults)
         if (request.addr < fault.addr + fault.bytes && fault.addr < request.addr + request.bytes) hit = true;
@@ -688,7 +688,7 @@ void check_requests(Bench& bench, const merge::Job& fields, const Outcome& seen,
   std::vector<Request> order;
   for (int pass = 0; pass < 2; pass++)
     for (uint32_t p = 0; p < fields.packets; p++)
-      for (const Request& request : slot_requests(fields, p)) order.push_back(request);
+      for (const Request& request : bench_slot_requests(fields, p)) order.push_back(request);
 
   for (size_t n = 0; n < seen.requests.size(); n++) {
     if (n >= order.size()) {
@@ -1240,7 +1240,7 @@ void test_check_rate(Bench& bench) {
   if (!bench.ok()) return;
   size_t words = 0;
   for (uint32_t p = 0; p < fields.packets; p++)
-    for (const Request& request : slot_requests(fields, p)) words += tb::words_of(request.bytes, kBusBytes);
+    for (const Request& request : bench_slot_requests(fields, p)) words += tb::words_of(request.bytes, kBusBytes);
   if (seen.words.size() < 2 * words) {
     bench.fail("fewer response words than two passes");
     return;
