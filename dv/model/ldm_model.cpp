@@ -5,6 +5,7 @@
 #include <cstdarg>
 
 #include "ldm_fp32.h"
+#include "ldm_merge.h"
 #include "ldm_select.h"
 
 namespace ldm {
@@ -69,6 +70,7 @@ struct Model::Expect {
   uint32_t err_addr_low = 0;
   uint32_t err_addr_high = 0;
   uint32_t err_count = 0;
+  uint32_t err_count_high = 0;  // above err_count where more failed writes may count
 };
 
 // REGISTERS
@@ -183,8 +185,12 @@ void Model::check_error_registers(uint32_t code, uint32_t tag, uint32_t addr, ui
     errors.push_back(format("ERR_TAG 0x%08x, expected 0x%08x", tag, regs.err_tag));
   if (addr < err_addr_low_ || addr > err_addr_high_)
     errors.push_back(format("ERR_ADDR 0x%08x, expected 0x%08x to 0x%08x", addr, err_addr_low_, err_addr_high_));
-  if (count != regs.err_count)
-    errors.push_back(format("ERR_COUNT %u, expected %u", count, regs.err_count));
+  if (count < regs.err_count || count > err_count_high_) {
+    if (err_count_high_ > regs.err_count)
+      errors.push_back(format("ERR_COUNT %u, expected %u to %u", count, regs.err_count, err_count_high_));
+    else
+      errors.push_back(format("ERR_COUNT %u, expected %u", count, regs.err_count));
+  }
 }
 
 // MEMORY
@@ -265,7 +271,7 @@ size_t Model::compare(const SparseMem& design, std::vector<std::string>& errors,
 
 void Model::set_lb() {
   lb_ = true;
-  implemented_ops = {kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence};
+  implemented_ops = {kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence, kOpMerge};
   trainer.lb = true;
 }
 
@@ -299,6 +305,7 @@ void Model::reset(bool job_running) {
     uint32_t entry = entry_address(regs.cmd_cons);
     uint32_t desc[16];
     for (int i = 0; i < 16; i++) desc[i] = mem.read32(entry + 4 * i);
+    if ((desc[0] & 0xF) == kOpMerge) undefine_merge_region(desc);
     if ((desc[0] & 0xF) == kOpGather) {
       uint32_t table = (desc[0] >> 4) & 7;
       uint32_t dim = mem.read32(regs.tdesc_base + table * kDescBytes + 8) & 0xFF;
@@ -376,7 +383,7 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     expect.tag_high = 0x80;
     expect.err_addr_low = result.entry;
     expect.err_addr_high = fault_at & ~3u;
-  } else if (result.op < kOpGather || result.op > kOpFence) {
+  } else if (result.op < kOpGather || result.op > kOpMerge) {
     result.code = kBadOpcode;
     expect.count_open = true;
   } else if (desc[0] & ~0xFFFu) {
@@ -392,6 +399,8 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     run_backward(desc, seen, expect, errors);
   } else if (result.op == kOpUpdate && implemented_ops.count(kOpUpdate)) {
     run_update(desc, seen, expect, errors);
+  } else if (result.op == kOpMerge && implemented_ops.count(kOpMerge)) {
+    run_merge(desc, seen, expect);
   } else if (implemented_ops.count(result.op) == 0) {
     result.code = kUnsupported;
     expect.count_open = true;
@@ -465,6 +474,7 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     regs.err_tag = (expect.tag_high << 24) | (result.item & 0xFFFFFF);
     regs.err_addr = expect.err_addr_low;
     regs.err_count = expect.err_count;
+    err_count_high_ = std::max(expect.err_count, expect.err_count_high);
     err_addr_low_ = expect.err_addr_low;
     err_addr_high_ = expect.err_addr_high;
     err_item_open_ = expect.item_open && seen.status_write_error;
@@ -1029,6 +1039,151 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
     define(ring.paddr, 4);
   for (const auto& range : undefined) set_undefined(range.first, range.second);
   regs.upq_prod = ring.prod;
+}
+
+// MERGE
+namespace {
+
+// One way a MERGE can end, as the status block and ERR registers show it
+struct MergeFailure {
+  uint32_t code = kOk;
+  uint32_t tag = 0;
+  uint32_t item = 0;
+  uint32_t reason = 0;
+  uint32_t addr = 0;
+  bool check_pass = false;
+};
+
+}  // namespace
+
+void Model::undefine_merge_region(const uint32_t* desc) {
+  uint32_t tdesc[16];
+  uint32_t tdesc_addr = regs.tdesc_base + ((desc[0] >> 4) & 7) * kDescBytes;
+  for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(tdesc_addr + 4 * i);
+  if (merge::check_fields(desc, tdesc) != merge::kOk) return;
+  merge::Job job = merge::job_from_descriptor(desc, tdesc);
+  for (const merge::RowPart& part : merge::row_parts(job)) {
+    set_undefined(merge::table_address(job, part.first), 2 * part.elements);
+    set_undefined(merge::snap_out_address(job, part.first), 2 * part.elements);
+  }
+}
+
+void Model::run_merge(const uint32_t* desc, const JobObservation& seen, Expect& expect) {
+  JobResult& result = expect.result;
+  if (((desc[0] >> 8) & 3) == 3) {
+    result.code = kBadField;
+    return;
+  }
+
+  // TABLE DESCRIPTOR
+  uint32_t tdesc_addr = regs.tdesc_base + ((desc[0] >> 4) & 7) * kDescBytes;
+  uint32_t fault_at = 0;
+  if (read_fault(tdesc_addr, kDescBytes, &fault_at)) {
+    result.code = kReadError;
+    expect.tag_high = 0x80;
+    expect.err_addr_low = tdesc_addr;
+    expect.err_addr_high = fault_at & ~3u;
+    return;
+  }
+  uint32_t tdesc[16];
+  for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(tdesc_addr + 4 * i);
+
+  // FIELD AND REGION CHECKS
+  result.code = merge::check_fields(desc, tdesc);
+  if (result.code != kOk) return;
+  const merge::Job job = merge::job_from_descriptor(desc, tdesc);
+  const merge::Decode decode = merge::decode(mem, job, lb_, faults);
+  const std::vector<merge::RowPart> parts = merge::row_parts(job);
+
+  // FAILURES THE JOB CAN REPORT
+  // The check pass reports its first failing packet alone. In the merge pass
+  // a failing packet, the first failing snapshot read and any failing write
+  // request can reach the command processor first.
+  std::vector<MergeFailure> failures;
+  if (decode.code != merge::kOk) {
+    MergeFailure failure;
+    failure.code = decode.code;
+    failure.tag = decode.code == kReadError ? merge::kTagReadPacket : 0;
+    failure.item = decode.item;
+    failure.reason = decode.code == kBadPacket ? decode.reason : 0;
+    failure.addr = decode.code == kReadError ? decode.err_addr : 0;
+    failure.check_pass = decode.check_pass;
+    failures.push_back(failure);
+  }
+  uint32_t failing_writes = 0;
+  if (!decode.check_pass) {
+    const uint32_t width = lb_ ? 8 : 4;
+    for (const merge::RowPart& part : parts) {
+      uint32_t addr = merge::snapshot_address(job, part.first);
+      uint32_t low = lb_ ? addr & ~(width - 1) : addr;
+      uint32_t high = lb_ ? (addr + 2 * part.elements + width - 1) & ~(width - 1) : addr + 2 * part.elements;
+      if (!read_fault(low, high - low)) continue;
+      MergeFailure failure;
+      failure.code = kReadError;
+      failure.tag = merge::kTagReadSnap;
+      failure.item = part.first;
+      failure.addr = addr;
+      failures.push_back(failure);
+      break;
+    }
+    for (const merge::RowPart& part : parts) {
+      const uint32_t targets[2] = {merge::table_address(job, part.first), merge::snap_out_address(job, part.first)};
+      const uint32_t tags[2] = {merge::kTagWriteTable, merge::kTagWriteSnapOut};
+      for (int target = 0; target < 2; target++) {
+        WriteBurst burst;
+        if (!write_burst_fault({{targets[target], 2 * part.elements}}, FaultKind::kAll, &burst)) continue;
+        MergeFailure failure;
+        failure.code = kWriteError;
+        failure.tag = tags[target];
+        failure.item = part.row;
+        failure.addr = burst.first;
+        failures.push_back(failure);
+        failing_writes++;
+      }
+    }
+  }
+
+  // OUTCOME
+  uint32_t seen_code = seen.status[3] & 0xFF;
+  bool aborted = seen.abort_requested && seen_code == kAborted;
+  if (!aborted && failures.empty()) {
+    std::vector<uint16_t> region = merge::merged_region(mem, job, lb_, decode.entries);
+    for (uint32_t i = 0; i < job.count; i++) {
+      mem.write16(merge::table_address(job, i), region[i]);
+      mem.write16(merge::snap_out_address(job, i), region[i]);
+      define(merge::table_address(job, i), 2);
+      define(merge::snap_out_address(job, i), 2);
+    }
+    result.count = decode.count;
+    return;
+  }
+
+  // The design's report is taken where it is one of the allowed failures.
+  const MergeFailure* failure = nullptr;
+  if (!aborted) {
+    failure = &failures.front();
+    for (const MergeFailure& candidate : failures)
+      if (candidate.code == seen_code && candidate.item == seen.status[0] && candidate.reason == seen.status[2]) {
+        failure = &candidate;
+        break;
+      }
+  }
+  result.count = 0;
+  expect.err_count_high = failing_writes;
+  if (aborted) {
+    result.code = kAborted;
+  } else {
+    result.code = failure->code;
+    result.item = failure->item;
+    result.lookup = failure->reason;
+    expect.tag_high = failure->tag;
+    expect.err_addr_low = failure->addr;
+    expect.err_addr_high = failure->addr;
+    expect.err_count = failure->code == kWriteError ? 1 : 0;
+  }
+
+  // A failure in the check pass leaves the region untouched.
+  if (aborted || !failure->check_pass) undefine_merge_region(desc);
 }
 
 // BACKWARD AND UPDATE

@@ -19,6 +19,7 @@ constexpr uint32_t kOpBackward = 2;
 constexpr uint32_t kOpUpdate = 3;
 constexpr uint32_t kOpSelectPack = 4;
 constexpr uint32_t kOpFence = 5;
+constexpr uint32_t kOpMerge = 6;
 
 // POOLING MODES
 constexpr uint32_t kPoolSum = 0;
@@ -39,6 +40,7 @@ constexpr uint32_t kAborted = 0x09;
 constexpr uint32_t kFenceTimeout = 0x0A;
 constexpr uint32_t kStreamError = 0x0B;
 constexpr uint32_t kUnsupported = 0x0C;
+constexpr uint32_t kBadPacket = 0x0D;
 
 // REGISTER OFFSETS
 constexpr uint32_t kRegId = 0x000;
@@ -115,7 +117,8 @@ struct Registers {
 
 // A byte range whose bus transfers answer ERROR. A fault marked emit_only is
 // armed by the testbench once a SELECT_PACK has started its emit pass, so it
-// hits the residual corrections and not the delta pass writes.
+// hits the residual corrections and not the delta pass writes. In a MERGE it
+// is armed once the merge pass has started, so the check pass does not meet it.
 struct BusFault {
   uint32_t addr;
   uint32_t bytes;
@@ -187,7 +190,7 @@ class Model {
   SparseMem mem;
   Registers regs;
   std::vector<BusFault> faults;
-  std::set<uint32_t> implemented_ops{kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence};
+  std::set<uint32_t> implemented_ops{kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence, kOpMerge};
   train::Trainer trainer;  // tag store and slot buffer, carried from job to job
 
   // LB BUILD
@@ -261,6 +264,8 @@ class Model {
   void run_fence(const uint32_t* desc, const JobObservation& seen, Expect& expect);
   void run_select(const uint32_t* desc, const JobObservation& seen, Expect& expect,
                   std::vector<std::string>& errors);
+  void run_merge(const uint32_t* desc, const JobObservation& seen, Expect& expect);
+  void undefine_merge_region(const uint32_t* desc);
   void run_backward(const uint32_t* desc, const JobObservation& seen, Expect& expect,
                     std::vector<std::string>& errors);
   void run_update(const uint32_t* desc, const JobObservation& seen, Expect& expect,
@@ -276,6 +281,7 @@ class Model {
   // Freedom left in the ERR registers by the last failure
   uint32_t err_addr_low_ = 0;
   uint32_t err_addr_high_ = 0;
+  uint32_t err_count_high_ = 0;
   bool err_item_open_ = false;
   bool err_op_open_ = false;
   bool lb_ = false;
