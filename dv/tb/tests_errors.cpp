@@ -27,7 +27,7 @@ LDM_TEST_BOTH(err_bad_field, 201, 301) {
 
   std::vector<std::function<void(uint32_t*)>> edits = {
       [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 0; },                    // OP 0
-      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 6; },                    // OP 6
+      [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 7; },                    // OP 7
       [](uint32_t* w) { w[0] = (w[0] & ~0xFu) | 15; },                   // OP 15
       [](uint32_t* w) { w[0] |= 1u << 12; },                             // reserved control bit
       [](uint32_t* w) { w[0] |= 1u << 31; },                             // reserved control bit
