@@ -146,6 +146,7 @@ LB_LDFLAGS  := -lz
 LB_DUMP     := $(LB_DIR)/pool
 LB_SELECT_DUMP := $(LB_DIR)/select
 LB_TRAIN    := $(LB_DIR)/train
+LB_MERGE_DUMP := $(LB_DIR)/merge
 
 .PHONY: test-lb bw-lb opt-rate-lb stream-rate-lb cost-lb rounds-lb lb-build lb-trace index-wrap
 
@@ -159,14 +160,15 @@ $(LB_BIN): $(TB_DIR)/tb_lb.sv $(LB_CPP) $(LB_HDR) $(LB_RTL_F) $(LB_CHECKERS_F) $
 	  > $(LB_OBJ)/build.log 2>&1 || (tail -40 $(LB_OBJ)/build.log; exit 1)
 
 # Every test, or the ones named in LB_TESTS, then the NumPy check of every
-# pooled vector and every SELECT_PACK job that the tests compared and the
-# SoftFloat check of every row write-back of BACKWARD and UPDATE
+# pooled vector and every SELECT_PACK job that the tests compared, the
+# SoftFloat check of every row write-back of BACKWARD and UPDATE and of every
+# element that a MERGE merged
 test-lb: $(LB_BIN) pydeps
-	@rm -rf $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP)
-	@mkdir -p $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP)
+	@rm -rf $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP) $(LB_MERGE_DUMP)
+	@mkdir -p $(LB_DUMP) $(LB_TRAIN) $(LB_SELECT_DUMP) $(LB_MERGE_DUMP)
 	@status=0; \
 	  LDM_DUMP_DIR=$(abspath $(LB_DUMP)) LDM_TRAIN_DIR=$(abspath $(LB_TRAIN)) \
-	  LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) \
+	  LDM_SELECT_DUMP=$(abspath $(LB_SELECT_DUMP)) LDM_MERGE_DUMP=$(abspath $(LB_MERGE_DUMP)) \
 	    $(TB_DIR)/run_tests.sh $(LB_BIN) $(LB_KNOWN) $(LB_DIR)/logs \
 	    $(LB_PARALLEL) $(LB_TESTS) > $(LB_DIR)/results.txt 2>&1 || status=1; \
 	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $(LB_DIR)/results.txt; \
@@ -176,12 +178,15 @@ test-lb: $(LB_BIN) pydeps
 	  sstatus=$$?; cat $(LB_DIR)/select_check.txt; \
 	  $(PYDEPS_ENV) $(PYTHON) $(TB_DIR)/train_check.py $(LB_TRAIN) > $(LB_DIR)/train_check.txt 2>&1; tstatus=$$?; \
 	  cat $(LB_DIR)/train_check.txt; \
+	  $(PYDEPS_ENV) $(PYTHON) $(TB_DIR)/merge_check.py $(LB_MERGE_DUMP) > $(LB_DIR)/merge_check.txt 2>&1; mstatus=$$?; \
+	  cat $(LB_DIR)/merge_check.txt; \
 	  passed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\1/p' $(LB_DIR)/results.txt); \
 	  failed=$$(sed -n -E 's/^([0-9]+) passed, ([0-9]+) failed/\2/p' $(LB_DIR)/results.txt); \
 	  [ -n "$$passed" ] || { passed=0; failed=1; status=1; }; \
 	  if [ $$pstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  if [ $$sstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  if [ $$tstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
+	  if [ $$mstatus -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); status=1; fi; \
 	  echo "$$passed passed, $$failed failed"; \
 	  exit $$status
 
