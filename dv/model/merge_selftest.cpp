@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstring>
 #include <random>
+#include <string>
 
 #include "downlink.h"
 #include "ldm_fp32.h"
@@ -351,6 +352,171 @@ void order_cases() {
         "three-byte deltas: code 0x%02x count %u", decode.code, decode.count);
 }
 
+
+// MODEL HOOK
+// One MERGE through the model's ring, with the status block that a design
+// following the specification writes
+struct HookCase {
+  SparseMem mem;
+  merge::Job job;
+  std::vector<std::vector<uint8_t>> packets;
+  bool lb = false;
+};
+
+constexpr uint32_t kRing = 0x00010000;
+constexpr uint32_t kTdesc = 0x00020000;
+
+HookCase hook_case(std::mt19937& rng, bool lb) {
+  HookCase hook;
+  hook.lb = lb;
+  DownlinkJob update{5, 0x77, 21, 600, lb};
+  std::vector<DownlinkPacket> packets = random_downlink(rng, update, 0.25, false, 64);
+  hook.packets = build_all(update, packets);
+  hook.job = make_job(update, 24, static_cast<uint32_t>(packets.size()), largest(hook.packets));
+  place_downlink(hook.mem, hook.job.pkt_base, hook.job.pkt_stride, hook.packets);
+  for (uint32_t at = 0; at < hook.job.rows * hook.job.stride; at += 2)
+    hook.mem.write16(hook.job.snap + at, static_cast<uint16_t>(rng()));
+  return hook;
+}
+
+void write_merge(SparseMem& mem, const merge::Job& job, uint32_t pool = 0) {
+  uint32_t desc[16] = {};
+  desc[0] = control_word(kOpMerge, job.table, true, pool);
+  desc[2] = job.first;
+  desc[3] = job.count;
+  desc[4] = job.packets;
+  desc[5] = job.pkt_base;
+  desc[6] = job.pkt_stride;
+  desc[7] = job.round;
+  desc[8] = job.snap_out;
+  for (uint32_t i = 0; i < 16; i++) mem.write32(kRing + 4 * i, desc[i]);
+  uint32_t tdesc[16] = {job.base, job.rows, job.dim, job.stride, job.snap};
+  for (uint32_t i = 0; i < 16; i++) mem.write32(kTdesc + job.table * kDescBytes + 4 * i, tdesc[i]);
+}
+
+// Runs the job in a fresh model and returns the model's disagreements with
+// the given status block and ERR registers.
+std::vector<std::string> run_hook(const HookCase& hook, const merge::Job& job, const std::vector<BusFault>& faults,
+                                  const uint32_t status[4], uint32_t err_tag, uint32_t err_addr, uint32_t err_count,
+                                  bool abort = false, Model* keep = nullptr) {
+  SparseMem mem = hook.mem;
+  write_merge(mem, job);
+  Model model(mem);
+  if (hook.lb) model.set_lb();
+  model.faults = faults;
+  model.regs.enable = true;
+  model.regs.cmd_base = kRing;
+  model.regs.cmd_size = 4;
+  model.regs.cmd_prod = 1;
+  model.regs.tdesc_base = kTdesc;
+  JobObservation seen;
+  seen.status_addr = kRing + kStatusOffset;
+  for (int i = 0; i < 4; i++) seen.status[i] = status[i];
+  seen.abort_requested = abort;
+  std::vector<std::string> errors;
+  model.run_next(seen, errors);
+  if ((status[3] & 0xFF) != kOk)
+    model.check_error_registers(status[3] & 0xFFF, err_tag, err_addr, err_count, errors);
+  if (keep) *keep = model;
+  return errors;
+}
+
+void hook_cases(std::mt19937& rng) {
+  for (int lb = 0; lb < 2; lb++) {
+    HookCase hook = hook_case(rng, lb != 0);
+    const merge::Job& job = hook.job;
+    uint32_t entries = merge::decode(hook.mem, job, lb, {}).count;
+    const char* build = lb ? "LB" : "LQ";
+
+    // Success writes the merged region to the table and SNAP_OUT
+    uint32_t ok[4] = {0, entries, 0, 0x80000600u};
+    Model model{SparseMem()};
+    std::vector<std::string> errors = run_hook(hook, job, {}, ok, 0, 0, 0, false, &model);
+    check(errors.empty(), "%s success: %s", build, errors.empty() ? "" : errors[0].c_str());
+    std::vector<uint16_t> region = merge::merged_region(hook.mem, job, lb, merge::decode(hook.mem, job, lb, {}).entries);
+    bool same = true;
+    for (uint32_t i = 0; i < job.count; i++)
+      same = same && model.mem.read16(merge::table_address(job, i)) == region[i] &&
+             model.mem.read16(merge::snap_out_address(job, i)) == region[i];
+    check(same, "%s success: the model's table or SNAP_OUT differs from the merged region", build);
+    uint32_t wrong[4] = {0, entries + 1, 0, 0x80000600u};
+    check(!run_hook(hook, job, {}, wrong, 0, 0, 0).empty(), "%s: a wrong COUNT passes", build);
+
+    // Field checks
+    uint32_t bad_field[4] = {0, 0, 0, 0x80000602u};
+    merge::Job edited = job;
+    edited.pkt_stride = 36;
+    check(run_hook(hook, edited, {}, bad_field, 0x00000000, 0, 0).empty(), "%s: stride 36 is not BAD_FIELD", build);
+    edited = job;
+    edited.packets = (1u << 20) + 1;
+    check(run_hook(hook, edited, {}, bad_field, 0, 0, 0).empty(), "%s: P above 2^20 is not BAD_FIELD", build);
+    edited = job;
+    edited.snap_out |= 1;
+    check(run_hook(hook, edited, {}, bad_field, 0, 0, 0).empty(), "%s: odd SNAP_OUT is not BAD_FIELD", build);
+    edited = job;
+    edited.first = job.rows * job.dim - job.count + 1;
+    uint32_t range[4] = {0, 0, 0, 0x80000604u};
+    check(run_hook(hook, edited, {}, range, 0, 0, 0).empty(), "%s: region past the table is not INDEX_RANGE", build);
+
+    // Check pass: a bad SEQ, and a read fault, leave the region untouched
+    HookCase broken = hook;
+    std::vector<uint8_t> bytes = hook.packets[1];
+    corrupt_downlink(bytes, DownlinkFault::kSeq, DownlinkJob{5, 0x77, 21, 600, lb != 0}, rng);
+    place_downlink(broken.mem, merge::slot_address(job, 1), job.pkt_stride, {bytes});
+    uint32_t seq[4] = {1, 0, merge::kReasonSeq, 0x8000060Du};
+    errors = run_hook(broken, job, {}, seq, 1, 0, 0, false, &model);
+    check(errors.empty(), "%s BAD_PACKET SEQ: %s", build, errors.empty() ? "" : errors[0].c_str());
+    check(!model.undefined(merge::table_address(job, 0)) &&
+              model.mem.read16(merge::table_address(job, 0)) == hook.mem.read16(merge::table_address(job, 0)),
+          "%s: a check pass failure changed the table", build);
+    uint32_t slot = merge::slot_address(job, 2);
+    uint32_t read[4] = {2, 0, 0, 0x80000607u};
+    errors = run_hook(hook, job, {{slot + 20, 2, false}}, read, 0x89000002u, slot, 0);
+    check(errors.empty(), "%s check pass read fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+
+    // Merge pass: RANGE, and a snapshot read fault that may come first
+    broken = hook;
+    bytes = hook.packets.back();
+    corrupt_downlink(bytes, DownlinkFault::kRange, DownlinkJob{5, 0x77, 21, 600, lb != 0}, rng);
+    place_downlink(broken.mem, merge::slot_address(job, job.packets - 1), job.pkt_stride, {bytes});
+    uint32_t last = job.packets - 1;
+    uint32_t bad_range[4] = {last, 0, merge::kReasonRange, 0x8000060Du};
+    errors = run_hook(broken, job, {}, bad_range, last, 0, 0, false, &model);
+    check(errors.empty(), "%s BAD_PACKET RANGE: %s", build, errors.empty() ? "" : errors[0].c_str());
+    check(model.undefined(merge::table_address(job, 0)) && model.undefined(merge::snap_out_address(job, job.count - 1)),
+          "%s: a merge pass failure leaves the region defined", build);
+    check(!model.undefined(merge::table_address(job, 0) - 2), "%s: the element before the region is undefined", build);
+    std::vector<merge::RowPart> parts = merge::row_parts(job);
+    uint32_t snap_addr = merge::snapshot_address(job, parts[3].first);
+    BusFault snap_fault{snap_addr + 4, 2, false};
+    uint32_t snap_read[4] = {parts[3].first, 0, 0, 0x80000607u};
+    errors = run_hook(broken, job, {snap_fault}, snap_read, 0x87000000u | parts[3].first, snap_addr, 0);
+    check(errors.empty(), "%s snapshot read fault before RANGE: %s", build, errors.empty() ? "" : errors[0].c_str());
+    errors = run_hook(broken, job, {snap_fault}, bad_range, last, 0, 0);
+    check(errors.empty(), "%s RANGE before a snapshot read fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+
+    // Table and SNAP_OUT write faults report the row and the failing burst
+    uint32_t row_addr = merge::table_address(job, parts[5].first);
+    std::vector<WriteBurst> bursts = write_bursts(row_addr, 2 * parts[5].elements, lb);
+    const WriteBurst& hit = bursts.back();
+    uint32_t table_write[4] = {parts[5].row, 0, 0, 0x80000608u};
+    errors = run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | parts[5].row, hit.first, 1);
+    check(errors.empty(), "%s table write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+    check(!run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | parts[5].row, hit.first, 0).empty(),
+          "%s: ERR_COUNT 0 passes after a write fault", build);
+    uint32_t out_addr = merge::snap_out_address(job, parts[2].first);
+    uint32_t out_write[4] = {parts[2].row, 0, 0, 0x80000608u};
+    errors = run_hook(hook, job, {{out_addr, 2, true}}, out_write, 0xC8000000u | parts[2].row, out_addr, 1);
+    check(errors.empty(), "%s SNAP_OUT write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+
+    // Abort
+    uint32_t aborted[4] = {0, 0, 0, 0x80000609u};
+    errors = run_hook(hook, job, {}, aborted, 0, 0, 0, true, &model);
+    check(errors.empty() && model.undefined(merge::snap_out_address(job, 0)), "%s abort: %s", build,
+          errors.empty() ? "region left defined" : errors[0].c_str());
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -362,6 +528,7 @@ int main() {
   corruption_cases(rng);
   read_fault_cases(rng);
   order_cases();
+  hook_cases(rng);
   std::printf("%s merge_selftest: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

@@ -16,7 +16,8 @@ TB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR
 # zlib as the CRC reference. It needs no simulator.
 MERGE_MODEL_DIR := $(BUILD)/merge_model
 MERGE_MODEL_BIN := $(MERGE_MODEL_DIR)/merge_selftest
-MERGE_MODEL_SRC := dv/model/merge_selftest.cpp dv/model/ldm_merge.cpp $(TB_DIR)/downlink.cpp
+MERGE_MODEL_SRC := dv/model/merge_selftest.cpp dv/model/ldm_merge.cpp dv/model/ldm_model.cpp dv/model/ldm_select.cpp \
+                   dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp $(TB_DIR)/downlink.cpp
 
 .PHONY: test-merge-model
 
