@@ -129,8 +129,9 @@ module ldm_dnl #(
   reg  [20:0] tok_fail_packet;
   reg  [ 7:0] tok_fail_reason;
 
+  reg         stopped;  // a stop came during the job
   wire        stopping = active && (job_abort || job_stop);
-  wire        halt = stopping || aborted || fail_q;
+  wire        halt = stopping || stopped || aborted || fail_q;
   wire        in_check = (state == ST_CHECK);
   wire        in_merge = (state == ST_MERGE);
 
@@ -150,7 +151,7 @@ module ldm_dnl #(
   wire [ 8:0] req_size = req_final ? req_rest[8:0] : REQ_MAX[8:0];
   wire        req_hold = halt || err_seen || (tok_fail && (req_packet > tok_fail_packet));
   wire        req_fire = pk_req_valid && pk_req_ready;
-  wire        req_step = req_run && !req_hold && (!pk_req_valid || pk_req_ready);
+  wire        req_step = active && req_run && !req_hold && (!pk_req_valid || pk_req_ready);
   wire        pass_start;
 
   always @(posedge clk or negedge rst_n) begin
@@ -532,7 +533,7 @@ module ldm_dnl #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire ent_out_valid;
   wire [ENT_W-1:0] ent_out_data;
-  wire ent_flush = stopping || aborted;
+  wire ent_flush = stopping || stopped || aborted;
   wire entry_push = deq_valid && !halt;
   wire           end_push = in_merge && !end_sent && !halt && !err_seen && !tok_fail &&
       (packets_done == cfg_packets) && (rsp_packet == cfg_packets) && dec_idle &&
@@ -595,6 +596,7 @@ module ldm_dnl #(
     if (!rst_n) begin
       fail_q          <= 1'b0;
       aborted         <= 1'b0;
+      stopped         <= 1'b0;
       err_seen        <= 1'b0;
       err_packet      <= 21'd0;
       err_addr        <= 32'd0;
@@ -610,7 +612,9 @@ module ldm_dnl #(
       err_seen <= 1'b0;
       tok_fail <= 1'b0;
       if (go) aborted <= 1'b0;
+      if (go) stopped <= 1'b0;
     end else begin
+      if (stopping) stopped <= 1'b1;
       if (active && job_abort && !failing && !end_taken && !dnl_done) aborted <= 1'b1;
       if (err_now) begin
         err_seen   <= 1'b1;
