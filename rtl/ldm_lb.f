@@ -31,6 +31,7 @@ rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_dnl.v
 rtl/core/ldm_dnl_decode.v
 rtl/core/ldm_dnl_dequant.v
+rtl/core/ldm_dnl_header.v
 rtl/core/ldm_fp32_add.v
 rtl/core/ldm_fp32_mul.v
 rtl/core/ldm_gacc.v

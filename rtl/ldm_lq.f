@@ -30,6 +30,7 @@ rtl/core/ldm_dfb_rows.v
 rtl/core/ldm_dnl.v
 rtl/core/ldm_dnl_decode.v
 rtl/core/ldm_dnl_dequant.v
+rtl/core/ldm_dnl_header.v
 rtl/core/ldm_gacc.v
 rtl/core/ldm_gacc_fetch.v
 rtl/core/ldm_gacc_lane_i16.v

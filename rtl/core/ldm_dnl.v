@@ -53,11 +53,8 @@ module ldm_dnl #(
   `include "ldm_desc.vh"
 
   // SIZES
-  localparam integer LB = $clog2(BUS_BYTES);
-  localparam integer COUNT_W = LB + 1;
   localparam integer WINDOW = BUS_BYTES * 4;
   localparam integer PTR_W = $clog2(WINDOW) + 1;
-  localparam integer HDR_WORDS = (LDM_PKT_HEADER + BUS_BYTES - 1) / BUS_BYTES;
   localparam integer ENT_DEPTH = 8;  // covers the tokens of the decoder and dequantizer stages
   localparam integer ENT_W = 1 + 21 + 32;
   localparam integer INFO_DEPTH = 4;
@@ -65,13 +62,11 @@ module ldm_dnl #(
   localparam integer SLOT_MAX = LDM_PKT_HEADER + LDM_PKT_MAX_PAY + LDM_PKT_CRC;  // bytes read of a slot
   localparam integer REQ_MAX = LDM_MAXREQ;
   localparam integer FIRST_PAY = LDM_PKT_HEADER % BUS_BYTES;  // first payload byte in its word
-  localparam [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
   localparam [10:0] HDR_LAST_OFF = 11'd16;  // word holding LENGTH and SCALE
   localparam [10:0] BUS_B11 = BUS_BYTES[10:0];
   localparam [10:0] REQ11 = REQ_MAX[10:0];
   localparam [16:0] BUS_B17 = BUS_BYTES[16:0];
   localparam [3:0] ENT_FULL = ENT_DEPTH[3:0];
-  localparam [7:0] REASON_NONE = 8'd0;
 
   // STATES
   localparam [1:0] ST_IDLE = 2'd0;
@@ -263,125 +258,59 @@ module ldm_dnl #(
 
   assign pk_rsp_ready = !merge_wait;
 
-  // HEADER
-  reg [BUS_W-1:0] hdr_words[0:HDR_WORDS-1];
-  // In LB the last header word also carries the first payload bytes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HDR_WORDS*BUS_W-1:0] hdr_flat;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar w;
-  generate
-    for (w = 0; w < HDR_WORDS; w = w + 1) begin : g_hdr
-      localparam integer WORD_BYTE = w * BUS_BYTES;
-      localparam [10:0] WORD_OFF = WORD_BYTE[10:0];
-      always @(posedge clk) begin
-        if (use_word && (rsp_off == WORD_OFF)) hdr_words[w] <= pk_rsp_data;
-      end
-      assign hdr_flat[w*BUS_W+:BUS_W] = hdr_words[w];
-    end
-  endgenerate
-
-  wire [ 7:0] h_magic = hdr_flat[0+:8];
-  wire [ 7:0] h_version = hdr_flat[8+:8];
-  wire [ 7:0] h_table = hdr_flat[16+:8];
-  wire [ 7:0] h_format = hdr_flat[24+:8];
-  wire [31:0] h_round = hdr_flat[32+:32];
-  wire [31:0] h_region = hdr_flat[64+:32];
-  wire [15:0] h_seq = hdr_flat[96+:16];
-  wire [15:0] h_entries = hdr_flat[112+:16];
-  wire [15:0] h_length = hdr_flat[128+:16];
-  wire [15:0] h_scale = hdr_flat[144+:16];
-  wire        h_raw = h_format[0];
-  wire        fmt_lb = (ELEM_FMT == LDM_FMT_BF16);
-  wire [16:0] h_end = {1'b0, h_length} + 17'd24;
-
-  // HEADER CHECK, IN THE ORDER OF THE REASON CODES
-  reg  [ 7:0] hdr_check;
-
-  always @(*) begin
-    if (h_magic != LDM_PKT_MAGIC) hdr_check = LDM_BP_MAGIC;
-    else if (h_version != LDM_PKT_VERSION) hdr_check = LDM_BP_VERSION;
-    else if (h_table != {5'd0, cfg_table}) hdr_check = LDM_BP_TABLE;
-    else if ((h_format[1] != fmt_lb) || (h_format[7:2] != 6'd0)) hdr_check = LDM_BP_FORMAT;
-    else if (h_round != cfg_round) hdr_check = LDM_BP_ROUND;
-    else if (h_region != {9'd0, cfg_first}) hdr_check = LDM_BP_REGION;
-    else if (h_seq != rsp_packet[15:0]) hdr_check = LDM_BP_SEQ;
-    else if ((h_entries == 16'd0) || (h_entries > LDM_PKT_MAX_ENT[15:0]))
-      hdr_check = LDM_BP_ENTRIES;
-    else if ((h_length > LDM_PKT_MAX_PAY[15:0]) || (h_end > {1'b0, cfg_stride}))
-      hdr_check = LDM_BP_LENGTH;
-    else if (h_raw ? (h_scale != 16'd0) : (h_scale[14:10] == 5'h1F)) hdr_check = LDM_BP_SCALE;
-    else hdr_check = REASON_NONE;
-  end
-
-  // The check runs the cycle after the header word, on the registered header.
-  reg              hdr_pending;
-  reg  [      7:0] hdr_reason;
-  reg  [PTR_W-1:0] hdr_start;
+  // HEADER, CRC AND CHECK PASS VERDICT
+  wire             hdr_pending;
+  wire [      7:0] hdr_check;
+  wire             hdr_raw;
+  wire [     15:0] hdr_scale;
+  wire [      9:0] hdr_entries;
+  wire [     10:0] hdr_length;
+  wire [PTR_W-1:0] hdr_start;
   wire [PTR_W-1:0] push_ptr;
+  wire             verdict_pending;
+  wire [     20:0] verdict_packet;
+  wire [      7:0] verdict_reason;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_pending <= 1'b0;
-      hdr_reason  <= 8'd0;
-      hdr_start   <= {PTR_W{1'b0}};
-    end else begin
-      hdr_pending <= use_word && hdr_word;
-      if (use_word && hdr_word) hdr_start <= push_ptr + FIRST_PAY[PTR_W-1:0];
-      if (hdr_pending) hdr_reason <= hdr_check;
-    end
-  end
-
-  // CRC OVER HEADER, PAYLOAD AND CRC
-  wire crc_word = use_word && in_check && ((rsp_off <= HDR_LAST_OFF) || (tail_left != 17'd0));
-  wire [COUNT_W-1:0] crc_bytes = (rsp_off <= HDR_LAST_OFF) ? BUS_BYTES[COUNT_W-1:0] :
-      tail_take[COUNT_W-1:0];
-  wire [31:0] crc_state;
-  // The check compares the running remainder with the residue.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] crc_value;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ldm_crc32 #(
-      .BUS_BYTES(BUS_BYTES)
-  ) u_crc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (crc_word && (rsp_off == 11'd0)),
-      .word_valid(crc_word),
-      .word_data (pk_rsp_data),
-      .word_bytes(crc_bytes),
-      .crc_state (crc_state),
-      .crc_value (crc_value)
+  ldm_dnl_header #(
+      .ELEM_FMT (ELEM_FMT),
+      .BUS_BYTES(BUS_BYTES),
+      .PTR_W    (PTR_W)
+  ) u_header (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_table      (cfg_table),
+      .cfg_round      (cfg_round),
+      .cfg_first      (cfg_first),
+      .cfg_stride     (cfg_stride),
+      .word_use       (use_word),
+      .word_check     (in_check),
+      .word_off       (rsp_off),
+      .word_data      (pk_rsp_data),
+      .word_slot_end  (slot_end),
+      .word_packet    (rsp_packet),
+      .tail_left      (tail_left),
+      .push_ptr       (push_ptr),
+      .hdr_pending    (hdr_pending),
+      .hdr_check      (hdr_check),
+      .hdr_raw        (hdr_raw),
+      .hdr_scale      (hdr_scale),
+      .hdr_entries    (hdr_entries),
+      .hdr_length     (hdr_length),
+      .hdr_start      (hdr_start),
+      .verdict_pending(verdict_pending),
+      .verdict_packet (verdict_packet),
+      .verdict_reason (verdict_reason)
   );
 
-  // CHECK PASS VERDICT
-  // Taken the cycle after the last word of the slot, when the CRC has taken
-  // that word. A bus error fails the job at once, because no later field of
-  // its packet can come first.
-  reg verdict_pending;
-  reg [20:0] verdict_packet;
-
-  wire [ 7:0] verdict_reason = (hdr_reason != 8'd0) ? hdr_reason :
-      (crc_state != CRC_RESIDUE) ? LDM_BP_CRC : 8'd0;
+  // A bus error fails the check pass at once, because no later field of its
+  // packet can come first.
   wire verdict_bad = verdict_pending && (verdict_reason != 8'd0) && !err_seen;
-  wire        check_done = verdict_pending && (verdict_reason == 8'd0) && !err_seen &&
+  wire check_done = verdict_pending && (verdict_reason == 8'd0) && !err_seen &&
       (rsp_packet == cfg_packets);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_pending <= 1'b0;
-      verdict_packet  <= 21'd0;
-    end else begin
-      verdict_pending <= use_word && in_check && slot_end;
-      if (use_word && slot_end) verdict_packet <= rsp_packet;
-    end
-  end
 
   // PASSES
   // With P zero the check pass ends at once and the merge pass has no packet.
-  reg  check_begin;
+  reg check_begin;
   wire merge_go = in_check && !halt && (check_done || (check_begin && (cfg_packets == 21'd0)));
   assign pass_start = check_begin || merge_go;
 
@@ -416,7 +345,7 @@ module ldm_dnl #(
       .rst_n    (rst_n),
       .in_valid (info_push),
       .in_ready (info_in_ready),
-      .in_data  ({hdr_check, h_raw, h_scale, h_entries[9:0], h_length[10:0], hdr_start}),
+      .in_data  ({hdr_check, hdr_raw, hdr_scale, hdr_entries, hdr_length, hdr_start}),
       .out_valid(info_valid),
       .out_ready(info_pop),
       .out_data (info_data)
