@@ -61,10 +61,12 @@ module ldm_dnl #(
   localparam integer INFO_W = 8 + 1 + 16 + 10 + 11 + PTR_W;
   localparam integer SLOT_MAX = LDM_PKT_HEADER + LDM_PKT_MAX_PAY + LDM_PKT_CRC;  // bytes read of a slot
   localparam integer REQ_MAX = LDM_MAXREQ;
+  localparam integer MERGE_OPEN = 512;  // bytes in flight in the merge pass
   localparam integer FIRST_PAY = LDM_PKT_HEADER % BUS_BYTES;  // first payload byte in its word
   localparam [10:0] HDR_LAST_OFF = 11'd16;  // word holding LENGTH and SCALE
   localparam [10:0] BUS_B11 = BUS_BYTES[10:0];
   localparam [10:0] REQ11 = REQ_MAX[10:0];
+  localparam [15:0] BUS_B16 = BUS_BYTES[15:0];
   localparam [16:0] BUS_B17 = BUS_BYTES[16:0];
   localparam [3:0] ENT_FULL = ENT_DEPTH[3:0];
 
@@ -114,40 +116,47 @@ module ldm_dnl #(
   wire [10:0] slot_last_off = cfg_slot - BUS_B11;
 
   // FAILURE AND STOP STATE
-  reg         active;
-  reg         fail_q;  // the failure of the job is known
-  reg         aborted;
-  reg         err_seen;  // first bus error of the pass
-  reg  [20:0] err_packet;
-  reg  [31:0] err_addr;
-  reg         tok_fail;  // first failing entry of the merge pass
-  reg  [20:0] tok_fail_packet;
-  reg  [ 7:0] tok_fail_reason;
+  reg active;
+  reg fail_q;  // the failure of the job is known
+  reg aborted;
+  reg err_seen;  // first bus error of the pass
+  reg [20:0] err_packet;
+  reg [31:0] err_addr;
+  reg tok_fail;  // first failing entry of the merge pass
+  reg [20:0] tok_fail_packet;
+  reg [7:0] tok_fail_reason;
 
-  reg         stopped;  // a stop came during the job
-  wire        stopping = active && (job_abort || job_stop);
-  wire        halt = stopping || stopped || aborted || fail_q;
-  wire        in_check = (state == ST_CHECK);
-  wire        in_merge = (state == ST_MERGE);
+  reg stopped;  // a stop came during the job
+  wire stopping = active && (job_abort || job_stop);
+  wire halt = stopping || stopped || aborted || fail_q;
+  wire in_check = (state == ST_CHECK);
+  wire in_merge = (state == ST_MERGE);
 
   // PACKET REQUESTS
   // Requests run ahead of the data. After a failing entry the requests of
   // its slot still go out, because the verdict waits for the last word of
   // the slot.
-  reg         req_run;
-  reg  [20:0] req_left;  // slots still to request
-  reg  [20:0] req_packet;
-  reg  [10:0] req_off;
-  reg  [31:0] req_slot;
-  reg  [15:0] reads_open;  // requests without their last word
+  reg req_run;
+  reg [20:0] req_left;  // slots still to request
+  reg [20:0] req_packet;
+  reg [10:0] req_off;
+  reg [31:0] req_slot;
+  reg [15:0] reads_open;  // requests without their last word
+  reg [15:0] bytes_open;  // bytes requested and not yet returned
 
   wire [10:0] req_rest = cfg_slot - req_off;
-  wire        req_final = (req_rest <= REQ11);
-  wire [ 8:0] req_size = req_final ? req_rest[8:0] : REQ_MAX[8:0];
-  wire        req_hold = halt || err_seen || (tok_fail && (req_packet > tok_fail_packet));
-  wire        req_fire = pk_req_valid && pk_req_ready;
-  wire        req_step = active && req_run && !req_hold && (!pk_req_valid || pk_req_ready);
-  wire        pass_start;
+  wire req_final = (req_rest <= REQ11);
+  wire [8:0] req_size = req_final ? req_rest[8:0] : REQ_MAX[8:0];
+  wire [15:0] bytes_after = bytes_open + {7'd0, req_size};
+
+  // The merge pass keeps no more than MERGE_OPEN bytes in flight, because
+  // reads held behind a slow decoder would otherwise take the reorder slots
+  // that the snapshot reads of the merge need.
+  wire req_full = in_merge && (bytes_after > MERGE_OPEN[15:0]);
+  wire req_hold = halt || err_seen || req_full || (tok_fail && (req_packet > tok_fail_packet));
+  wire req_fire = pk_req_valid && pk_req_ready;
+  wire req_step = active && req_run && !req_hold && (!pk_req_valid || pk_req_ready);
+  wire pass_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,8 +249,10 @@ module ldm_dnl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_open <= 16'd0;
+      bytes_open <= 16'd0;
     end else begin
       reads_open <= reads_open + {15'd0, req_fire} - {15'd0, rsp_fire && pk_rsp_last};
+      bytes_open <= (req_step ? bytes_after : bytes_open) - (rsp_fire ? BUS_B16 : 16'd0);
     end
   end
 
