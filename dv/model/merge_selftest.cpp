@@ -433,7 +433,8 @@ void hook_cases(std::mt19937& rng) {
     Model model{SparseMem()};
     std::vector<std::string> errors = run_hook(hook, job, {}, ok, 0, 0, 0, false, &model);
     check(errors.empty(), "%s success: %s", build, errors.empty() ? "" : errors[0].c_str());
-    std::vector<uint16_t> region = merge::merged_region(hook.mem, job, lb, merge::decode(hook.mem, job, lb, {}).entries);
+    merge::Decode decode = merge::decode(hook.mem, job, lb, {});
+    std::vector<uint16_t> region = merge::merged_region(hook.mem, job, lb, decode.entries);
     bool same = true;
     for (uint32_t i = 0; i < job.count; i++)
       same = same && model.mem.read16(merge::table_address(job, i)) == region[i] &&

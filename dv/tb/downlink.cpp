@@ -281,8 +281,10 @@ bool corrupt_downlink(std::vector<uint8_t>& bytes, DownlinkFault fault, const Do
       uint32_t j = rng() % entries;
       uint32_t delta = leb128_value(parsed.delta[j]);
       if (length + 4 - parsed.delta[j].size() > kLengthLimit) return false;
-      parsed.delta[j] = {static_cast<uint8_t>((delta & 0x7F) | 0x80), static_cast<uint8_t>(((delta >> 7) & 0x7F) | 0x80),
-                         static_cast<uint8_t>(((delta >> 14) & 0x7F) | 0x80), static_cast<uint8_t>(delta >> 21)};
+      parsed.delta[j] = {static_cast<uint8_t>((delta & 0x7F) | 0x80),
+                         static_cast<uint8_t>(((delta >> 7) & 0x7F) | 0x80),
+                         static_cast<uint8_t>(((delta >> 14) & 0x7F) | 0x80),
+                         static_cast<uint8_t>(delta >> 21)};
       break;
     }
     case DownlinkFault::kPayloadShort: {

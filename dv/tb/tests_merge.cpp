@@ -183,7 +183,8 @@ void run_merge(Bench& bench, const MergeTable& table, MergeJob job, const std::v
 
   // The model's prediction
   uint32_t tdesc[16];
-  for (uint32_t i = 0; i < 16; i++) tdesc[i] = bench.model.mem.read32(kTdescBase + shape.number * ldm::kDescBytes + 4 * i);
+  uint32_t tdesc_addr = kTdescBase + shape.number * ldm::kDescBytes;
+  for (uint32_t i = 0; i < 16; i++) tdesc[i] = bench.model.mem.read32(tdesc_addr + 4 * i);
   ldm::merge::Job model_job = ldm::merge::job_from_descriptor(words, tdesc);
   ldm::merge::Decode decode = ldm::merge::decode(bench.model.mem, model_job, lb, bench.model.faults);
   bench.check(decode.code == ldm::merge::kOk && decode.count == entries,
@@ -385,7 +386,9 @@ LDM_TEST_BOTH(merge_review_values, 804, 824) {
   job.first = 0;
   job.count = 16;
   job.round = 7;
-  auto snapshot_at = [&](uint32_t i, uint16_t value) { bench.poke16(table.shape.snap + element_offset(table.shape, i), value); };
+  auto snapshot_at = [&](uint32_t i, uint16_t value) {
+    bench.poke16(table.shape.snap + element_offset(table.shape, i), value);
+  };
   auto table_at = [&](uint32_t i) { return bench.memory.read16(table.shape.base + element_offset(table.shape, i)); };
 
   if (!Bench::lb()) {
@@ -457,7 +460,8 @@ LDM_TEST_BOTH(merge_values, 805, 825) {
     double density = run == 0 ? 1.0 : 0.05 + 0.15 * (bench.rng() % 5);
     std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), density, raw);
     if (!raw && run == 1)
-      for (DownlinkPacket& packet : packets) packet.scale = static_cast<uint16_t>((bench.rng() & 0x8000) | (bench.rng() & 0x3FF));
+      for (DownlinkPacket& packet : packets)
+        packet.scale = static_cast<uint16_t>((bench.rng() & 0x8000) | (bench.rng() & 0x3FF));
     char what[64];
     std::snprintf(what, sizeof what, "run %u: dim %u N %u %s", run, dim, job.count, raw ? "raw" : "INT8");
     run_merge(bench, table, job, packets, what);
