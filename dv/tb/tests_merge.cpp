@@ -132,6 +132,62 @@ void dump_merge(Bench& bench, const MergeTable& table, const MergeJob& job, cons
   std::fflush(file);
 }
 
+// READ VOLUME
+// Each pass reads the first min(PKT_STRIDE, 1,048) bytes of every slot and
+// nothing else of the array. The snapshot is read once over the region, and
+// the table and SNAP_OUT are never read.
+void check_reads(Bench& bench, const MergeTable& table, const MergeJob& job, uint32_t packets, uint64_t since,
+                 const char* what) {
+  const bool lb = Bench::lb();
+  const uint32_t width = lb ? 8 : 4;
+  const SelectTable& shape = table.shape;
+  const uint64_t cut = std::min<uint32_t>(job.pkt_stride, ldm::merge::kSlotReadLimit);
+  const uint64_t array_end = uint64_t(job.pkt_base) + uint64_t(packets) * job.pkt_stride;
+  const uint64_t span = uint64_t(shape.rows) * shape.stride;
+  uint64_t in_slots = 0;
+  uint64_t past_cut = 0;
+  uint64_t snapshot = 0;
+  uint64_t other = 0;
+  auto inside = [&](uint64_t word, uint32_t base) { return word >= (base & ~(width - 1)) && word < base + span; };
+  auto classify = [&](uint32_t addr) {
+    uint64_t word = addr & ~(width - 1);
+    if (word >= job.pkt_base && word < array_end)
+      ((word - job.pkt_base) % job.pkt_stride < cut ? in_slots : past_cut)++;
+    else if (inside(word, shape.snap))
+      snapshot++;
+    else if (inside(word, shape.base) || inside(word, job.snap_out))
+      other++;
+  };
+  if (lb) {
+    for (const Bench::ReadSeen& read : bench.reads)
+      if (read.cycle >= since) classify(read.addr);
+  } else {
+    for (const ahb::Beat& beat : bench.read_beats)
+      if (beat.cycle >= since && !beat.write) classify(beat.addr);
+  }
+
+  uint64_t snapshot_words = 0;
+  ldm::merge::Job model_job;
+  model_job.first = job.first;
+  model_job.count = job.count;
+  model_job.dim = shape.dim;
+  model_job.stride = shape.stride;
+  model_job.snap = shape.snap;
+  for (const ldm::merge::RowPart& part : ldm::merge::row_parts(model_job)) {
+    uint64_t low = ldm::merge::snapshot_address(model_job, part.first) & ~(width - 1);
+    uint64_t high = ldm::merge::snapshot_address(model_job, part.first) + 2 * part.elements;
+    snapshot_words += (high - low + width - 1) / width;
+  }
+  uint64_t slot_words = 2 * uint64_t(packets) * (cut / width);
+  bench.check(in_slots == slot_words && past_cut == 0,
+              "%s: %llu read beats in the packet slots and %llu past the read cut, expected %llu and 0", what,
+              static_cast<unsigned long long>(in_slots), static_cast<unsigned long long>(past_cut),
+              static_cast<unsigned long long>(slot_words));
+  bench.check(snapshot == snapshot_words, "%s: %llu snapshot read beats, expected %llu", what,
+              static_cast<unsigned long long>(snapshot), static_cast<unsigned long long>(snapshot_words));
+  bench.check(other == 0, "%s: %llu read beats of the table or SNAP_OUT", what, static_cast<unsigned long long>(other));
+}
+
 // ONE MERGE
 // Builds and places the packets, checks the model's prediction against the
 // host arithmetic, runs the job and compares the status block, the region
@@ -199,6 +255,7 @@ void run_merge(Bench& bench, const MergeTable& table, MergeJob job, const std::v
   // Run
   size_t before = bench.status_count();
   write_descriptor(bench, bench.producer(), words);
+  uint64_t start = bench.cycle();
   bench.doorbell(1);
   bench.wait_jobs(before + 1, 4000000);
   const uint32_t* status = bench.status_writes()[before].words;
@@ -224,6 +281,7 @@ void run_merge(Bench& bench, const MergeTable& table, MergeJob job, const std::v
                  what, i, row, out, snap, expected[i], expected[i], snapshot[i]);
   }
   if (differ > 4) bench.fail("%s: %u elements differ in all", what, differ);
+  check_reads(bench, table, job, static_cast<uint32_t>(packets.size()), start, what);
   compare_images(bench, what);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
   dump_merge(bench, table, job, snapshot, bytes);
