@@ -353,6 +353,31 @@ void order_cases() {
 }
 
 
+// SEQ ACROSS 2^16
+// More than 65,536 one-entry packets: SEQ is p mod 2^16, and a packet past
+// the wrap that carries the number of the packet before fails SEQ.
+void seq_wrap_cases() {
+  DownlinkJob update{6, 9, 0, 70000, false};
+  std::vector<DownlinkEntry> entries;
+  for (uint32_t i = 0; i < 65540; i++) entries.push_back({i, static_cast<uint16_t>(i & 0xFF)});
+  std::vector<DownlinkPacket> packets = split_downlink(entries, false, 0x3C00, 1);
+  check(packets.size() == 65540, "%zu one-entry packets, expected 65540", packets.size());
+  std::vector<std::vector<uint8_t>> bytes = build_all(update, packets);
+  merge::Job job = make_job(update, 100, static_cast<uint32_t>(bytes.size()), 32);
+  SparseMem mem;
+  place_downlink(mem, job.pkt_base, job.pkt_stride, bytes);
+  merge::Decode decode = merge::decode(mem, job, false, {});
+  check(decode.code == merge::kOk && decode.count == 65540, "65,540 packets: code 0x%02x item %u count %u",
+        decode.code, decode.item, decode.count);
+
+  std::vector<uint8_t> repeated = build_downlink_packet(update, 65536 + 4, packets[65536 + 3]);
+  place_downlink(mem, merge::slot_address(job, 65536 + 3), job.pkt_stride, {repeated});
+  decode = merge::decode(mem, job, false, {});
+  check(decode.code == merge::kBadPacket && decode.item == 65539 && decode.reason == merge::kReasonSeq,
+        "SEQ 4 in packet 65,539: code 0x%02x item %u reason %s", decode.code, decode.item,
+        merge::reason_name(decode.reason));
+}
+
 // MODEL HOOK
 // One MERGE through the model's ring, with the status block that a design
 // following the specification writes
@@ -510,6 +535,18 @@ void hook_cases(std::mt19937& rng) {
     errors = run_hook(hook, job, {{out_addr, 2, true}}, out_write, 0xC8000000u | parts[2].row, out_addr, 1);
     check(errors.empty(), "%s SNAP_OUT write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
 
+    // A reset in mid-job leaves the region undefined and nothing else
+    Model cut{hook.mem};
+    write_merge(cut.mem, job);
+    cut.regs.cmd_base = kRing;
+    cut.regs.cmd_size = 4;
+    cut.regs.cmd_prod = 1;
+    cut.regs.tdesc_base = kTdesc;
+    cut.reset(true);
+    check(cut.undefined(merge::table_address(job, job.count - 1)) && cut.undefined(merge::snap_out_address(job, 0)) &&
+              !cut.undefined(merge::snapshot_address(job, 0)) && !cut.undefined(merge::table_address(job, job.count)),
+          "%s: a reset in mid-MERGE leaves other bytes undefined", build);
+
     // Abort
     uint32_t aborted[4] = {0, 0, 0, 0x80000609u};
     errors = run_hook(hook, job, {}, aborted, 0, 0, 0, true, &model);
@@ -529,6 +566,7 @@ int main() {
   corruption_cases(rng);
   read_fault_cases(rng);
   order_cases();
+  seq_wrap_cases();
   hook_cases(rng);
   std::printf("%s merge_selftest: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
