@@ -25,6 +25,7 @@ module ldm_dfb_merge_chk #(
     input wire        ent_ready,
     input wire        ent_end,
     input wire [20:0] ent_index,
+    input wire [31:0] ent_value,
     input wire        take_entry,
     input wire        issue,
     input wire [20:0] m_hi,
@@ -123,6 +124,8 @@ module ldm_dfb_merge_chk #(
   reg [31:0] snp_acks;
   reg issued_any;
   reg [20:0] issued_hi;
+  reg taken_any;
+  reg [20:0] taken_index;
 
   wire [31:0] tab_req_words = ({23'd0, mtab_req_bytes} + BUS_BYTES - 1) / BUS_BYTES;
   wire [31:0] snp_req_words = ({23'd0, msnap_req_bytes} + BUS_BYTES - 1) / BUS_BYTES;
@@ -148,10 +151,17 @@ module ldm_dfb_merge_chk #(
       snp_acks   <= 32'd0;
       issued_any <= 1'b0;
       issued_hi  <= 21'd0;
+      taken_any  <= 1'b0;
+      taken_index <= 21'd0;
     end else begin
       if (go) begin
         issued_any <= 1'b0;
         issued_hi  <= 21'd0;
+        taken_any  <= 1'b0;
+      end
+      if (take_entry) begin
+        taken_any   <= 1'b1;
+        taken_index <= ent_index;
       end
       if (walk_start) begin
         region_lo <= {16'd0, start_row} * {24'd0, dim} + {24'd0, start_elem};
@@ -287,6 +297,15 @@ module ldm_dfb_merge_chk #(
   a_entry_after_words :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    take_entry |-> !issued_any || (ent_index >= issued_hi));
+  a_entry_rising :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   take_entry |-> !taken_any || (ent_index > taken_index));
+  a_entry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   running && !halt && ent_valid && !ent_ready |=>
+                   ent_valid && $stable(
+      {ent_end, ent_index, ent_value}
+  ));
   a_entry_running :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ent_ready |-> running);
   a_rsp_last :
