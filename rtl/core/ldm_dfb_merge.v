@@ -112,18 +112,12 @@ module ldm_dfb_merge #(
   reg fail_q;
   reg aborted;
   reg [31:0] cfg_snap_out;
-  reg [7:0] first_elem;
   wire halt = running && (job_abort || job_stop || fail_q);
   wire walk_start = start && running && !halt;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_snap_out <= 32'd0;
-      first_elem   <= 8'd0;
-    end else begin
-      if (go) cfg_snap_out <= snap_out;
-      if (walk_start) first_elem <= start_elem;
-    end
+    if (!rst_n) cfg_snap_out <= 32'd0;
+    else if (go) cfg_snap_out <= snap_out;
   end
 
   // ROW PART WALKS
@@ -567,42 +561,43 @@ module ldm_dfb_merge #(
 
   // ACKNOWLEDGED PARTS
   // Each client's acknowledgements come back in request order, one part per
-  // row from the first row on, which names the row of a failing request.
-  reg [15:0] tab_ack_row;
-  reg [31:0] tab_ack_off;
-  reg tab_ack_first;
-  reg [15:0] snp_ack_row;
-  reg [31:0] snp_ack_off;
-  reg snp_ack_first;
-  wire [31:0] tab_ack_addr = base + tab_ack_off + (tab_ack_first ? {23'd0, first_elem, 1'b0} : 32'd0);
-  wire [31:0] snp_ack_addr = cfg_snap_out + snp_ack_off +
-      (snp_ack_first ? {23'd0, first_elem, 1'b0} : 32'd0);
+  // row from the first row on. The row and start address of the next part to
+  // be acknowledged are kept ready, so a failing acknowledgement is reported
+  // without an adder behind it.
+  reg  [15:0] tab_ack_row;
+  reg  [31:0] tab_ack_addr;
+  reg  [31:0] tab_ack_next;  // start of the row after it
+  reg  [15:0] snp_ack_row;
+  reg  [31:0] snp_ack_addr;
+  reg  [31:0] snp_ack_next;
+  wire [31:0] first_off = start_off + {23'd0, start_elem, 1'b0};
+  wire [31:0] second_off = start_off + {16'd0, stride};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_ack_row   <= 16'd0;
-      tab_ack_off   <= 32'd0;
-      tab_ack_first <= 1'b0;
-      snp_ack_row   <= 16'd0;
-      snp_ack_off   <= 32'd0;
-      snp_ack_first <= 1'b0;
+      tab_ack_row  <= 16'd0;
+      tab_ack_addr <= 32'd0;
+      tab_ack_next <= 32'd0;
+      snp_ack_row  <= 16'd0;
+      snp_ack_addr <= 32'd0;
+      snp_ack_next <= 32'd0;
     end else if (walk_start) begin
-      tab_ack_row   <= start_row;
-      tab_ack_off   <= start_off;
-      tab_ack_first <= 1'b1;
-      snp_ack_row   <= start_row;
-      snp_ack_off   <= start_off;
-      snp_ack_first <= 1'b1;
+      tab_ack_row  <= start_row;
+      tab_ack_addr <= base + first_off;
+      tab_ack_next <= base + second_off;
+      snp_ack_row  <= start_row;
+      snp_ack_addr <= cfg_snap_out + first_off;
+      snp_ack_next <= cfg_snap_out + second_off;
     end else begin
       if (mtab_ack_valid) begin
-        tab_ack_row   <= tab_ack_row + 16'd1;
-        tab_ack_off   <= tab_ack_off + {16'd0, stride};
-        tab_ack_first <= 1'b0;
+        tab_ack_row  <= tab_ack_row + 16'd1;
+        tab_ack_addr <= tab_ack_next;
+        tab_ack_next <= tab_ack_next + {16'd0, stride};
       end
       if (msnap_ack_valid) begin
-        snp_ack_row   <= snp_ack_row + 16'd1;
-        snp_ack_off   <= snp_ack_off + {16'd0, stride};
-        snp_ack_first <= 1'b0;
+        snp_ack_row  <= snp_ack_row + 16'd1;
+        snp_ack_addr <= snp_ack_next;
+        snp_ack_next <= snp_ack_next + {16'd0, stride};
       end
     end
   end
