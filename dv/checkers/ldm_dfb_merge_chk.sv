@@ -26,6 +26,10 @@ module ldm_dfb_merge_chk #(
     input wire        ent_end,
     input wire [20:0] ent_index,
     input wire [31:0] ent_value,
+    input wire        head_valid,
+    input wire        head_ready,
+    input wire        head_end,
+    input wire [20:0] head_index,
     input wire        take_entry,
     input wire        issue,
     input wire [20:0] m_hi,
@@ -161,7 +165,7 @@ module ldm_dfb_merge_chk #(
       end
       if (take_entry) begin
         taken_any   <= 1'b1;
-        taken_index <= ent_index;
+        taken_index <= head_index;
       end
       if (walk_start) begin
         region_lo <= {16'd0, start_row} * {24'd0, dim} + {24'd0, start_elem};
@@ -293,13 +297,13 @@ module ldm_dfb_merge_chk #(
   // entries have ended, and no entry is taken for a word already gone.
   a_word_complete :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   issue |-> end_seen || (ent_valid && (ent_end || (ent_index >= m_hi))));
+                   issue |-> end_seen || (head_valid && (head_end || (head_index >= m_hi))));
   a_entry_after_words :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   take_entry |-> !issued_any || (ent_index >= issued_hi));
+                   take_entry |-> !issued_any || (head_index >= issued_hi));
   a_entry_rising :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   take_entry |-> !taken_any || (ent_index > taken_index));
+                   take_entry |-> !taken_any || (head_index > taken_index));
   a_entry_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    running && !halt && ent_valid && !ent_ready |=>
@@ -307,7 +311,9 @@ module ldm_dfb_merge_chk #(
       {ent_end, ent_index, ent_value}
   ));
   a_entry_running :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ent_ready |-> running);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) head_ready |-> running);
+  a_entry_none_left :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !head_valid);
   a_rsp_last :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    word_take |-> (snap_rsp_last == word_last));

@@ -302,11 +302,45 @@ module ldm_dfb_merge #(
       .out_data (sq_data)
   );
 
-  wire sq_first = sq_data[SQ_W-1];
-  wire sq_last = sq_data[SQ_W-2];
+  wire              sq_first = sq_data[SQ_W-1];
+  wire              sq_last = sq_data[SQ_W-2];
   wire [LANE_W-1:0] sq_lo = sq_data[BUS_W+21+:LANE_W];
-  wire [20:0] sq_hi = sq_data[BUS_W+:21];
-  wire [BUS_W-1:0] sq_word = sq_data[BUS_W-1:0];
+  wire [      20:0] sq_hi = sq_data[BUS_W+:21];
+  wire [ BUS_W-1:0] sq_word = sq_data[BUS_W-1:0];
+
+  // ENTRY QUEUE
+  // The entry channel's ready comes from flops, so no compare of this unit
+  // sits on the decoder's advance path. After a stop, entries are taken and
+  // dropped at the port, so none is left queued for the next job.
+  reg               stopped;
+  wire              queue_ready;
+  wire              head_valid;
+  wire              head_ready;
+  wire              head_end;
+  wire [      20:0] head_index;
+  wire [      31:0] head_value;
+
+  ldm_fifo #(
+      .WIDTH(1 + 21 + 32),
+      .DEPTH(2)
+  ) u_entry_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ent_valid && running && !stopped),
+      .in_ready (queue_ready),
+      .in_data  ({ent_end, ent_index, ent_value}),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data ({head_end, head_index, head_value})
+  );
+
+  assign ent_ready = running && (queue_ready || stopped);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stopped <= 1'b0;
+    else if (go) stopped <= 1'b0;
+    else if (halt) stopped <= 1'b1;
+  end
 
   // ENTRY MERGE
   // The word in the merge register ends before region index m_hi. It
@@ -325,25 +359,26 @@ module ldm_dfb_merge #(
   reg [OUT_CW-1:0] tab_avail;  // merged words not yet sent to the table client
   reg [OUT_CW-1:0] snp_avail;
 
-  wire lt_cur = ent_index < m_hi;
-  wire lt_next = ent_index < sq_hi;
+  wire lt_cur = head_index < m_hi;
+  wire lt_next = head_index < sq_hi;
   wire [OUT_CW-1:0] lane_words = {{(OUT_CW - 3) {1'b0}}, inflight};
   wire out_room = ((tab_avail + lane_words) < OUT_FULL) && ((snp_avail + lane_words) < OUT_FULL);
   wire requests_free = !mtab_req_valid && !msnap_req_valid;
   wire can_issue = !halt && out_room && (!m_first || requests_free);
-  wire head_past = end_seen || ent_end || !lt_cur;
+  wire head_past = end_seen || head_end || !lt_cur;
   wire use_next = !m_valid || (head_past && can_issue);
   wire ent_fits = use_next ? (sq_valid && lt_next) : lt_cur;
-  wire issue = m_valid && can_issue && (end_seen || (ent_valid && (ent_end || !lt_cur)));
+  wire issue = m_valid && can_issue && (end_seen || (head_valid && (head_end || !lt_cur)));
   assign load = (!m_valid || issue) && sq_valid && !halt;
   wire [LANE_W-1:0] target_lo = use_next ? sq_lo : m_lo;
-  wire [LANE_W-1:0] ent_lane = ent_index[LANE_W-1:0] - target_lo;
+  wire [LANE_W-1:0] ent_lane = head_index[LANE_W-1:0] - target_lo;
 
-  assign ent_ready = running && (halt || (opened && (ent_end || ent_fits)));
+  // Entries left after a stop are dropped
+  assign head_ready = running && (halt || (opened && (head_end || ent_fits)));
 
-  wire ent_fire = ent_valid && ent_ready && !halt;
-  wire take_entry = ent_fire && !ent_end;
-  wire take_end = ent_fire && ent_end;
+  wire head_fire = head_valid && head_ready && !halt;
+  wire take_entry = head_fire && !head_end;
+  wire take_end = head_fire && head_end;
 
   assign sq_pop  = load || (halt && sq_valid);
   assign wr_step = issue && m_first;
@@ -374,7 +409,7 @@ module ldm_dfb_merge #(
       m_hi    <= sq_hi;
       m_word  <= sq_word;
     end
-    if (take_entry) m_value[ent_lane] <= ent_value;
+    if (take_entry) m_value[ent_lane] <= head_value;
   end
 
   // LANES
@@ -581,7 +616,7 @@ module ldm_dfb_merge #(
       snp_ack_row  <= 16'd0;
       snp_ack_addr <= 32'd0;
       snp_ack_next <= 32'd0;
-    end else if (walk_start) begin
+    end else if (start) begin
       tab_ack_row  <= start_row;
       tab_ack_addr <= base + first_off;
       tab_ack_next <= base + second_off;
@@ -634,7 +669,7 @@ module ldm_dfb_merge #(
   // JOB END
   wire merged_all = started && end_seen && !rd_active && (rd_open == 8'd0) && !snap_req_valid &&
       !sq_valid && !m_valid && lanes_empty;
-  wire drained = !snap_req_valid && (rd_open == 8'd0) && !sq_valid && !m_valid && lanes_empty &&
+  wire drained = !head_valid && !snap_req_valid && (rd_open == 8'd0) && !sq_valid && !m_valid && lanes_empty &&
       !mtab_req_valid && !msnap_req_valid && (tab_credit == 12'd0) && (snp_credit == 12'd0) &&
       !mtab_dat_valid && !msnap_dat_valid && (tab_open == 8'd0) && (snp_open == 8'd0) &&
       !tab_has && !snp_has;
