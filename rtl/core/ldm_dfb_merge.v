@@ -113,7 +113,7 @@ module ldm_dfb_merge #(
   reg aborted;
   reg [31:0] cfg_snap_out;
   wire halt = running && (job_abort || job_stop || fail_q);
-  wire walk_start = start && running && !halt;
+  wire walk_start = start && running;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cfg_snap_out <= 32'd0;
