@@ -459,9 +459,10 @@ module ldm_dfb_merge #(
   end
 
   // MERGED WORDS
-  // One buffer feeds both write clients, each from its own read pointer. It
-  // holds a whole row part, so the write engine can finish a request of one
-  // client while the other client's copy of that part waits here.
+  // One buffer feeds both write clients, each from its own read pointer. The
+  // write engine takes a whole request from one client before it serves the
+  // other, so the buffer holds a whole row part, or the two copies of a part
+  // could wait on each other.
   reg [   BUS_W:0] out_mem  [0:OUT_DEPTH-1];
   reg [OUT_PW-1:0] out_wptr;
   reg [OUT_PW-1:0] tab_rptr;
