@@ -91,7 +91,7 @@ module ldm_dfb_merge #(
   localparam integer LANES = BUS_BYTES / 2;
   localparam integer LANE_W = $clog2(LANES);
   localparam integer LAT = (ELEM_FMT == LDM_FMT_INT16) ? 1 : LDM_FP32_ADD_LAT + LDM_BF16_ROUND_LAT;
-  localparam integer SNAP_DEPTH = (ELEM_FMT == LDM_FMT_INT16) ? 8 : 16;  // snapshot words queued
+  localparam integer SNAP_DEPTH = (ELEM_FMT == LDM_FMT_INT16) ? 8 : 32;  // snapshot words queued
   localparam integer OUT_DEPTH = 256 / BUS_BYTES;  // words of the longest row part
   localparam integer OUT_PW = $clog2(OUT_DEPTH);
   localparam integer OUT_CW = OUT_PW + 1;
