@@ -91,7 +91,7 @@ module ldm_dfb_merge #(
   localparam integer LANES = BUS_BYTES / 2;
   localparam integer LANE_W = $clog2(LANES);
   localparam integer LAT = (ELEM_FMT == LDM_FMT_INT16) ? 1 : LDM_FP32_ADD_LAT + LDM_BF16_ROUND_LAT;
-  localparam integer SNAP_DEPTH = (ELEM_FMT == LDM_FMT_INT16) ? 8 : 16;  // snapshot words queued
+  localparam integer SNAP_DEPTH = (ELEM_FMT == LDM_FMT_INT16) ? 8 : 32;  // snapshot words queued
   localparam integer OUT_DEPTH = 256 / BUS_BYTES;  // words of the longest row part
   localparam integer OUT_PW = $clog2(OUT_DEPTH);
   localparam integer OUT_CW = OUT_PW + 1;
@@ -112,18 +112,12 @@ module ldm_dfb_merge #(
   reg fail_q;
   reg aborted;
   reg [31:0] cfg_snap_out;
-  reg [7:0] first_elem;
   wire halt = running && (job_abort || job_stop || fail_q);
-  wire walk_start = start && running && !halt;
+  wire walk_start = start && running;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_snap_out <= 32'd0;
-      first_elem   <= 8'd0;
-    end else begin
-      if (go) cfg_snap_out <= snap_out;
-      if (walk_start) first_elem <= start_elem;
-    end
+    if (!rst_n) cfg_snap_out <= 32'd0;
+    else if (go) cfg_snap_out <= snap_out;
   end
 
   // ROW PART WALKS
@@ -308,11 +302,45 @@ module ldm_dfb_merge #(
       .out_data (sq_data)
   );
 
-  wire sq_first = sq_data[SQ_W-1];
-  wire sq_last = sq_data[SQ_W-2];
+  wire              sq_first = sq_data[SQ_W-1];
+  wire              sq_last = sq_data[SQ_W-2];
   wire [LANE_W-1:0] sq_lo = sq_data[BUS_W+21+:LANE_W];
-  wire [20:0] sq_hi = sq_data[BUS_W+:21];
-  wire [BUS_W-1:0] sq_word = sq_data[BUS_W-1:0];
+  wire [      20:0] sq_hi = sq_data[BUS_W+:21];
+  wire [ BUS_W-1:0] sq_word = sq_data[BUS_W-1:0];
+
+  // ENTRY QUEUE
+  // The entry channel's ready comes from flops, so no compare of this unit
+  // sits on the decoder's advance path. After a stop, entries are taken and
+  // dropped at the port, so none is left queued for the next job.
+  reg               stopped;
+  wire              queue_ready;
+  wire              head_valid;
+  wire              head_ready;
+  wire              head_end;
+  wire [      20:0] head_index;
+  wire [      31:0] head_value;
+
+  ldm_fifo #(
+      .WIDTH(1 + 21 + 32),
+      .DEPTH(2)
+  ) u_entry_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ent_valid && running && !stopped),
+      .in_ready (queue_ready),
+      .in_data  ({ent_end, ent_index, ent_value}),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data ({head_end, head_index, head_value})
+  );
+
+  assign ent_ready = running && (queue_ready || stopped);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stopped <= 1'b0;
+    else if (go) stopped <= 1'b0;
+    else if (halt) stopped <= 1'b1;
+  end
 
   // ENTRY MERGE
   // The word in the merge register ends before region index m_hi. It
@@ -331,25 +359,26 @@ module ldm_dfb_merge #(
   reg [OUT_CW-1:0] tab_avail;  // merged words not yet sent to the table client
   reg [OUT_CW-1:0] snp_avail;
 
-  wire lt_cur = ent_index < m_hi;
-  wire lt_next = ent_index < sq_hi;
+  wire lt_cur = head_index < m_hi;
+  wire lt_next = head_index < sq_hi;
   wire [OUT_CW-1:0] lane_words = {{(OUT_CW - 3) {1'b0}}, inflight};
   wire out_room = ((tab_avail + lane_words) < OUT_FULL) && ((snp_avail + lane_words) < OUT_FULL);
   wire requests_free = !mtab_req_valid && !msnap_req_valid;
   wire can_issue = !halt && out_room && (!m_first || requests_free);
-  wire head_past = end_seen || ent_end || !lt_cur;
+  wire head_past = end_seen || head_end || !lt_cur;
   wire use_next = !m_valid || (head_past && can_issue);
   wire ent_fits = use_next ? (sq_valid && lt_next) : lt_cur;
-  wire issue = m_valid && can_issue && (end_seen || (ent_valid && (ent_end || !lt_cur)));
+  wire issue = m_valid && can_issue && (end_seen || (head_valid && (head_end || !lt_cur)));
   assign load = (!m_valid || issue) && sq_valid && !halt;
   wire [LANE_W-1:0] target_lo = use_next ? sq_lo : m_lo;
-  wire [LANE_W-1:0] ent_lane = ent_index[LANE_W-1:0] - target_lo;
+  wire [LANE_W-1:0] ent_lane = head_index[LANE_W-1:0] - target_lo;
 
-  assign ent_ready = running && (halt || (opened && (ent_end || ent_fits)));
+  // Entries left after a stop are dropped
+  assign head_ready = running && (halt || (opened && (head_end || ent_fits)));
 
-  wire ent_fire = ent_valid && ent_ready && !halt;
-  wire take_entry = ent_fire && !ent_end;
-  wire take_end = ent_fire && ent_end;
+  wire head_fire = head_valid && head_ready && !halt;
+  wire take_entry = head_fire && !head_end;
+  wire take_end = head_fire && head_end;
 
   assign sq_pop  = load || (halt && sq_valid);
   assign wr_step = issue && m_first;
@@ -380,7 +409,7 @@ module ldm_dfb_merge #(
       m_hi    <= sq_hi;
       m_word  <= sq_word;
     end
-    if (take_entry) m_value[ent_lane] <= ent_value;
+    if (take_entry) m_value[ent_lane] <= head_value;
   end
 
   // LANES
@@ -430,9 +459,10 @@ module ldm_dfb_merge #(
   end
 
   // MERGED WORDS
-  // One buffer feeds both write clients, each from its own read pointer. It
-  // holds a whole row part, so the write engine can finish a request of one
-  // client while the other client's copy of that part waits here.
+  // One buffer feeds both write clients, each from its own read pointer. The
+  // write engine takes a whole request from one client before it serves the
+  // other, so the buffer holds a whole row part, or the two copies of a part
+  // could wait on each other.
   reg [   BUS_W:0] out_mem  [0:OUT_DEPTH-1];
   reg [OUT_PW-1:0] out_wptr;
   reg [OUT_PW-1:0] tab_rptr;
@@ -567,42 +597,43 @@ module ldm_dfb_merge #(
 
   // ACKNOWLEDGED PARTS
   // Each client's acknowledgements come back in request order, one part per
-  // row from the first row on, which names the row of a failing request.
-  reg [15:0] tab_ack_row;
-  reg [31:0] tab_ack_off;
-  reg tab_ack_first;
-  reg [15:0] snp_ack_row;
-  reg [31:0] snp_ack_off;
-  reg snp_ack_first;
-  wire [31:0] tab_ack_addr = base + tab_ack_off + (tab_ack_first ? {23'd0, first_elem, 1'b0} : 32'd0);
-  wire [31:0] snp_ack_addr = cfg_snap_out + snp_ack_off +
-      (snp_ack_first ? {23'd0, first_elem, 1'b0} : 32'd0);
+  // row from the first row on. The row and start address of the next part to
+  // be acknowledged are kept ready, so a failing acknowledgement is reported
+  // without an adder behind it.
+  reg  [15:0] tab_ack_row;
+  reg  [31:0] tab_ack_addr;
+  reg  [31:0] tab_ack_next;  // start of the row after it
+  reg  [15:0] snp_ack_row;
+  reg  [31:0] snp_ack_addr;
+  reg  [31:0] snp_ack_next;
+  wire [31:0] first_off = start_off + {23'd0, start_elem, 1'b0};
+  wire [31:0] second_off = start_off + {16'd0, stride};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_ack_row   <= 16'd0;
-      tab_ack_off   <= 32'd0;
-      tab_ack_first <= 1'b0;
-      snp_ack_row   <= 16'd0;
-      snp_ack_off   <= 32'd0;
-      snp_ack_first <= 1'b0;
-    end else if (walk_start) begin
-      tab_ack_row   <= start_row;
-      tab_ack_off   <= start_off;
-      tab_ack_first <= 1'b1;
-      snp_ack_row   <= start_row;
-      snp_ack_off   <= start_off;
-      snp_ack_first <= 1'b1;
+      tab_ack_row  <= 16'd0;
+      tab_ack_addr <= 32'd0;
+      tab_ack_next <= 32'd0;
+      snp_ack_row  <= 16'd0;
+      snp_ack_addr <= 32'd0;
+      snp_ack_next <= 32'd0;
+    end else if (start) begin
+      tab_ack_row  <= start_row;
+      tab_ack_addr <= base + first_off;
+      tab_ack_next <= base + second_off;
+      snp_ack_row  <= start_row;
+      snp_ack_addr <= cfg_snap_out + first_off;
+      snp_ack_next <= cfg_snap_out + second_off;
     end else begin
       if (mtab_ack_valid) begin
-        tab_ack_row   <= tab_ack_row + 16'd1;
-        tab_ack_off   <= tab_ack_off + {16'd0, stride};
-        tab_ack_first <= 1'b0;
+        tab_ack_row  <= tab_ack_row + 16'd1;
+        tab_ack_addr <= tab_ack_next;
+        tab_ack_next <= tab_ack_next + {16'd0, stride};
       end
       if (msnap_ack_valid) begin
-        snp_ack_row   <= snp_ack_row + 16'd1;
-        snp_ack_off   <= snp_ack_off + {16'd0, stride};
-        snp_ack_first <= 1'b0;
+        snp_ack_row  <= snp_ack_row + 16'd1;
+        snp_ack_addr <= snp_ack_next;
+        snp_ack_next <= snp_ack_next + {16'd0, stride};
       end
     end
   end
@@ -639,7 +670,7 @@ module ldm_dfb_merge #(
   // JOB END
   wire merged_all = started && end_seen && !rd_active && (rd_open == 8'd0) && !snap_req_valid &&
       !sq_valid && !m_valid && lanes_empty;
-  wire drained = !snap_req_valid && (rd_open == 8'd0) && !sq_valid && !m_valid && lanes_empty &&
+  wire drained = !head_valid && !snap_req_valid && (rd_open == 8'd0) && !sq_valid && !m_valid && lanes_empty &&
       !mtab_req_valid && !msnap_req_valid && (tab_credit == 12'd0) && (snp_credit == 12'd0) &&
       !mtab_dat_valid && !msnap_dat_valid && (tab_open == 8'd0) && (snp_open == 8'd0) &&
       !tab_has && !snp_has;
