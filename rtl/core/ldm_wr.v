@@ -239,7 +239,6 @@ module ldm_wr #(
   wire [8:0] answer_offset = answer_addr[8:0] - entry_lo_q[b_entry][8:0];
   wire [6:0] answer_words;
   wire [23:0] answer_item;
-  reg [LDM_CLIW-1:0] answer_client;
 
   // ACCEPTED REQUEST FIELDS
   always @* begin
@@ -500,12 +499,6 @@ module ldm_wr #(
   assign answer_words = entry_word_item_q[b_entry] ? answer_offset[8:2] : 7'd0;
   assign answer_item  = entry_item_q[b_entry] + {17'd0, answer_words};
 
-  // The tag's client field is wider than the client index for small client counts.
-  always @* begin
-    answer_client = {LDM_CLIW{1'b0}};
-    answer_client[CLIENT_W-1:0] = entry_client_q[b_entry];
-  end
-
   always @(posedge clk) begin
     if (b_fire) entry_answer_q[b_entry] <= answer_next;
     if (accept_fire) entry_answer_q[accept_entry_q] <= accept_addr;
@@ -674,6 +667,14 @@ module ldm_wr #(
   assign mem_aw_len  = aw_out[LDM_BLENW-1:0];
 
   // WRITE RESPONSES AND ERROR CAPTURE
+  // The tag's client field is wider than the client index for small client counts.
+  reg [LDM_CLIW-1:0] answer_client;
+
+  always @* begin
+    answer_client = {LDM_CLIW{1'b0}};
+    answer_client[CLIENT_W-1:0] = entry_client_q[b_entry];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_ready_q   <= 1'b0;
