@@ -16,6 +16,7 @@ module ldm_qchannel_fv #(
   logic wr_busy;
   logic bus_busy;
   logic slots_busy;
+  logic dnl_busy;
   logic irq_pending;
   logic cfg_doorbell;
   logic cfg_abort;
@@ -66,6 +67,7 @@ module ldm_qchannel_fv #(
       .st_pending (st_pending),
       .irq_pending(irq_pending),
       .slots_busy (slots_busy),
+      .dnl_busy   (dnl_busy),
       .qreq_n     (qreq_n),
       .qaccept_n  (qaccept_n),
       .qdeny      (qdeny),
@@ -86,7 +88,7 @@ module ldm_qchannel_fv #(
   // ENGINE BUSY
   // The engine's busy terms of the specification, taken from the ports.
   wire engine_busy = st_busy | cmd_busy | st_pending | gather_busy | wr_busy | bus_busy |
-      slots_busy | st_halted | st_flush | irq_pending;
+      slots_busy | st_halted | st_flush | irq_pending | dnl_busy;
 
   logic busy_q;
   logic flush_q;
