@@ -201,6 +201,7 @@ Merge standard_merge(Bench& bench, uint32_t count, double density, uint32_t payl
 // write beat also goes to the model.
 struct Traffic {
   std::vector<std::pair<uint32_t, uint32_t>> writes;  // address, bytes
+  size_t write_beats = 0;
   std::map<uint32_t, uint32_t> reads_at;              // read requests at each slot start
   uint64_t first_snapshot_read = 0;
   uint64_t first_table_write = 0;
@@ -214,6 +215,7 @@ struct Traffic {
 
   void clear() {
     writes.clear();
+    write_beats = 0;
     reads_at.clear();
     first_snapshot_read = 0;
     first_table_write = 0;
@@ -252,8 +254,10 @@ void watch(Bench& bench, Traffic& traffic, const Merge& merge) {
     if (!beat.write) return;
     bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
     seen->writes.push_back({beat.addr, 1u << beat.size});
+    seen->write_beats++;
   };
   bench.write_hook = [&bench, seen](const axi::WriteBeat& beat) {
+    seen->write_beats++;
     for (uint32_t i = 0; i < 8; i++) {
       if (!((beat.strb >> i) & 1)) continue;
       bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
@@ -661,6 +665,8 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
         bench.axi.inject_read_error(fault, 2, axi::kDecerr);
       else
         bench.ahb.inject_read_error(fault, 2);
+      // The model reads emit_only on a MERGE fault as armed for the merge
+      // pass alone, so its check pass reads slot p cleanly.
       ldm::BusFault armed{fault, 2, false};
       armed.emit_only = true;
       bench.model.faults.push_back(armed);
@@ -791,12 +797,12 @@ LDM_TEST_BOTH(merge_abort, 1706, 1716) {
       bench.abort_job();
     }
     uint64_t abort_at = bench.cycle();
-    size_t writes_before = traffic.writes.size();
+    size_t writes_before = traffic.write_beats;
     bench.wait_jobs(before + 1, budget(merge));
     size_t late_reads = bench.reads_in(merge.pkt_base, merge.slot(merge.packets()), abort_at) +
                         bench.reads_in(traffic.snap_low, traffic.snap_high, abort_at);
     std::printf("%s: %zu read beats and %zu write beats after the abort\n", what, late_reads,
-                traffic.writes.size() - writes_before);
+                traffic.write_beats - writes_before);
 
     expect_status(bench, ldm::kAborted, 0, 0, 0, what);
     expect_error_registers(bench, index, ldm::kAborted, 0, 0, what);
