@@ -223,11 +223,12 @@ stream-rate-lb: $(LB_BIN)
 	    { echo "stream_rate_lb: not measured (see $(LB_DIR)/logs/stream_rate_lb.log)"; status=1; }; \
 	  tail -1 $(LB_DIR)/logs/stream_rate_lb.log; exit $$status
 
-# The ring indices across 2^16 on both builds: 65,536 command ring jobs, and
-# SELECT_PACK jobs that take UPQ_PROD across the wrap, in a process each,
-# JOBS at a time. test-top and test-lb take the same steps at index 256.
-INDEX_WRAP_RUNS := $(TOP_BIN):cmd_index_wrap $(TOP_BIN):upq_index_wrap \
-                   $(LB_BIN):cmd_index_wrap $(LB_BIN):upq_index_wrap
+# The ring indices across 2^16 on both builds: 65,536 command ring jobs,
+# SELECT_PACK jobs that take UPQ_PROD across the wrap, and a MERGE of more
+# than 65,536 packets whose SEQ wraps, in a process each, JOBS at a time.
+# test-top and test-lb take the same steps at index 256.
+INDEX_WRAP_RUNS := $(TOP_BIN):cmd_index_wrap $(TOP_BIN):upq_index_wrap $(TOP_BIN):merge_seq_wrap \
+                   $(LB_BIN):cmd_index_wrap $(LB_BIN):upq_index_wrap $(LB_BIN):merge_seq_wrap
 index-wrap: $(TOP_BIN) $(LB_BIN)
 	@rm -rf $(BUILD)/index_wrap && mkdir -p $(BUILD)/index_wrap
 	@printf '%s\n' $(INDEX_WRAP_RUNS) | xargs -P $(JOBS) -I{} sh -c \

@@ -1,8 +1,10 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <random>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -594,22 +596,28 @@ LDM_TEST_BOTH(merge_bad_packet_merge, 1702, 1712) {
 }
 
 // SEQ ACROSS 2^16
-// 65,540 packets of one entry each. Packet 65,537 first repeats SEQ 0 of
-// packet 65,536, which fails the check pass there. With SEQ 1 restored the
-// same descriptor merges every element, packet 65,536 passing with SEQ 0.
+// One entry in each packet and four packets past the wrap. Packet 65,537
+// first repeats SEQ 0 of packet 65,536, which fails the check pass there.
+// With SEQ 1 restored the same descriptor merges every element, packet 65,536
+// passing with SEQ 0. test-top and test-lb take the same steps at packet 256,
+// and LDM_INDEX_WRAP=full (make index-wrap) crosses 2^16.
 LDM_TEST_BOTH(merge_seq_wrap, 1703, 1713) {
+  const char* setting = std::getenv("LDM_INDEX_WRAP");
+  const uint32_t wrap = setting && std::string(setting) == "full" ? 65536 : 256;
   bench.set_cycle_limit(60000000);
   bench.log_reads = false;
   standard_setup(bench, 4);
-  const uint32_t count = 65540;
-  Merge merge = one_entry_packets(bench, count);
+  Merge merge = one_entry_packets(bench, wrap + 4);
   Traffic traffic;
   watch(bench, traffic, merge);
-  bench.check(merge.bytes[65536][12] == 0 && merge.bytes[65536][13] == 0, "packet 65,536 does not carry SEQ 0");
+  uint32_t seq = merge.bytes[wrap][12] | (merge.bytes[wrap][13] << 8);
+  bench.check(seq == (wrap & 0xFFFF), "packet %u carries SEQ %u", wrap, seq);
 
-  const uint32_t repeat = 65537;
-  std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), 65536, merge.update[repeat]);
-  bad_packet_run(bench, traffic, merge, repeat, bad, kReasonSeq, true, "SEQ 0 repeated by packet 65,537");
+  const uint32_t repeat = wrap + 1;
+  std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), wrap, merge.update[repeat]);
+  char what[96];
+  std::snprintf(what, sizeof what, "SEQ %u repeated by packet %u", wrap & 0xFFFF, repeat);
+  bad_packet_run(bench, traffic, merge, repeat, bad, kReasonSeq, true, what);
   unwatch(bench);
   bench.finish();
 }
