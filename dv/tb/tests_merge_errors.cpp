@@ -674,7 +674,7 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
       else
         bench.ahb.inject_read_error(fault, 2);
       // The model reads emit_only on a MERGE fault as armed for the merge
-      // pass alone, so its check pass reads slot p cleanly.
+      // pass alone, so its check pass reads the slot cleanly.
       ldm::BusFault armed{fault, 2, false};
       armed.emit_only = true;
       bench.model.faults.push_back(armed);
