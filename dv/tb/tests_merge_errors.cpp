@@ -1,8 +1,10 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <random>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -201,6 +203,7 @@ Merge standard_merge(Bench& bench, uint32_t count, double density, uint32_t payl
 // write beat also goes to the model.
 struct Traffic {
   std::vector<std::pair<uint32_t, uint32_t>> writes;  // address, bytes
+  size_t write_beats = 0;
   std::map<uint32_t, uint32_t> reads_at;              // read requests at each slot start
   uint64_t first_snapshot_read = 0;
   uint64_t first_table_write = 0;
@@ -214,6 +217,7 @@ struct Traffic {
 
   void clear() {
     writes.clear();
+    write_beats = 0;
     reads_at.clear();
     first_snapshot_read = 0;
     first_table_write = 0;
@@ -252,8 +256,10 @@ void watch(Bench& bench, Traffic& traffic, const Merge& merge) {
     if (!beat.write) return;
     bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
     seen->writes.push_back({beat.addr, 1u << beat.size});
+    seen->write_beats++;
   };
   bench.write_hook = [&bench, seen](const axi::WriteBeat& beat) {
+    seen->write_beats++;
     for (uint32_t i = 0; i < 8; i++) {
       if (!((beat.strb >> i) & 1)) continue;
       bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
@@ -590,22 +596,28 @@ LDM_TEST_BOTH(merge_bad_packet_merge, 1702, 1712) {
 }
 
 // SEQ ACROSS 2^16
-// 65,540 packets of one entry each. Packet 65,537 first repeats SEQ 0 of
-// packet 65,536, which fails the check pass there. With SEQ 1 restored the
-// same descriptor merges every element, packet 65,536 passing with SEQ 0.
+// One entry in each packet and four packets past the wrap. Packet 65,537
+// first repeats SEQ 0 of packet 65,536, which fails the check pass there.
+// With SEQ 1 restored the same descriptor merges every element, packet 65,536
+// passing with SEQ 0. test-top and test-lb take the same steps at packet 256,
+// and LDM_INDEX_WRAP=full (make index-wrap) crosses 2^16.
 LDM_TEST_BOTH(merge_seq_wrap, 1703, 1713) {
+  const char* setting = std::getenv("LDM_INDEX_WRAP");
+  const uint32_t wrap = setting && std::string(setting) == "full" ? 65536 : 256;
   bench.set_cycle_limit(60000000);
   bench.log_reads = false;
   standard_setup(bench, 4);
-  const uint32_t count = 65540;
-  Merge merge = one_entry_packets(bench, count);
+  Merge merge = one_entry_packets(bench, wrap + 4);
   Traffic traffic;
   watch(bench, traffic, merge);
-  bench.check(merge.bytes[65536][12] == 0 && merge.bytes[65536][13] == 0, "packet 65,536 does not carry SEQ 0");
+  uint32_t seq = merge.bytes[wrap][12] | (merge.bytes[wrap][13] << 8);
+  bench.check(seq == (wrap & 0xFFFF), "packet %u carries SEQ %u", wrap, seq);
 
-  const uint32_t repeat = 65537;
-  std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), 65536, merge.update[repeat]);
-  bad_packet_run(bench, traffic, merge, repeat, bad, kReasonSeq, true, "SEQ 0 repeated by packet 65,537");
+  const uint32_t repeat = wrap + 1;
+  std::vector<uint8_t> bad = ldm::build_downlink_packet(merge.identity(), wrap, merge.update[repeat]);
+  char what[96];
+  std::snprintf(what, sizeof what, "SEQ %u repeated by packet %u", wrap & 0xFFFF, repeat);
+  bad_packet_run(bench, traffic, merge, repeat, bad, kReasonSeq, true, what);
   unwatch(bench);
   bench.finish();
 }
@@ -661,6 +673,8 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
         bench.axi.inject_read_error(fault, 2, axi::kDecerr);
       else
         bench.ahb.inject_read_error(fault, 2);
+      // The model reads emit_only on a MERGE fault as armed for the merge
+      // pass alone, so its check pass reads the slot cleanly.
       ldm::BusFault armed{fault, 2, false};
       armed.emit_only = true;
       bench.model.faults.push_back(armed);
@@ -791,12 +805,12 @@ LDM_TEST_BOTH(merge_abort, 1706, 1716) {
       bench.abort_job();
     }
     uint64_t abort_at = bench.cycle();
-    size_t writes_before = traffic.writes.size();
+    size_t writes_before = traffic.write_beats;
     bench.wait_jobs(before + 1, budget(merge));
     size_t late_reads = bench.reads_in(merge.pkt_base, merge.slot(merge.packets()), abort_at) +
                         bench.reads_in(traffic.snap_low, traffic.snap_high, abort_at);
     std::printf("%s: %zu read beats and %zu write beats after the abort\n", what, late_reads,
-                traffic.writes.size() - writes_before);
+                traffic.write_beats - writes_before);
 
     expect_status(bench, ldm::kAborted, 0, 0, 0, what);
     expect_error_registers(bench, index, ldm::kAborted, 0, 0, what);
