@@ -526,6 +526,7 @@ module ldm_dnl #(
   wire tok_final_now = tok_fail && !fail_q && !err_first && (rsp_packet > tok_fail_packet);
   wire verdict_final = verdict_bad && !fail_q && !aborted;
   wire failing = fail_q || err_seen || tok_fail || err_now || tok_fail_now || verdict_bad;
+  wire abort_now = active && job_abort && !failing && !end_taken && !dnl_done;
 
   reg [7:0] fail_code;
   reg [20:0] fail_item;
@@ -555,7 +556,7 @@ module ldm_dnl #(
       if (go) stopped <= 1'b0;
     end else begin
       if (stopping) stopped <= 1'b1;
-      if (active && job_abort && !failing && !end_taken && !dnl_done) aborted <= 1'b1;
+      if (abort_now) aborted <= 1'b1;
       if (err_now) begin
         err_seen   <= 1'b1;
         err_packet <= rsp_packet;
@@ -590,7 +591,9 @@ module ldm_dnl #(
 
   // JOB END
   // A stop can leave a failure unresolved, and the report then takes the
-  // lower packet, with the bus error first on a tie.
+  // lower packet, with the bus error first on a tie. An abort can end the
+  // job in the cycle it arrives, before aborted is set, so the report also
+  // looks at the input.
   wire drained = !pk_req_valid && (reads_open == 16'd0) && dec_idle &&
       (deq_occupancy == 3'd0) && !ent_out_valid && (ent_occupancy == 4'd0) && !info_valid &&
       !hdr_pending && !verdict_pending;
@@ -628,7 +631,7 @@ module ldm_dnl #(
       end else if (stop_end) begin
         active     <= 1'b0;
         dnl_done   <= 1'b1;
-        dnl_fail   <= fail_q || open_fail || aborted;
+        dnl_fail   <= fail_q || open_fail || aborted || abort_now;
         dnl_count  <= 21'd0;
         dnl_code   <= LDM_ST_OK;
         dnl_item   <= 24'd0;
@@ -650,7 +653,7 @@ module ldm_dnl #(
           dnl_code   <= LDM_ST_BAD_PACKET;
           dnl_item   <= {3'd0, tok_fail_packet};
           dnl_reason <= tok_fail_reason;
-        end else if (aborted) begin
+        end else if (aborted || abort_now) begin
           dnl_code <= LDM_ST_ABORTED;
         end
       end
