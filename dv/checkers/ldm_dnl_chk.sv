@@ -24,10 +24,15 @@ module ldm_dnl_chk (
     input wire [20:0] ent_index,
     input wire [31:0] ent_value,
 
-    input wire ent_push,
-    input wire ent_in_ready,
-    input wire dec_push,
-    input wire push_room,
+    input wire       ent_push,
+    input wire       ent_in_ready,
+    input wire       ent_out_valid,
+    input wire [3:0] ent_occupancy,
+    input wire [2:0] deq_occupancy,
+    input wire       dec_idle,
+    input wire       info_valid,
+    input wire       dec_push,
+    input wire       push_room,
 
     input wire dnl_done,
     input wire dnl_fail
@@ -123,6 +128,13 @@ module ldm_dnl_chk (
                    ent_start |-> job_open && !start_seen);
   a_ent_after_start :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ent_valid |-> start_seen);
+  // Nothing left for the next job
+  a_ent_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ent_valid |-> active);
+  a_empty_at_go :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   go |-> !ent_out_valid && (ent_occupancy == 4'd0) && (deq_occupancy == 3'd0) &&
+                   dec_idle && !info_valid);
   a_ent_after_end :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) ent_valid |-> !end_taken);
   a_index_range :
