@@ -46,11 +46,14 @@ Pooling lanes                   ``ldm_pool``                      sum, mean, wei
 Gradient accumulator            ``ldm_gacc``                      expansion, slot buffer, slot interlock, read-out
 Optimizer                       ``ldm_opt``                       SGD, Adagrad, inverse square root, LFSR, row and
                                                                   state write-back
-Delta and feedback unit         ``ldm_dfb``                       acc, residual-out, first histogram feed
+Delta and feedback unit         ``ldm_dfb``                       acc, residual-out, first histogram feed, MERGE
+                                                                  datapath
 Top-k selector                  ``ldm_topk``                      histogram passes, boundary search, emit pass
 Quantizer and packetizer        ``ldm_pkt``                       packet buffers, scale, LEB128, CRC-32, residual
                                                                   correction
 Upload queue                    ``ldm_upq``                       ring slots, room check, producer index
+Downlink decoder                ``ldm_dnl``                       MERGE packet reads, header and CRC checks, LEB128
+                                                                  decode, dequantization
 Power controller                ``ldm_pwr``                       clock gates, idle detection, Q-channel
 Register block                  ``ldm_regs``                      register map, doorbell, interrupt status
 LQ bus adapters                 ``ldm_apb_slv``, ``ldm_ahb_mst``  protocol conversion only
@@ -437,10 +440,8 @@ Module                 Build Latency Stages
 ``ldm_pkt_quant_bf16`` LB    4       value and value sent, residual (3)
 ====================== ===== ======= ==========================================
 
-Downlink merge (planned)
-------------------------
-
-The MERGE job below is planned and is not yet built in this tree.
+Downlink merge
+--------------
 
 The server answers each round with a sparse global update of a table region,
 sent in the uplink's packet format. Software places the round's packets in
@@ -456,133 +457,167 @@ changes and the residual.
 
 The snapshot is never written. Software points SNAP at SNAP_OUT once every
 region of the table has merged, as it swaps the residual arrays, and merges a
-region that the round leaves unchanged with no packets, which copies it.
-The descriptor names the table, the region (FIRST and N as in SELECT_PACK),
-ROUND, SNAP_OUT and the packet array, which is the address of packet 0, the
-slot stride and the packet count P (0 to 2^20). Packet p starts at the start
-of slot p. The descriptor words and the status of MERGE will be given in the
-Loudi-EMB interface specification.
+region that the round leaves unchanged with no packets, which copies it. The
+descriptor, the checks, the reason codes and the failures are given in the
+Loudi-EMB interface specification, section MERGE, and the arithmetic in
+Loudi-EMB arithmetic, section Downlink merge.
 
 Passes
 ~~~~~~
 
-MERGE reads the packet array twice.
+MERGE reads the packet array twice, because a packet array of up to 2^20
+packets cannot be held on chip.
 
-- Check pass. ``ldm_dnl`` reads every packet once at bus rate and checks its
-  header and CRC-32 without decoding any entry. The header must carry the
-  MAGIC and VERSION of the format, the job's TABLE and ROUND, the FORMAT bit
-  of the build, REGION equal to FIRST, SEQ equal to p mod 2^16, ENTRIES from
-  1 to 512, LENGTH within the slot and at most 1,024, and SCALE zero for raw
-  values or finite for INT8. The first packet that fails ends the job with a
-  new status code (BAD_PACKET), the packet number as ITEM and a reason code in
-  status word 14. The job has then written nothing but its status block, and
-  a packet corrupted on the link never reaches the table.
-- Merge pass. ``ldm_dnl`` reads the packets again, decodes at least one entry
-  a cycle and passes each entry to ``ldm_dfb`` as a region index and g. It
-  checks that the payload holds exactly ENTRIES entries and ends at LENGTH,
-  that no delta takes more than three LEB128 bytes, that region indices rise
-  strictly within and across packets and that every index is below N. Once
-  the CRC has held, only a fault of the server can fail these checks. A
-  failure ends the job with BAD_PACKET and leaves the region of the table and
-  of SNAP_OUT undefined.
+- Check pass. ``ldm_dnl`` reads every slot once at bus rate and checks the
+  header and the CRC-32 without decoding any entry. The first packet that
+  fails ends the job with BAD_PACKET, and the job has then written nothing
+  but its status block. A packet corrupted on the link never reaches the
+  table.
+- Merge pass. ``ldm_dnl`` pulses ``ent_start``, reads the packets again,
+  decodes one entry a cycle and passes each entry to ``ldm_dfb`` as a region
+  index and g. ``ldm_dfb`` starts its snapshot reads on ``ent_start``, so the
+  check pass leaves the snapshot client idle. Once the CRC has held, only a
+  fault of the server can fail the structure checks of this pass, and the
+  region of the table and of SNAP_OUT is then undefined.
 
-The merge pass reads the packets again instead of keeping them from the check
-pass, because a packet array of up to 2^20 packets cannot be held on chip.
+Each pass reads the first ``min(PKT_STRIDE, 1048)`` bytes of every slot in
+requests of 256 bytes, so the requests never wait on the packet's LENGTH
+and run ahead of the data. A slot stride close to the packet size keeps the
+reads of slot padding small. In the merge pass the decoder keeps at most
+512 bytes of packet reads in flight. Reads held behind a slow decoder would
+otherwise take the reorder slots, and the snapshot reads would be left with
+the one slot that the read engine keeps for an idle client.
 
 Downlink decoder
 ~~~~~~~~~~~~~~~~
 
-``ldm_dnl`` is a new unit on read client 9. It requests each packet from the
-start of its slot, which makes byte i of response word k the packet byte
-k x BUS_BYTES + i, the order in which ``ldm_crc32`` takes bytes. The check
-pass compares the header fields as they arrive and runs the CRC over the
-words. The merge pass skips the header and the CRC and hands the payload to
-a LEB128 decoder, which takes up to five bytes a cycle from a window over the
-words. Five bytes hold the longest entry (a delta of three bytes and a
-two-byte value), and every entry decodes in one cycle. A running sum of the
-deltas gives the region index, which starts again from zero at every packet.
+``ldm_dnl`` is read client 9 and is split into four modules.
 
-Each value is dequantized to the accumulator format of the build before it
-leaves the unit.
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+``ldm_dnl``         slot requests, response position, failure order, report,
+                    entry queue (8 entries)
+``ldm_dnl_header``  header capture and field checks, CRC, check-pass verdict
+``ldm_dnl_decode``  payload byte window and LEB128 decoder
+``ldm_dnl_dequant`` dequantization to g, four stages
+=================== ==========================================================
 
-- LQ. SCALE counts table LSBs, as in the uplink. An INT8 value q gives
-  g = round-half-even(q x SCALE) in LSBs. g is kept exact in 25 bits and is
-  not saturated. A raw value is an int16 in LSBs.
-- LB. An INT8 value gives q x SCALE, which is exact in binary32. A raw value
-  is a bfloat16, widened to binary32.
+The response side tracks the slot, the byte offset and the start address of
+the request that each word belongs to, so no queue of request records is
+needed. The check pass holds ``pk_rsp_ready`` high and takes a word every
+cycle. The header is captured from the first five words (LQ) or three words
+(LB) and checked the cycle after the word that holds byte 16. The verdict of
+a packet is taken one cycle after the last word of its slot: a bus error on
+any word of the slot first, then the first failing header field, then the
+CRC. Waiting for the slot's end keeps that order exact, because the words of
+one slot can fail after its header has been checked.
 
-Loudi-EMB arithmetic will state both exactly, NaN and infinity included, and
-the model will follow it.
+In the merge pass the payload words enter a byte window of 16 bytes (LQ) or
+32 bytes (LB), and a four-deep queue carries each packet's header fields to
+the decoder. The decoder looks at five bytes, which hold the longest entry
+(a three-byte delta and a two-byte value), and decodes one entry a cycle. It
+loses one cycle at each packet boundary while it loads the next packet's
+fields. The next stages form the region index and check ORDER, then RANGE
+and the payload end. The dequantizer then takes four stages (sign, magnitude
+and scale fields, the 8 x 11 product, the shift in LQ or the normalization in
+LB, and round-half-even with the sign in LQ or the binary32 assembly in LB).
+An entry reaches ``ent_valid`` seven cycles after it is decoded.
+
+The merge pass checks the header fields again, but not the CRC, so that a
+packet changed in memory between the passes fails with its header reason
+instead of sending the decoder past the payload. Every length, count and
+index that the decoder follows is bounded by the header or by the slot, so
+no input can hang it. A stop or an abort withdraws an offered entry, drains
+the reads in flight and ends the unit. The entry path is empty at the start
+of every MERGE.
 
 CRC check
 ~~~~~~~~~
 
-``ldm_dnl`` has its own instance of ``ldm_crc32``, the bus-width CRC unit of
-the packetizer (see Delta, selection and packets). The unit takes one word a
-cycle with the count of its valid low bytes and restarts on ``start``. The
-check therefore keeps bus rate, and a short last word needs no byte-serial
-chain. A checker can use the unit in either of two ways:
-
-- Feed the header and payload only, ending with the word that holds the last
-  payload byte cut to its valid bytes, and compare ``crc_value`` with the CRC
-  stored after the payload.
-- Feed the four CRC bytes as well and compare ``crc_state`` with the fixed
-  residue 0xDEBB20E3, which every packet with a correct CRC leaves
-  (``crc_value`` is then 0x2144DF1C).
-
-The second way needs neither the stored CRC picked out of the word stream,
-where it can straddle two words, nor a word cut at the end of the payload.
+``ldm_dnl`` has its own instance of ``ldm_crc32``, the bus-width CRC unit
+of the packetizer (see Delta, selection and packets). The unit takes one word
+a cycle with the count of its valid low bytes and restarts on ``start``. The
+decoder feeds the header, the payload and the four stored CRC bytes, and
+compares ``crc_state`` with the fixed residue 0xDEBB20E3 that every packet
+with a correct CRC leaves (``crc_value`` is then 0x2144DF1C). This needs
+neither the stored CRC picked out of the word stream, where it can straddle
+two words, nor a word cut at the end of the payload, and the check keeps
+bus rate.
 
 Merge datapath
 ~~~~~~~~~~~~~~
 
-The merge is a new datapath inside ``ldm_dfb``. It streams the snapshot rows
-of the region through the existing snapshot client and the region address
-logic of the delta pass, and the region may therefore start and end inside a
-row. The entries arrive in region order and are merged into the snapshot
-stream in the same order. A lane group issues once every entry that falls
-into it has arrived. A dense region moves at the decoder's rate and a sparse
-one at the bus rate.
+The merge is a submodule of ``ldm_dfb``, ``ldm_dfb_merge``. ``ldm_dfb``
+keeps the divider that finds the first row and element of the region for
+SELECT_PACK and hands its result to the submodule, and it shares the
+snapshot client (read client 7) between the delta pass and the merge.
 
-Each build has a lane per element of its bus word (``LANES``), two int16
-elements in LQ and four bfloat16 elements in LB. An LQ lane forms
-sat16(snapshot + g). An LB lane widens the element, adds g in
-``ldm_fp32_add`` and rounds the sum to bfloat16 in ``ldm_bf16_round``, the
-optimizer's rule. An element that no entry names bypasses the adder through a
-delay line of the same length, because an add of +0 would turn -0 into +0 and
-a NaN into the canonical one.
+The submodule works row part by row part. The part of row r in the region
+runs from element e0 (FIRST mod dim in the first row, else 0) to e1 (the
+region's last element in the last row, else dim - 1). It is read from the
+snapshot as one request, and the read engine returns its words packed from
+the request's first byte. That is the packing that the write clients take,
+so the merged words go to the table (write client 7) and to SNAP_OUT (write
+client 8) unchanged, one request each with the same length and ITEM r.
+Three copies of a small walker (``ldm_dfb_merge_walk``) step through the row
+parts for the reads, the response words and the write requests, so no part
+record is queued between them.
 
-The new group goes to two new write clients, one for the table and one for
-SNAP_OUT. Each writes the region's part of every row in bursts, and nothing
-outside the region is written.
+Snapshot reads are issued while fewer than 8 (LQ) or 32 (LB) words wait, and
+the wait queue has the same depth. Entries enter a two-entry queue, so
+``ent_ready`` comes from flops. One merge register takes at most one entry a
+cycle, and a word of the row part leaves for the lanes when the head entry
+lies past it or the entries have ended. A dense region therefore moves at
+the decoder's rate of one entry a cycle and a sparse one at the bus rate.
 
-=================== ========= ======================================== ===========
-Client              Direction Carries                                  Unit
-=================== ========= ======================================== ===========
-Downlink packets    read 9    packet headers, payloads and CRCs, both  ``ldm_dnl``
-                              passes
-Merged table rows   write     the region's part of each table row      ``ldm_dfb``
-SNAP_OUT rows       write     the region's part of each SNAP_OUT row   ``ldm_dfb``
-=================== ========= ======================================== ===========
+=========================== ===== ====== =============================================
+Lane                        Build Stages Operation
+=========================== ===== ====== =============================================
+``ldm_dfb_merge_lane_i16``  LQ    1      ``sat16(snapshot + g)``
+``ldm_dfb_merge_lane_bf16`` LB    4      ``ldm_fp32_add`` (3), ``ldm_bf16_round``
+=========================== ===== ====== =============================================
 
-The numbers of the two write clients, which ERR_TAG reports, will be given
-in the Loudi-EMB interface specification.
+There is a lane per element of the bus word (two in LQ, four in LB). An
+element that no entry names bypasses the adder through a delay line of the
+same length, because an add of +0 would turn -0 into +0 and a NaN into the
+canonical one.
+
+The merged words go into a buffer of one row part (64 x 33 bits in LQ, 32 x
+65 bits in LB) with one write pointer and a read pointer for each of the two
+write clients. Both write requests of a part go out when its first word
+enters the lanes, and only after both requests of the previous part were
+accepted. The write engine takes one whole request from one client before it
+serves another, and its round robin alternates the table and SNAP_OUT
+copies, so one copy never lags the other by more than a part and one part of
+buffer cannot deadlock. A change of the write engine's arbitration must
+revisit this. After a stop, words still owed to accepted write requests are
+sent as zeros, because the write engine waits for them.
+
+============== ========= ======================================= ===========
+Client         Direction Carries                                 Unit
+============== ========= ======================================= ===========
+read 9         read      packet slots, both passes               ``ldm_dnl``
+read 7         read      snapshot row parts (shared with the     ``ldm_dfb``
+                         delta pass)
+write 7        write     the region's part of each table row     ``ldm_dfb``
+write 8        write     the region's part of each SNAP_OUT row  ``ldm_dfb``
+============== ========= ======================================= ===========
 
 Failures and reruns
 ~~~~~~~~~~~~~~~~~~~
 
-The descriptor checks are those of SELECT_PACK for the table and the region,
-plus P, the slot stride, the alignment of SNAP_OUT and SNAP_OUT within the
-engine's address rules. SNAP_OUT must not overlap the table, the snapshot or
-the packets, and the engine does not check this. A bus error or an abort ends
-the job as in SELECT_PACK. The first failure is reported, the region of the
-table and of SNAP_OUT is undefined, and the snapshot and the packets are
-untouched. The job does not say which rows were written, because the
-responses of the two write clients return in any order.
+The command processor checks the descriptor as the interface specification
+gives it, and the job's units are ``ldm_dnl`` and ``ldm_dfb``. Any bus error,
+and a decoder that ends with a failure, raise ``job_stop`` for both, so
+``ldm_dfb`` stops when the decoder finds a bad packet. The job ends when both
+units have reported done, and the report takes the first failure. COUNT comes
+from the decoder's count of entries.
 
 MERGE changes none of its inputs. A failed, aborted or reset MERGE is cured
 by running it again from the same descriptor, and there is no field to
-continue a MERGE part way.
+continue a MERGE part way. The job does not say which rows were written,
+because the responses of the two write clients return in any order.
 
 Clock gate and quiescence
 ~~~~~~~~~~~~~~~~~~~~~~~~~
