@@ -541,9 +541,11 @@ SELECT_PACK sees only new local changes and the residual.
        undefined after any failure, and a rerun cures it. The descriptor has
        no field to continue a MERGE part way (Microarchitecture, Downlink
        merge).
-     - Not yet written: top-level MERGE tests on both builds with a reset,
-       an abort and a bus error in each pass, each followed by a rerun
-       checked bit-exact against the model.
+     - ``merge_read_errors`` (packet reads in each pass, snapshot reads),
+       ``merge_write_errors`` (table and SNAP_OUT rows), ``merge_abort`` and
+       ``merge_reset`` (each pass) on both builds, each failure followed by
+       a rerun of the same descriptor checked bit-exact against the model.
+       The decoder's unit bench stops, aborts and resets it in mid-job.
    * - M2
      - Dense INT8 updates. With a decoder of one entry a cycle in both passes
        and one partial write per named snapshot element, LQ took about 3.5
@@ -555,8 +557,10 @@ SELECT_PACK sees only new local changes and the residual.
        table and SNAP_OUT are written in row bursts. That is about 2.5 beats
        per element in LQ and 1.26 in LB, met with about 10% to spare at one
        entry a cycle (Microarchitecture, Downlink merge).
-     - Not yet written: ``make merge-cost`` over N and entry density, with
-       INT8 and raw packets, on both builds.
+     - ``make merge-cost`` over N, entry density and value format on both
+       builds, and ``merge_cost`` in each build's suite. The decoder's unit
+       bench fails below one word a cycle in the check pass and one entry a
+       cycle in the merge pass (``check_rate``, ``merge_rate``).
    * - M3
      - The merge arithmetic was ambiguous. With F = 8, SCALE 2.0 and q = 3,
        one reading gave g = 6 and another 1,536. Clamping g to int16 before
@@ -569,8 +573,9 @@ SELECT_PACK sees only new local changes and the residual.
        for bit and raw packets must carry SCALE zero. LB rounds the sum in
        binary32 and then to bfloat16 by the optimizer's rule
        (Microarchitecture, Downlink merge).
-     - Not yet written: directed LQ and LB merges at each of these values,
-       checked against the model and, in LB, against SoftFloat.
+     - ``merge_review_values`` and ``merge_values`` on both builds, against
+       the model, with every LB merged element recomputed with NumPy,
+       ml-dtypes and SoftFloat in ``make test-lb``.
    * - M4
      - SEQ is 16 bits and the packet count had no bound. A dense update of
        2^20 elements in small packets needs more than 65,536 packets, and
@@ -578,6 +583,8 @@ SELECT_PACK sees only new local changes and the residual.
      - low
      - P runs to 2^20 and SEQ is compared with p mod 2^16
        (Microarchitecture, Downlink merge).
-     - Not yet written: a MERGE of more than 65,536 one-entry packets, whose
-       SEQ wraps to 0 at packet 65,536, and one in which a packet past the
-       wrap repeats the SEQ of the packet before it.
+     - ``merge_seq_wrap`` on both builds: a packet past the wrap that
+       repeats a SEQ fails, and the same descriptor with it restored merges.
+       The test suites cross at packet 256, and ``make index-wrap`` runs the
+       full crossing of 65,536 packets. The decoder's unit bench
+       (``seq_wrap``) decodes 65,539 one-entry packets in every run.
