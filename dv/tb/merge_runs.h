@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "downlink.h"
+#include "ldm_merge.h"
 #include "scenario.h"
 
 constexpr uint32_t kMergeOpcode = 6;
@@ -67,4 +68,46 @@ inline uint32_t place_update(Bench& bench, MergeJob& job, const std::vector<ldm:
   ldm::place_downlink(bench.model.mem, job.pkt_base, job.pkt_stride, images);
   job.packets = static_cast<uint32_t>(packets.size());
   return entries;
+}
+
+// Where the region's rows and the old snapshot sit
+struct MergeShape {
+  uint32_t base = 0;
+  uint32_t snap = 0;
+  uint32_t dim = 0;
+  uint32_t stride = 0;
+};
+
+// The region of the table and of SNAP_OUT after a MERGE that passed: each
+// named element as the merge arithmetic gives it from the entry sent, and
+// every other element equal to the snapshot bit for bit. The snapshot is
+// read after the job, which never writes it.
+inline void check_merged(Bench& bench, const MergeJob& job, const MergeShape& shape,
+                         const std::vector<ldm::DownlinkPacket>& packets, const char* what) {
+  bool lb = Bench::lb();
+  std::vector<uint32_t> offset(job.count);
+  std::vector<uint16_t> expected(job.count);
+  for (uint32_t i = 0; i < job.count; i++) {
+    uint32_t flat = job.first + i;
+    offset[i] = (flat / shape.dim) * shape.stride + 2 * (flat % shape.dim);
+    expected[i] = bench.memory.read16(shape.snap + offset[i]);
+  }
+  for (const ldm::DownlinkPacket& packet : packets)
+    for (const ldm::DownlinkEntry& entry : packet.entries) {
+      if (entry.index >= job.count) continue;
+      uint32_t g = ldm::merge::dequantize(lb, packet.raw, packet.scale, entry.value);
+      uint16_t old = expected[entry.index];
+      expected[entry.index] = lb ? ldm::merge::merge_lb(old, g) : ldm::merge::merge_lq(old, g);
+    }
+
+  uint32_t wrong = 0;
+  for (uint32_t i = 0; i < job.count; i++) {
+    uint16_t table = bench.memory.read16(shape.base + offset[i]);
+    uint16_t snap_out = bench.memory.read16(job.snap_out + offset[i]);
+    if (table == expected[i] && snap_out == expected[i]) continue;
+    if (wrong++ < 8)
+      bench.fail("%s: element %u: table 0x%04x, SNAP_OUT 0x%04x, expected 0x%04x", what, i, table, snap_out,
+                 expected[i]);
+  }
+  if (wrong > 8) bench.fail("%s: %u elements differ in all", what, wrong);
 }

@@ -163,7 +163,8 @@ LDM_TEST_BOTH(merge_cost, 970, 971) {
     job.pkt_stride = merge_stride(point.payload);
     job.round = 0x300 + point.count;
     job.snap_out = kSnapOutBase;
-    uint32_t entries = place_update(bench, job, update_of(bench, job, point));
+    std::vector<ldm::DownlinkPacket> packets = update_of(bench, job, point);
+    uint32_t entries = place_update(bench, job, packets);
     Beats beats = beats_of(table, job);
 
     // Run with the bus counted
@@ -205,6 +206,7 @@ LDM_TEST_BOTH(merge_cost, 970, 971) {
                 name.c_str(), status[0], status[2]);
     compare_images(bench, name.c_str());
     if ((status[3] & 0xFF) != ldm::kOk) throw TestAbort("MERGE of point " + name + " failed");
+    check_merged(bench, job, MergeShape{table.base, table.snap, dim, table.stride}, packets, name.c_str());
 
     double allowance = 1.1 * static_cast<double>(beats.total()) + 500;
     double ratio = static_cast<double>(cycles) / allowance;

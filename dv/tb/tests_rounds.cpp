@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 
 #include "merge_runs.h"
 #include "select_region.h"
@@ -102,6 +103,7 @@ struct ServerUpdate {
   MergeJob merge;
   bool raw = false;
   uint32_t entries = 0;
+  std::vector<ldm::DownlinkPacket> packets;
 };
 
 ServerUpdate server_update(Bench& bench, std::mt19937& server, const RoundTable& round, uint32_t number) {
@@ -123,9 +125,8 @@ ServerUpdate server_update(Bench& bench, std::mt19937& server, const RoundTable&
     default: density = std::uniform_real_distribution<double>(0.01, 0.9)(server); break;
   }
   update.raw = server() % 2;
-  std::vector<ldm::DownlinkPacket> packets;
-  if (density > 0) packets = ldm::random_downlink(server, downlink_of(merge), density, update.raw, payload);
-  update.entries = place_update(bench, merge, packets);
+  if (density > 0) update.packets = ldm::random_downlink(server, downlink_of(merge), density, update.raw, payload);
+  update.entries = place_update(bench, merge, update.packets);
   return update;
 }
 
@@ -274,6 +275,10 @@ void run_rounds(Bench& bench, bool training) {
                 update.entries);
     bench.check(merged[0] == 0 && merged[2] == 0, "round %u: MERGE words 12 and 14 0x%08x 0x%08x, expected zero", r,
                 merged[0], merged[2]);
+    std::string what = "round " + std::to_string(r) + " MERGE";
+    if ((merged[3] & 0xFF) == ldm::kOk)
+      check_merged(bench, merge, MergeShape{table.base, round.snap, table.dim, table.stride}, update.packets,
+                   what.c_str());
 
     // Images, registers and interrupt lines against the model
     compare_images(bench, "round");
