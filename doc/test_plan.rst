@@ -1018,6 +1018,49 @@ with beats in every cycle, then
 the flush and a clean BACKWARD
 =================================== ==============================================
 
+MERGE cost and rounds
+---------------------
+
+``merge_cost`` measures the MERGE target of the interface specification on
+both builds, with the window and the memory of the selection cost. Cycles run
+from the completed CMD_PROD write to the last data phase (LQ) or W beat (LB)
+of the status block. The LQ memory has no wait states, and the LB memory
+answers reads after 4 cycles and takes every beat without a gap. The beats
+are the bus words that the two passes need:
+
+- each pass reads ``min(PKT_STRIDE, 1,048)`` bytes of every slot,
+- the part of each row that lies in the region is read once from the
+  snapshot and written once to the table and once to SNAP_OUT, each request
+  counted as the bus words it covers at its own address.
+
+LQ counts 32-bit data phases on its one bus, and LB adds the 8-byte beats of
+the read and the write channel. The region starts at element 0 of a table of
+dim 8 (N below 128) or 128, and the slot stride is 24 plus the payload limit,
+rounded up to 8, as in an upload ring. Every point must end with OK, COUNT
+equal to the entries sent, the images equal to the model's, and the region of
+the table and of SNAP_OUT equal to the snapshot plus each entry's dequantized
+value, with every unnamed element copied bit for bit.
+
+``make merge-cost`` runs 27 points on each build, each in a process of its
+own, and fails on any ratio above 1. N runs from 1 to 2^20 with a single
+entry, 1%, 50% or 100% of the elements named, INT8 or raw values and payload
+limits of 64 to 1,024 bytes. At 2^20 we run an entry for every element with
+INT8 values and a single raw entry, because a full raw update of that size
+would take the sweep far past ten minutes. ``make test-top`` and
+``make test-lb`` run seven of the points, up to N = 20,000. Neither has run
+against the design, because MERGE is not built yet.
+
+Every round of ``make rounds``, ``make rounds-lb`` and their short versions
+queues a MERGE of a server update of the round's region after its
+SELECT_PACK. The update names no element, every element, 0.5% or a random
+share of 1% to 90% of them, with INT8 or raw values, a payload limit of 64 to
+1,024 bytes and now and then a slot stride with room to spare. It draws from
+a generator of its own, so the rest of each round keeps the stimulus it had
+before. Each table has two snapshot arrays, and software points SNAP at the
+one that the MERGE wrote, at a random 2-byte offset. The MERGE is checked as
+in ``merge_cost``, and the inputs of the round's SELECT_PACK are taken from
+the model before the MERGE rewrites the region.
+
 Gaps
 ----
 
