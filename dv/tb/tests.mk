@@ -106,7 +106,7 @@ merge_cost_sweep = \
   for point in $(MERGE_COST_POINTS); do \
     log=$(2)/point_$$point.log; \
     grep -h '^$(3) MERGE cost: N' $$log || { echo "$(3) MERGE cost: point $$point not measured (see $$log)"; status=1; }; \
-    grep -q '^PASS merge_cost' $$log || status=1; \
+    grep -q '^PASS merge_cost' $$log || { echo "$(3) MERGE cost: point $$point failed (see $$log)"; status=1; }; \
   done; \
   cat $(2)/point_*.log | awk '/^$(3) MERGE cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
     END { printf "$(3) MERGE cost: %d points, worst ratio %.3f (target: at most 1.0)\n", n, worst }'; \
