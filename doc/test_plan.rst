@@ -1047,7 +1047,7 @@ entry, 1%, 50% or 100% of the elements named, INT8 or raw values and payload
 limits of 64 to 1,024 bytes. At 2^20 we run an entry for every element with
 INT8 values and a single raw entry, because a full raw update of that size
 would take the sweep far past ten minutes. ``make test-top`` and
-``make test-lb`` run seven of the points, up to N = 20,000. Neither has run
+``make test-lb`` run eight of the points, up to N = 30,000. Neither has run
 against the design, because MERGE is not built yet.
 
 Every round of ``make rounds``, ``make rounds-lb`` and their short versions

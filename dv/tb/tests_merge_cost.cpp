@@ -105,20 +105,17 @@ std::vector<ldm::DownlinkPacket> update_of(Bench& bench, const MergeJob& job, co
 // of the list.
 LDM_TEST_BOTH(merge_cost, 970, 971) {
   std::vector<Point> points = {
-      {1, 0, false, 64},         {100, 100, true, 64},       {1000, 1, true, 1024},
-      {1000, 50, false, 256},    {8192, 100, false, 1024},   {8192, 0, true, 1024},
-      {20000, 100, true, 256},
+      {1, 0, false, 64},        {100, 100, true, 64},  {1000, 1, true, 1024},    {1000, 50, false, 256},
+      {8192, 100, false, 1024}, {8192, 0, true, 1024}, {20000, 100, true, 256}, {30000, 1, false, 64},
   };
   const char* mode = std::getenv("LDM_MERGE_POINTS");
   if (mode && !std::strcmp(mode, "full")) {
     std::vector<Point> more = {
-        {1048576, 100, false, 1024}, {1048576, 0, true, 1024}, {100000, 1, false, 256},
-        {100000, 50, true, 64},      {100000, 100, false, 1024}, {30000, 1, false, 64},
-        {30000, 100, false, 256},    {10000, 0, false, 1024},   {10000, 1, true, 1024},
-        {10000, 50, false, 1024},    {10000, 100, true, 256},   {3000, 100, true, 1024},
-        {1000, 100, false, 64},      {1000, 0, true, 1024},     {300, 1, false, 1024},
-        {100, 0, false, 1024},       {100, 50, false, 64},      {10, 100, false, 64},
-        {10, 50, true, 64},          {1, 0, true, 1024},
+        {1048576, 100, false, 1024}, {1048576, 0, true, 1024}, {100000, 1, false, 256}, {100000, 50, true, 64},
+        {100000, 100, false, 1024},  {30000, 100, false, 256}, {10000, 0, false, 1024}, {10000, 1, true, 1024},
+        {10000, 50, false, 1024},    {10000, 100, true, 256},  {3000, 100, true, 1024}, {1000, 100, false, 64},
+        {1000, 0, true, 1024},       {300, 1, false, 1024},    {100, 0, false, 1024},   {100, 50, false, 64},
+        {10, 100, false, 64},        {10, 50, true, 64},       {1, 0, true, 1024},
     };
     points.insert(points.end(), more.begin(), more.end());
   }
