@@ -1290,7 +1290,7 @@ Clock gates and observation
 collected in ``ldm_core`` as ``core_gate_en``, bit 0 upward: register block,
 command processor, index fetcher with the deduplicator, pooling, read engine,
 write engine, bus adapter, delta unit, selector, packetizer, upload queue,
-accumulator and optimizer, and every SRAM wrapper's select
+accumulator, optimizer and downlink decoder, and every SRAM wrapper's select
 is ORed into ``core_sram_sel_any``. The testbench observes these two signals
 by hierarchical name.
 

@@ -36,6 +36,8 @@ Bench          Make target          Scope
                                     same bench and tests built for LB, with the
                                     gradient stream port, against the model's
                                     binary32 arithmetic
+``tb_dnl``     ``make test-dnl``    downlink decoder of both builds with random and
+                                    corrupted packets, against the model's decoder
 ============== ==================== ===============================================
 
 The selection and packetizer benches also build for LB (``make
@@ -352,6 +354,8 @@ ABORTED            ``abort_gather`` ``abort_fence``                 ``c_status_a
 FENCE_TIMEOUT      ``fence_timeout``                                ``c_status_fence_timeout``
 STREAM_ERROR       none, LB only                                    ``c_status_stream_error``
 UNSUPPORTED        none, every LQ opcode is implemented             ``c_status_unsupported``
+BAD_PACKET         ``merge_bad_packet_check``                       ``c_status_bad_packet``
+                   ``merge_bad_packet_merge``
 ================== ================================================ ============================
 
 Bus errors by client
@@ -377,6 +381,7 @@ Client Read client                      Tests                                   
 6      current rows                     ``select_bus_error``                         ``c_rd_err_cur``
 7      snapshot rows                    ``select_bus_error``                         ``c_rd_err_snap``
 8      residuals                        ``select_bus_error``                         ``c_rd_err_res``
+9      downlink packets                 ``merge_read_errors``                        ``c_rd_err_dnl``
 ====== ================================ ============================================ ===================
 
 ====== ================================ ============================================ ===================
@@ -389,6 +394,8 @@ Client Write client                     Tests                                   
 4      residual-out, delta pass         ``select_bus_error``                         ``c_wr_err_res``
 5      packets and residual corrections ``select_bus_error``                         ``c_wr_err_pkt``
 6      upload ring producer index       ``select_bus_error``                         ``c_wr_err_upq``
+7      merged table rows                ``merge_write_errors``                       ``c_wr_err_mtab``
+8      SNAP_OUT rows                    ``merge_write_errors``                       ``c_wr_err_msnap``
 ====== ================================ ============================================ ===================
 
 The tests below inject one write error on a burst in the middle of a request
@@ -466,6 +473,7 @@ Cover point                          Event                                      
                                                                                   ``select_dims``
 ``c_job_fence_nowait``               FENCE with WAIT 0                            ``q_deny_pending``
 ``c_job_fence_wait``                 FENCE with WAIT 1                            ``fence_basic`` ``fence_timeout``
+``c_merge_job``                      MERGE starts                                 ``merge_basic`` ``merge_round``
 ==================================== ============================================ ================================================
 
 Row dimensions
@@ -512,6 +520,7 @@ Cover point                          Event                                      
 ``c_abort_update``                   CTRL.ABORT reaches a running UPDATE          ``abort_update``
 ``c_abort_select``                   CTRL.ABORT reaches a running SELECT_PACK     ``select_abort``
 ``c_abort_fence``                    CTRL.ABORT reaches a waiting FENCE           ``abort_fence``
+``c_merge_abort``                    CTRL.ABORT reaches a running MERGE           ``merge_abort``
 ==================================== ============================================ ================================================
 
 Bus errors
@@ -532,6 +541,7 @@ Cover point                          Event                                      
 ``c_rd_err_cur``                     read client 6 takes an error response        ``select_dims``
 ``c_rd_err_snap``                    read client 7 takes an error response        ``select_bus_error``
 ``c_rd_err_res``                     read client 8 takes an error response        ``select_bus_error``
+``c_rd_err_dnl``                     read client 9 takes an error response        ``merge_read_errors``
 ``c_wr_err_status``                  write client 0 takes an error response       ``err_bus_status``
 ``c_wr_err_pool``                    write client 1 takes an error response       ``err_bus_pooled`` ``err_bus_random``
 ``c_wr_err_orow``                    write client 2 takes an error response       ``train_errors``
@@ -539,6 +549,8 @@ Cover point                          Event                                      
 ``c_wr_err_res``                     write client 4 takes an error response       ``select_bus_error``
 ``c_wr_err_pkt``                     write client 5 takes an error response       ``select_bus_error``
 ``c_wr_err_upq``                     write client 6 takes an error response       ``select_bus_error``
+``c_wr_err_mtab``                    write client 7 takes an error response       ``merge_write_errors``
+``c_wr_err_msnap``                   write client 8 takes an error response       ``merge_write_errors``
 ==================================== ============================================ ================================================
 
 Write barriers
@@ -584,6 +596,7 @@ Cover point                          Event                                      
 ``c_status_fence_timeout``           a status block with FENCE_TIMEOUT            ``fence_timeout`` ``fence_interval``
 ``c_status_stream_error``            a status block with STREAM_ERROR             none
 ``c_status_unsupported``             a status block with UNSUPPORTED              none
+``c_status_bad_packet``              a status block with BAD_PACKET               ``merge_bad_packet_check``
 ==================================== ============================================ ================================================
 
 Read engine
@@ -678,6 +691,33 @@ Cover point                          Event                                      
                                      ring                                         ``pkt:ring_full_late_consumer``
 ``c_upq_full_resume``                the packetizer gets a slot after waiting on  ``select_ring_full``
                                      a full ring                                  ``pkt:ring_full_late_consumer``
+==================================== ============================================ ================================================
+
+MERGE
+~~~~~
+
+Bound to ``ldm_core``, on the decoder's report of a failed MERGE.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_merge_fail_check``               a MERGE fails in its check pass              ``merge_bad_packet_check`` ``merge_read_errors``
+``c_merge_fail_merge``               a MERGE fails in its merge pass              ``merge_bad_packet_merge`` ``merge_read_errors``
+``c_merge_bp_magic``                 BAD_PACKET with reason MAGIC                 ``merge_bad_packet_check``
+``c_merge_bp_version``               BAD_PACKET with reason VERSION               ``merge_bad_packet_check``
+``c_merge_bp_table``                 BAD_PACKET with reason TABLE                 ``merge_bad_packet_check``
+``c_merge_bp_format``                BAD_PACKET with reason FORMAT                ``merge_bad_packet_check``
+``c_merge_bp_round``                 BAD_PACKET with reason ROUND                 ``merge_bad_packet_check``
+``c_merge_bp_region``                BAD_PACKET with reason REGION                ``merge_bad_packet_check``
+``c_merge_bp_seq``                   BAD_PACKET with reason SEQ                   ``merge_bad_packet_check``
+``c_merge_bp_entries``               BAD_PACKET with reason ENTRIES               ``merge_bad_packet_check``
+``c_merge_bp_length``                BAD_PACKET with reason LENGTH                ``merge_bad_packet_check``
+``c_merge_bp_scale``                 BAD_PACKET with reason SCALE                 ``merge_bad_packet_check``
+``c_merge_bp_crc``                   BAD_PACKET with reason CRC                   ``merge_bad_packet_check``
+``c_merge_bp_delta``                 BAD_PACKET with reason DELTA                 ``merge_bad_packet_merge``
+``c_merge_bp_payload``               BAD_PACKET with reason PAYLOAD               ``merge_bad_packet_merge``
+``c_merge_bp_order``                 BAD_PACKET with reason ORDER                 ``merge_bad_packet_merge``
+``c_merge_bp_range``                 BAD_PACKET with reason RANGE                 ``merge_bad_packet_merge``
 ==================================== ============================================ ================================================
 
 Q-channel
@@ -1018,6 +1058,60 @@ with beats in every cycle, then
 the flush and a clean BACKWARD
 =================================== ==============================================
 
+MERGE
+-----
+
+The MERGE tests of ``dv/tb/tests_merge.cpp`` and
+``dv/tb/tests_merge_errors.cpp`` run on both builds. Packets come from the
+testbench's own downlink builder and corrupter (``dv/tb/downlink.cpp``),
+which encodes LEB128 and the CRC-32 apart from the model, and every job is
+checked against the reference model: status block, ERR registers and the
+whole memory image. In LB every merged element is also recomputed with
+NumPy, ml-dtypes and SoftFloat (``dv/tb/merge_check.py``).
+
+=================================== ==========================================
+Feature                             Tests
+=================================== ==========================================
+A round of GATHER, BACKWARD,        ``merge_round``
+UPDATE, SELECT_PACK and MERGE, then
+the next SELECT_PACK
+P zero, N one, a region that starts ``merge_basic`` ``merge_regions``
+and ends in mid-row, entries at the
+first and last element, every
+element named
+A three-byte delta at a packet      ``merge_leb_boundary``
+boundary
+The values of review row M3, random ``merge_review_values`` ``merge_values``
+finite FP16 scales, raw values
+Payload limits from 64 to 1,024     ``merge_payloads``
+bytes and smaller
+Every header and CRC reason, a CRC  ``merge_bad_packet_check``
+error in the last packet, nothing
+written
+Every merge-pass reason, across a   ``merge_bad_packet_merge``
+packet boundary too
+SEQ across the 2^16 wrap, more than ``merge_seq_wrap`` (packet 256 in the
+65,536 one-entry packets            suites, 65,536 under ``make index-wrap``)
+Bus errors on packet reads in each  ``merge_read_errors``
+pass and on snapshot reads, then a
+rerun
+Bus errors on table and SNAP_OUT    ``merge_write_errors``
+writes, then a rerun
+Abort and reset in each pass, then  ``merge_abort`` ``merge_reset``
+a rerun
+Q-channel during and after MERGE,   ``merge_quiesce_idle``
+idle gates after it
+=================================== ==========================================
+
+The decoder's unit bench (``make test-dnl`` and ``make test-dnl-lb``) drives
+``ldm_dnl`` alone with random and corrupted packet arrays, random response
+latency, gaps and errors, entry backpressure, stops, aborts and resets, and
+checks every entry and report against the model's decoder. It also fails
+when the check pass takes fewer than one word a cycle or the merge pass
+fewer than one entry a cycle in steady state. The packetizer bench checks
+the shared CRC-32 unit at every byte count of the last word and the residue
+left by the stored CRC.
+
 MERGE cost and rounds
 ---------------------
 
@@ -1047,8 +1141,7 @@ entry, 1%, 50% or 100% of the elements named, INT8 or raw values and payload
 limits of 64 to 1,024 bytes. At 2^20 we run an entry for every element with
 INT8 values and a single raw entry, because a full raw update of that size
 would take the sweep far past ten minutes. ``make test-top`` and
-``make test-lb`` run eight of the points, up to N = 30,000. Neither has run
-against the design, because MERGE is not built yet.
+``make test-lb`` run eight of the points, up to N = 30,000.
 
 Every round of ``make rounds``, ``make rounds-lb`` and their short versions
 queues a MERGE of a server update of the round's region after its

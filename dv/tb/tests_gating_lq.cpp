@@ -17,7 +17,9 @@ constexpr uint32_t kGatePkt = 1u << 9;
 constexpr uint32_t kGateUpq = 1u << 10;
 constexpr uint32_t kGateGacc = 1u << 11;
 constexpr uint32_t kGateOpt = 1u << 12;
-constexpr uint32_t kJobGates = kGateIdx | kGatePool | kGateDfb | kGateTopk | kGatePkt | kGateUpq | kGateGacc | kGateOpt;
+constexpr uint32_t kGateDnl = 1u << 13;
+constexpr uint32_t kJobGates =
+    kGateIdx | kGatePool | kGateDfb | kGateTopk | kGatePkt | kGateUpq | kGateGacc | kGateOpt | kGateDnl;
 
 // Units that each job uses, from the specification's table
 uint32_t job_gates(uint32_t op) {
@@ -29,6 +31,8 @@ uint32_t job_gates(uint32_t op) {
       return kGateIdx | kGateGacc | kGateOpt;
     case ldm::kOpSelectPack:
       return kGateDfb | kGateTopk | kGatePkt | kGateUpq;
+    case ldm::kOpMerge:
+      return kGateDfb | kGateDnl;
     default:
       return 0;
   }

@@ -47,6 +47,8 @@ module ldm_cmd_cov (
   cover property (@(posedge clk) disable iff (!rst_n) status && (res_code == LDM_ST_STREAM_ERROR));
   c_status_unsupported :
   cover property (@(posedge clk) disable iff (!rst_n) status && (res_code == LDM_ST_UNSUPPORTED));
+  c_status_bad_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) status && (res_code == LDM_ST_BAD_PACKET));
 
 endmodule
 
