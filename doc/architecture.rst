@@ -1090,9 +1090,11 @@ Internal channels
 Every channel is a valid/ready handshake. A transfer happens in a cycle where
 both are high. A sender never lowers valid or changes the payload while valid
 is high and ready is low, and never waits for ready to raise valid. The
-one exception is the upload queue's slot offer to the packetizer, which is a
+exceptions are the upload queue's slot offer to the packetizer, which is a
 permission rather than a transfer: it is withdrawn, untaken, once the job's
-last packet has committed or the job stops. Every
+last packet has committed or the job stops, and the downlink decoder's entry
+offer to the merge datapath, which is withdrawn the cycle after a stop or an
+abort, when both sides have stopped on the same inputs. Every
 channel output is driven from a flop.
 
 Job context

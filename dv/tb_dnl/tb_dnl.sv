@@ -91,8 +91,9 @@ module tb_dnl #(
 
   ent_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ent_valid && !ent_ready |=> ent_valid && $stable(ent_end) && $stable(ent_index)
-                                  && $stable(ent_value));
+      ent_valid && !ent_ready && !job_stop && !job_abort |=>
+          (ent_valid && $stable(ent_end) && $stable(ent_index) && $stable(ent_value))
+          || job_stop || job_abort);
 
   ent_known :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -496,7 +496,9 @@ module ldm_dnl #(
       .out_data (ent_out_data)
   );
 
-  assign ent_valid = ent_out_valid && !ent_flush;
+  // The offer is withdrawn the cycle after a stop or an abort, from the
+  // registered flags, and the merge datapath stops on the same inputs.
+  assign ent_valid = ent_out_valid && !(stopped || aborted);
   assign ent_end   = ent_out_data[ENT_W-1];
   assign ent_index = ent_out_data[32+:21];
   assign ent_value = ent_out_data[31:0];
