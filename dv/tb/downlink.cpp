@@ -208,6 +208,11 @@ bool corrupt_downlink(std::vector<uint8_t>& bytes, DownlinkFault fault, const Do
   uint32_t length = payload_bytes(parsed);
   uint32_t nonzero = 1 + rng() % 0xFF;
 
+  // A packet already broken to no entry carries no fault that names an entry.
+  bool names_entry = fault == DownlinkFault::kDeltaLong || fault == DownlinkFault::kOrder ||
+                     fault == DownlinkFault::kRange;
+  if (names_entry && entries == 0) return false;
+
   switch (fault) {
     case DownlinkFault::kMagic:
       header[0] ^= static_cast<uint8_t>(nonzero);
