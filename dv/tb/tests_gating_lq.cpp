@@ -224,7 +224,9 @@ LDM_TEST(gate_per_job, 431) {
                  bench.status_count() - base, bench.gate_enables(), watch.allowed);
   };
   run_jobs(bench, static_cast<uint32_t>(ops.size()));
-  bench.check(watch.opened == kJobGates, "mixed ring: units 0x%04x ran, the jobs use 0x%04x", watch.opened, kJobGates);
+  uint32_t used = 0;
+  for (uint32_t op : ops) used |= job_gates(op);
+  bench.check(watch.opened == used, "mixed ring: units 0x%04x ran, the jobs use 0x%04x", watch.opened, used);
   bench.tick(16);
   watch_gates(bench, watch);
   watch.phase = "after the mixed ring";
