@@ -301,11 +301,11 @@ void run_rounds(Bench& bench, bool training) {
     ok ? passed++ : failed++;
     char timing[32] = "";
     if (!lb) std::snprintf(timing, sizeof timing, " waits %d%%", waits);
-    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s, merge P %u "
-                "entries %u stride %u %s%s: %s\n",
+    std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s sent %u "
+                "packets, merge P %u entries %u stride %u %s%s: %s\n",
                 r, table.number, table.dim, training ? (table.optimizer ? "Adagrad" : "SGD") : "no training",
                 gather.pool, backward.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
-                select.raw ? "raw" : "int8", merge.packets, update.entries, merge.pkt_stride,
+                select.raw ? "raw" : "int8", run.status[1], merge.packets, update.entries, merge.pkt_stride,
                 update.raw ? "raw" : "int8", timing, ok ? "pass" : "FAIL");
     std::fflush(stdout);
     if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted))
