@@ -4,7 +4,9 @@ Loudi-EMB is an embedding engine for a federated-learning edge chip on IHP
 SG13G2 at 64 MHz. It gathers and pools embedding rows, scatter-adds gradients
 with duplicate rows merged, applies SGD and row-wise Adagrad, and selects the
 exact top k of a table region's accumulated deltas with error feedback, packed
-into CRC-checked packets for the radio uplink. Software drives it through a
+into CRC-checked packets for the radio uplink. It merges the server's sparse
+global update, received in the same packet format, back into the table and a
+new snapshot. Software drives it through a
 descriptor ring in memory and a few registers, so the engine's power domain
 can be switched off between jobs.
 
@@ -24,7 +26,7 @@ target and the layout of every unit as 3.0 (see Releases below).
    | apb_slv or |   | ldm_cmd |-------------->| ldm_idx (fetch, dedup) ldm_pool |---> pooled-vector
    | axil_slv,  |<->| ring,   |               | ldm_gacc  ldm_opt               |     stream (LB,
    | ldm_regs   |   | checks, |               | ldm_dfb ldm_topk ldm_pkt ldm_upq|     ldm_axis_out)
-   |            |   |         |               |                                 |<--- gradient stream
+   |            |   |         |               | ldm_dnl (downlink decoder)      |<--- gradient stream
    |            |   |         |               |                                 |     (LB, ldm_axis_in)
    +------------+   | status  |               +------+-------------------+------+
  irq_done, irq_error+----+----+                read clients         write clients
@@ -83,6 +85,14 @@ target and the layout of every unit as 3.0 (see Releases below).
   selects the last, partial word's result by its byte count without a
   byte-serial chain. In LB the deltas and residuals are binary32,
   the INT8 scale exponent runs from -24 to 15 and raw values are bfloat16.
+- MERGE: the server's packets for a region are checked (header fields and
+  CRC-32 at a bus word a cycle) before anything is written, then read again
+  and decoded at one entry a cycle, dequantized (any finite FP16 scale for
+  INT8, raw values) and added to the snapshot, and the new values are written
+  to the table and to a second snapshot array in row bursts. The job changes
+  none of its inputs, so a failed, aborted or reset MERGE is cured by a
+  rerun. A bad packet ends the job with BAD_PACKET, its number and one of 15
+  reason codes.
 - Shared binary32 units for the LB datapaths: a three-stage adder, a
   multiplier built from 16 x 16 pieces of two stages, and bfloat16 rounding.
 - A clock gate per unit, opened only for the jobs that use the unit, SRAM
@@ -255,10 +265,34 @@ the keys.
 Every line below is a failing check, a missed target, a weakness or a
 feature that is not built, with its reason.
 
-- The downlink merge (MERGE) and the other later features of the
-  requirements are not built, and no job but the five of the Features list
-  runs. MERGE is planned in the Microarchitecture (Downlink merge), and its
-  design review rows M1 to M4 have no test yet.
+- The later features of the requirements after the downlink merge
+  (norm clipping with noise, secure-aggregation masking, INT4 rows and
+  quotient-remainder tables) are not built.
+- Each MERGE pass reads the first ``min(PKT_STRIDE, 1,048)`` bytes of every
+  slot, padding included, so that its requests never wait for a packet's
+  LENGTH. A slot stride much larger than the packets costs bus beats.
+- LB MERGE on tables of small dimension: each row part of the snapshot is
+  one read request, and at dim 8 a request is two beats, so the eight
+  reorder slots hold only about 16 snapshot words in flight. Behind 40
+  cycles of read latency that is below the write-bound rate. `make
+  merge-cost` uses dim 8 only for regions below 128 elements and dim 128
+  above, under the selection cost's 4 cycles of latency.
+- In the merge pass the failures of the decoder, of the snapshot reads and
+  of the two write clients are reported in the order in which they reach the
+  command processor. Each MERGE error test injects one failure, so two
+  failures of different units in one job are not tested. The model cannot
+  tell in which pass an abort took effect, so after an abort it does not
+  check that the table region and SNAP_OUT are untouched, which the
+  specification promises for an abort in the check pass. An abort that
+  arrives after both MERGE units have reported success completes the job
+  with OK.
+- The MERGE cover points are bound in the LQ build only, because the LB
+  build has no cover module on the core. The decoder's unit bench does not
+  feed the coverage step, which takes the decoder's coverage from the
+  top-level tests.
+- `ldm_dfb.v` has about 900 lines, above the 600 lines of logic at which a
+  module is split, because the MERGE report and the shared snapshot client
+  sit beside the delta pass. The merge datapath itself is a submodule.
 - Eight formal tasks stay bounded (`formal/README.rst`). The read engine's
   per-client beat count is proved only to depth 13 and its response words to
   depth 15, on both bus widths, at 3 slots and bursts of up to 4 beats: depth
@@ -347,5 +381,4 @@ feature that is not built, with its reason.
 - The gate-level runs use one seed, no bound checkers and no power tests, and
   their start from X checks the control outputs only. M19 was taken out of
   the mutant table, because its line now chooses between the LQ and LB
-  quantizers and the mutant no longer builds. A `52 rows: 43 killed, 2 killed by an added test, 5 proved equivalent (M43 by a miter of the pooled-vector unit for bags of 1 to 32 lookups), 2 waived (M08, M18), none open; 6 minutes in CI_ROWS` filter that
-  names no row runs every row.
+  quantizers and the mutant no longer builds. A `MUTANTS_ROWS` filter that names no row runs every row.
