@@ -1054,9 +1054,12 @@ Every round of ``make rounds``, ``make rounds-lb`` and their short versions
 queues a MERGE of a server update of the round's region after its
 SELECT_PACK. The update names no element, every element, 0.5% or a random
 share of 1% to 90% of them, with INT8 or raw values, a payload limit of 64 to
-1,024 bytes and now and then a slot stride with room to spare. It draws from
-a generator of its own, so the rest of each round keeps the stimulus it had
-before. Each table has two snapshot arrays, and software points SNAP at the
+1,024 bytes and now and then a slot stride with room to spare. One update in
+eight keeps the values of the packet builder, which span the whole format
+with its special values. The others carry values of the size of a local
+update, because extreme values left in the table stop training from moving
+it and leave SELECT_PACK little to send. The update draws from a generator of
+its own, so the rest of each round keeps the stimulus it had before. Each table has two snapshot arrays, and software points SNAP at the
 one that the MERGE wrote, at a random 2-byte offset. The MERGE is checked as
 in ``merge_cost``, and the inputs of the round's SELECT_PACK are taken from
 the model before the MERGE rewrites the region.

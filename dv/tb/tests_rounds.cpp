@@ -96,12 +96,33 @@ Inputs region_inputs(const SparseMem& image, const RoundTable& round) {
   return in;
 }
 
+// Raw values and INT8 scales of the size of a local update: int16 within
+// 2,000 LSBs and scales of 1 to 16 LSBs (LQ), bfloat16 of 2^-15 to 2 and
+// scales of 2^-14 to 2^-7 (LB). The packets keep their entries and lengths.
+void ordinary_values(std::mt19937& server, std::vector<ldm::DownlinkPacket>& packets) {
+  bool lb = Bench::lb();
+  for (ldm::DownlinkPacket& packet : packets) {
+    if (!packet.raw) {
+      uint32_t exponent = lb ? 1 + server() % 8 : 15 + server() % 5;
+      packet.scale = static_cast<uint16_t>(exponent << 10);
+      continue;
+    }
+    for (ldm::DownlinkEntry& entry : packet.entries) {
+      if (lb)
+        entry.value = static_cast<uint16_t>(((server() & 1) << 15) | ((112 + server() % 16) << 7) | (server() & 0x7F));
+      else
+        entry.value = static_cast<uint16_t>(static_cast<int16_t>(server() % 4001) - 2000);
+    }
+  }
+}
+
 // A server update of the round's region: no entry, every element named or a
 // random share, INT8 or raw values, and a random payload limit. The slot
 // stride fits the limit and now and then leaves room to spare.
 struct ServerUpdate {
   MergeJob merge;
   bool raw = false;
+  bool full_range = false;
   uint32_t entries = 0;
   std::vector<ldm::DownlinkPacket> packets;
 };
@@ -126,6 +147,13 @@ ServerUpdate server_update(Bench& bench, std::mt19937& server, const RoundTable&
   }
   update.raw = server() % 2;
   if (density > 0) update.packets = ldm::random_downlink(server, downlink_of(merge), density, update.raw, payload);
+
+  // The builder's values span the whole format, specials included. Kept in
+  // every round, they soon leave much of a region at extreme values (in LB
+  // also infinite or NaN), where training no longer moves it and SELECT_PACK
+  // finds little to send. One update in eight keeps them.
+  update.full_range = server() % 8 == 0;
+  if (!update.full_range) ordinary_values(server, update.packets);
   update.entries = place_update(bench, merge, update.packets);
   return update;
 }
@@ -302,11 +330,11 @@ void run_rounds(Bench& bench, bool training) {
     char timing[32] = "";
     if (!lb) std::snprintf(timing, sizeof timing, " waits %d%%", waits);
     std::printf("round %u: table %u dim %u %s pool %u/%u bags %u lookups %zu k %u N %u payload %u %s sent %u "
-                "packets, merge P %u entries %u stride %u %s%s: %s\n",
+                "packets, merge P %u entries %u stride %u %s%s%s: %s\n",
                 r, table.number, table.dim, training ? (table.optimizer ? "Adagrad" : "SGD") : "no training",
                 gather.pool, backward.pool, bags, gather.idx.size(), select.k, round.count, select.payload,
                 select.raw ? "raw" : "int8", run.status[1], merge.packets, update.entries, merge.pkt_stride,
-                update.raw ? "raw" : "int8", timing, ok ? "pass" : "FAIL");
+                update.raw ? "raw" : "int8", update.full_range ? " full range" : "", timing, ok ? "pass" : "FAIL");
     std::fflush(stdout);
     if (!ok && (bench.reg_read(ldm::kRegStatus) & ldm::kStatusHalted))
       throw TestAbort("round " + std::to_string(r) + " halted the ring");
