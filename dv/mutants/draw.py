@@ -227,6 +227,18 @@ def candidates(path):
     return found
 
 
+def changed_lines(root, commit, name):
+    """Returns the numbers of the lines added or changed since the commit, from git diff -U0."""
+    result = subprocess.run(["git", "diff", "-U0", commit, "--", name], cwd=root, capture_output=True,
+                            text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result, re.MULTILINE):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def mutations(code, label):
     result = []
     for name, operator in OPERATORS:
@@ -271,6 +283,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--work", required=True, help="folder for the random source")
     parser.add_argument("--root", default=".", help="tree the file names are relative to")
+    parser.add_argument("--since", help="draw only lines added or changed since this commit")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -279,7 +292,10 @@ def main():
 
     pool = []
     for name in sorted(args.files):
+        changed = changed_lines(args.root, args.since, name) if args.since else None
         for number, text, code, label in candidates(os.path.join(args.root, name)):
+            if changed is not None and number not in changed:
+                continue
             if (name, str(number)) not in used and mutations(code, label):
                 pool.append(f"{name}:{number}")
     if not pool:
