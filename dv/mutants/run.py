@@ -52,6 +52,15 @@ def lb_command(copy, name):
     return [os.path.join(copy, "build", "tb_lb", "obj", "Vtb_lb"), f"+test={name}"]
 
 
+def dnl_build(build):
+    return lambda name: [f"build/dnl_tb/{build}/obj/Vtb_dnl"]
+
+
+def dnl_command(build):
+    return lambda copy, name: [os.path.join(copy, "build", "dnl_tb", build, "obj", "Vtb_dnl"), f"+test={name}",
+                               "+seed=1"]
+
+
 # The binary32 bench runs every group named in its groups file, so a row's
 # copy gets a folder that names only the row's group. The vectors depend on
 # no RTL and are made once, outside the copies.
@@ -116,6 +125,8 @@ BENCHES = {
     "topk": {"build": select_build("topk"), "command": select_command("topk")},
     "pkt": {"build": select_build("pkt"), "command": select_command("pkt")},
     "lb": {"build": lb_build, "command": lb_command},
+    "dnl": {"build": dnl_build("lq"), "command": dnl_command("lq")},
+    "dnl-lb": {"build": dnl_build("lb"), "command": dnl_command("lb")},
     "fp32": {"build": fp32_build, "command": fp32_command, "verdict": fp32_verdict},
     "fp32x": {"build": fp32x_build, "command": fp32x_command, "verdict": fp32x_verdict},
 }
