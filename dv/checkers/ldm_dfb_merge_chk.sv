@@ -39,6 +39,7 @@ module ldm_dfb_merge_chk #(
     input wire [$clog2(256/BUS_BYTES):0] tab_avail,
     input wire [$clog2(256/BUS_BYTES):0] snp_avail,
     input wire [                    2:0] inflight,
+    input wire [                    7:0] tab_open,
 
     input wire        snap_req_valid,
     input wire        snap_req_ready,
@@ -75,10 +76,15 @@ module ldm_dfb_merge_chk #(
   // The unit's clock is gated and stops during reset, so the first sample
   // after reset is stale until one edge has passed.
   reg past_valid;
+  reg reset_seen;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) past_valid <= 1'b0;
-    else past_valid <= 1'b1;
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+      reset_seen <= 1'b1;
+    end else begin
+      past_valid <= 1'b1;
+    end
   end
 
   localparam integer OUT_DEPTH = 256 / BUS_BYTES;
@@ -207,6 +213,12 @@ module ldm_dfb_merge_chk #(
       end
     end
   end
+
+  // RESET STATE
+  // Control state must be cleared by the reset, not by the next job, so it is
+  // checked at the unit's first clock edge.
+  a_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_seen && !past_valid |-> tab_open == 8'd0);
 
   // HANDSHAKES
   a_snap_hold :
