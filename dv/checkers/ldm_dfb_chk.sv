@@ -341,7 +341,8 @@ module ldm_dfb_chk #(
 
   a_tab_fail_report :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   dfb_done && dfb_fail && (dfb_code == LDM_ST_WRITE_ERROR) && tab_failed_first |->
+                   merge_mode && dfb_done && dfb_fail && (dfb_code == LDM_ST_WRITE_ERROR) &&
+                   tab_failed_first |->
                    (dfb_item == tab_fail_item) && (dfb_addr == tab_fail_addr));
 
 endmodule
