@@ -14,8 +14,9 @@ Two builds come from one source tree. LQ holds int16 rows and masters an
 AHB-Lite bus with APB configuration. LB holds bfloat16 rows with binary32
 arithmetic and masters AXI4, with AXI4-Lite configuration and AXI4-Stream
 links to a neural accelerator. Both builds run every job. The LQ build was
-released as 1.0, the LB build as 2.0, and both builds with the idle-power
-target and the layout of every unit as 3.0 (see Releases below).
+released as 1.0, the LB build as 2.0, both builds with the idle-power target
+and the layout of every unit as 3.0, and both builds with the downlink merge
+as 4.0 (see Releases below).
 
 ## Block diagram
 
@@ -114,14 +115,11 @@ under `build/pydeps`), runs the same steps and then `make coverage`,
 `make formal` and `make mutants`. In CI the two top-level test steps run on
 the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
-of the top-level tests uses the team's simulator. In a fresh clone with an
-empty HOME on the eight-core build machine it reported 497 passed, 0 failed.
-On the release tree it took 34 minutes of wall time with the release runs
-(layouts, cost sweeps and rounds) on the machine beside it. With the shared
-test bodies of this tree, and the machine otherwise idle, it took 16.5
-minutes of wall time and 67 minutes of CPU time (from the machine's CPU
-counters over the run). The mutants step builds each mutant in a kept copy
-per worker and takes about 6 minutes of it.
+of the top-level tests uses the team's simulator. On the release 4.0 tree, in
+a fresh clone with an empty HOME on the eight-core build machine, it reported
+581 passed, 0 failed, in 20 minutes of wall time and 68 minutes of user CPU
+time, with a full-size index run beside it. The mutants step builds each
+mutant in a kept copy per worker and takes about 5 minutes of it.
 Other targets are listed by `make help`; `make model` needs the `rumur`
 package, which CI does not install.
 The synthesis, layout, simulation and equivalence tools are named only in
@@ -240,25 +238,63 @@ Notes on the figures:
   the release tree, and were not repeated on it. `make test-top` and
   `make test-lb` run the same steps at index 256.
 
-## Since the releases
+### Release 4.0
 
-The tree after the release commit changes only the testbench. The round
-regressions, the training bus errors and the reset in mid-BACKWARD are now
-written once for both builds, so every top-level test with the same jobs on
-both builds has one body. Some keep a name per build, because the release
-targets, the gate-level runs or the mutation table name them
-(`rounds_short` and `rounds_short_lb`, `train_modes` and its two LB modes,
-`train_first_after_reset` and `train_reset_lb`), and the LQ `train_errors`
-runs in turn the bus error cases that LB runs as three tests. Between the
-two builds `duplicates` now pairs only the port adapters, the top-level
-pins, the 1 KB (AHB) or 4 KB (AXI4) boundary of `gather_align` and a few
-blocks of constants. On this tree `make test-top` passed 100 tests and
-`make test-lb` 124 (121 tests and the three Python checks, with the same
-NumPy and SoftFloat counts as the release), with 44,055 and 41,608 checks
-against 39,853 and 41,605 before, and `make rounds` and `make rounds-lb`
-each passed 200 rounds with the same cycles as on the release tree. LQ
-rounds now also check every packet and residual-out against a stable sort of
-the keys.
+Release 4.0 adds the downlink merge (MERGE) to both builds: the job, the
+downlink decoder `ldm_dnl`, the merge datapath of the delta unit, the
+decoder's unit bench and the MERGE tests of both builds. The tree also has
+the round regressions, training bus errors and other same-job tests written
+once for both builds. The tag `lq-lb-4.0` names the commit that adds this
+statement. Synthesis, the gate-level and power runs, the layouts and the
+cost, bandwidth and rate runs were made on commit `ddaa0c1`, and the round
+regressions and `make index-wrap` on commit `2cb4d0c`. Between those commits
+and the release commit only the testbench (the round stimulus, two checker
+assertions and the top-k bench's idle MERGE ports), the mutation table and
+its scripts, CI's step list and the documents changed. The test, coverage,
+formal and mutation figures come from `.ci/run` on the release tree.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| LQ top-level tests | all pass | 116 passed, 0 failed | `make test-top` |
+| LB top-level tests, with pooled vectors and SELECT_PACK jobs recomputed with NumPy and ml-dtypes, every BACKWARD and UPDATE write-back and every merged element with SoftFloat | all pass | 141 passed, 0 failed: 137 tests, the NumPy check of 2,026 pooled vectors and of 52 SELECT_PACK jobs with 196 packets, the SoftFloat check of 13,894 row write-backs and of 42 MERGE jobs with 17,373 merged elements, 0 differ in each | `make test-lb` |
+| Unit testbenches | all pass | read engine 42, top-k 36 (LQ) and 23 (LB), packetizer 28 and 28 (with the CRC-32 unit at every byte count and its residue), downlink decoder 21 and 21, slot pipeline 45 and 48, binary32 units 13, LB optimizer arithmetic 9, merge model self-test; 0 failed | `make test` |
+| MERGE cycles against 1.1 x memory beats of its two passes + 500, N from 1 to 2^20, one entry to every element, INT8 and raw | ratio at most 1.0 | LQ 27 points, worst 0.909 (N 2^20, every element named, INT8); LB 27 points, worst 0.906 (the same point) | `make merge-cost` |
+| Seeded LQ rounds of GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.15 million cycles) | `make rounds` |
+| Seeded LB rounds of the same five jobs, bit-exact, packets recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.38 million cycles); NumPy check of 200 jobs and 149 packets, 0 differ | `make rounds-lb` |
+| Ring indices and MERGE packet numbers across 2^16 | pass | all six runs pass: the command and upload rings of both builds across index 2^16, and a MERGE of 65,540 one-entry packets after one whose SEQ repeats across the wrap (1.67 million cycles LQ, 0.81 million LB); 5 to 38 minutes a run | `make index-wrap` |
+| AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
+| AXI R-channel cycles with a beat, LB GATHER of the same bags, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned | `make bw-lb` |
+| LQ SELECT_PACK cycles against 1.1 x memory beats of the passes used + 500, N from 1 to 2^20 | ratio at most 1.0, at most 4 passes | 10 points, worst 0.945 (N 65,536, k 16,384); every point at most 4 passes | `make cost-lq` |
+| LB SELECT_PACK cycles, read and write beats added | ratio at most 1.0, at most 4 passes | 10 points, worst 0.899 (N 65,536, k 16); every point at most 4 passes | `make cost-lb` |
+| LB gradient stream, 24 bags of 32 lookups of 64-element rows, a beat offered every cycle | every offered beat taken but for the slot pipeline's stalls | 384 of 384 beats; 12,925 cycles; no idle pipeline cycle | `make stream-rate-lb` |
+| UPDATE cycles per row, 256 rows | no target in the requirements | unchanged from release 3.0 (LQ 8.37 to 131.5, LB 2.5 to 40.1) | `make opt-rate` |
+| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.3% lines, 98.7% branches, 134 plan points hit (15 of them MERGE reason codes), 3 excluded with reasons; LB 95.0% lines, 99.2% branches, 57 plan points hit | `make coverage` |
+| Formal proofs and bounded checks | pass | 35 tasks pass (unchanged from release 3.0, with the decoder's busy in the Q-channel proof) | `make formal` |
+| One-line RTL faults | every row killed or settled, at most two waived | 64 rows, 12 of them on the new and changed MERGE lines: 51 killed, 6 killed by another or an added test, 5 proved equivalent, 2 waived (M08, M18), none open; 5 minutes in CI | `make mutants` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.17 ns in the timing report, 0.02 ns to spare in the layout estimate; 366,645 cells, 68,067 registers, 16 SRAM macros | `make synth` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.69 ns in the timing report, 0.001 ns to spare in the layout estimate; 592,171 cells, 99,916 registers, 24 SRAM macros | `make synth-lb` |
+| LQ synthesized netlist: six rounds of all five jobs, and every control output known after reset from an unknown start | pass | both pass (154,879 cycles; every control output known in the 404 cycles after reset) | `make gls` |
+| LB synthesized netlist: the same | pass | both pass (48,107 cycles; every control output known in the 406 cycles after reset) | `make gls-lb` |
+| Unit clock gates and SRAM selects 16 cycles after the last job, a MERGE included | all low | all low on both builds | `make test-top` (`idle_power`, `merge_quiesce_idle`), `make test-lb` |
+| LB idle power against a gather window (report_power on the synthesized netlist, typical corner) | under 3% | 0.40% (idle 0.375 mW, gather 93.75 mW) | `make power-lb` |
+| Unit-by-unit layout of the new and changed units of both builds (downlink decoder, delta unit, command processor, power controller, read engine, write engine) | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 12 layouts pass; worst setup slack 2.56 ns (LB read engine, slow corner), worst hold slack 0.15 ns (LB command processor, fast corner); every routed netlist proved equal; the decoder has 15,952 cells (LQ) and 17,808 (LB), the delta unit 47,714 and 96,571 | `make pnr UNIT=...` |
+
+Notes on the figures:
+
+- The other units of both builds (9 LQ and 11 LB) have the same RTL as on
+  the release 3.0 tree, apart from new constants in the shared include file
+  that they do not use, and their layouts from that tree stand. They were not
+  laid out again.
+- The LQ MERGE is bus-bound: every point's cycles are within 0.1% of its
+  beats, so the ratio sits at 1/1.1. The LB dense points take about one cycle
+  per entry, which the decoder and the merge datapath each sustain. The beats
+  count the first `min(PKT_STRIDE, 1,048)` bytes of each slot in each pass,
+  as the engine reads them, with a slot stride of 24 plus the payload limit
+  rounded up to 8.
+- The LB rounds send fewer packets than before (149 against 620 in release
+  3.0), because after each MERGE the table equals the snapshot over the
+  region, so the next SELECT_PACK sees only its own round's training and the
+  residual.
 
 ## Known issues
 
@@ -290,6 +326,17 @@ feature that is not built, with its reason.
   build has no cover module on the core. The decoder's unit bench does not
   feed the coverage step, which takes the decoder's coverage from the
   top-level tests.
+- `make merge-cost` leaves out a region of 2^20 elements with every element
+  named by a raw value, because that point alone takes about 3.1 million
+  cycles. The LB rounds check their MERGE jobs against the model only; the
+  SoftFloat merge check takes the dumps of the MERGE tests.
+- The delta unit's own report of a failed table write (row and address) does
+  not reach the ports, because the status takes the write engine's burst
+  capture. A checker assertion watches it (mutant M60).
+- `duplicates` pairs the LB merge check's dump reader with the selection
+  check's, the merge datapath's table and SNAP_OUT write blocks with each
+  other, and setup blocks inside `tests_merge_errors.cpp` and the decoder
+  bench.
 - `ldm_dfb.v` has about 900 lines, above the 600 lines of logic at which a
   module is split, because the MERGE report and the shared snapshot client
   sit beside the delta pass. The merge datapath itself is a submodule.
@@ -365,7 +412,8 @@ feature that is not built, with its reason.
   buffer is 32 KB, and 256 rows of 128 elements at 32 bits would need 128 KB.
   We keep the 32 KB figure and state the smaller window.
 - `make rounds` (30 minutes under load), `make rounds-lb`, `make cost-lq`,
-  `make cost-lb`, `make index-wrap` and `make regions-lq` run outside CI.
+  `make cost-lb`, `make merge-cost`, `make index-wrap` and `make regions-lq`
+  run outside CI.
   `make regions-lq` (two regions of 2^20 elements, about an hour) was last run
   before the write engine's four-beat bursts and not on the release tree; the
   same test at 2^12 elements per region runs in `make test-top`. The full
