@@ -380,8 +380,9 @@ included, and an ERROR response on any of them fails the whole burst.
 The clients cut their writes into requests as follows:
 
 - A status block, a state word and the producer index word are one request
-  each, and so is each row written back. MERGE writes the region's part of
-  each table row and of each SNAP_OUT row as one request each.
+  each, and so is each row written back. MERGE writes the table and SNAP_OUT
+  in the requests that section Merge pass gives, which are row parts or, for
+  packed rows, runs of up to 128 elements.
 - A pooled vector (LQ) is written in requests of 64 elements (256 bytes) from
   its first element, and the delta pass writes residual-out in requests of 64
   words from the region's first element. The last request of each holds the
@@ -412,8 +413,8 @@ Client Request                           ITEM of a failed burst
 5      packet                            region index of the packet's first entry
 5      residual correction run           ``(ERR_ADDR - RES_OUT) / 4``
 6      producer index word               zero
-7      region part of table row r        r
-8      region part of SNAP_OUT row r     r
+7      MERGE table request               row r that holds the byte at ERR_ADDR
+8      MERGE SNAP_OUT request            row r that holds the byte at ERR_ADDR
 ====== ================================= ============================================
 
 The status block, a state word and the producer index word always go out as
@@ -426,7 +427,10 @@ and ERR_ADDR then names the failing one of them. For example, an LB row of 64 el
 pass or of a correction run, ITEM is the region index i of the word at
 ERR_ADDR. A packet is identified by its first entry, so every burst of it
 reports that entry's region index, although ERR_ADDR names the burst within
-the slot.
+the slot. A MERGE request of packed rows can span rows, and each of its
+bursts reports the row in which the burst's first written byte lies, that is
+``(ERR_ADDR - BASE) / STRIDE`` for the table and
+``(ERR_ADDR - SNAP_OUT) / STRIDE`` for SNAP_OUT, rounded down.
 
 When several bursts of a job fail, ERR_TAG and ERR_ADDR report the one whose
 error response reached the engine first, within the rules of each job below.
@@ -1325,8 +1329,17 @@ server, because the CRC held. The table region and SNAP_OUT are then
 undefined.
 
 Each element of the region is written once to the table and once to
-SNAP_OUT. The part of row r that lies in the region is read from the snapshot
-as one request and written as one request to the table and one to SNAP_OUT.
+SNAP_OUT. The region is cut into requests, and each request is read from the
+snapshot as one request and written as one request to the table and one to
+SNAP_OUT:
+
+- When STRIDE equals ``2 * dim`` (rows packed without padding), the region is
+  one run of bytes in each of the three arrays. It is cut into requests of
+  128 elements (256 bytes) from its first element, the last request holding
+  the rest, so a request can span several rows.
+- With any other STRIDE, each request is the part of one row that lies in
+  the region.
+
 The engine writes nothing outside the region.
 
 MERGE results and failures
