@@ -141,7 +141,7 @@ step.
 
 ### Release 1.0
 
-Release 1.0 is the LQ build at commit `66e22cf` (tag `lq-1.0`). Every target
+Release 1.0 is the LQ build at commit `66e22cf`. Every target
 in the table below ran on that one tree and passed. The LB build is not part
 of the release.
 
@@ -163,9 +163,8 @@ Release 2.0 is the LB build with AXI response reordering, deduplication
 eviction under heavy repetition, the full radix select, Adagrad and
 bfloat16. Release 3.0 is both builds with per-unit clock gating, the
 quiescence handshake, the idle-power target and the layout of every unit.
-Every figure below was measured on commit `1bf9432`, and the tags `lb-2.0`
-and `lq-lb-3.0` name the commit that adds this statement to it and changes
-nothing else. The tree brings the write-error report by failing
+Every figure below was measured on commit `1bf9432`, and both releases are
+commit `a337bbd`, which adds this statement to it and changes nothing else. The tree brings the write-error report by failing
 burst, the CRC-32 unit, the registered gradient-port ready, the slot
 interlock proof for every job, the layout table check and one top-level
 testbench for most tests of both builds.
@@ -244,7 +243,7 @@ Release 4.0 adds the downlink merge (MERGE) to both builds: the job, the
 downlink decoder `ldm_dnl`, the merge datapath of the delta unit, the
 decoder's unit bench and the MERGE tests of both builds. The tree also has
 the round regressions, training bus errors and other same-job tests written
-once for both builds. The tag `lq-lb-4.0` names the commit that adds this
+once for both builds. Release 4.0 is commit `392c99f`, which adds this
 statement. Synthesis, the gate-level and power runs, the layouts and the
 cost, bandwidth and rate runs were made on commit `ddaa0c1`, and the round
 regressions and `make index-wrap` on commit `2cb4d0c`. Between those commits
