@@ -1,4 +1,4 @@
-// Bound checker for the merge datapath: row parts, entry order, write data and the report.
+// Bound checker for the merge datapath: requests, entry order, write data and the report.
 module ldm_dfb_merge_chk #(
     parameter integer BUS_BYTES = 4,
     parameter integer BUS_W     = 32
@@ -12,6 +12,8 @@ module ldm_dfb_merge_chk #(
     input wire        opened,
     input wire        end_seen,
     input wire        walk_start,
+    input wire        wr_step,
+    input wire        wr_settled,
     input wire [15:0] start_row,
     input wire [ 7:0] start_elem,
     input wire [ 7:0] dim,
@@ -52,6 +54,8 @@ module ldm_dfb_merge_chk #(
     input wire [     31:0] mtab_req_addr,
     input wire [      8:0] mtab_req_bytes,
     input wire [     23:0] mtab_req_item,
+    input wire [      7:0] mtab_req_row_elem,
+    input wire [      7:0] mtab_req_row_dim,
     input wire             mtab_dat_valid,
     input wire             mtab_dat_ready,
     input wire [BUS_W-1:0] mtab_dat_data,
@@ -63,6 +67,8 @@ module ldm_dfb_merge_chk #(
     input wire [     31:0] msnap_req_addr,
     input wire [      8:0] msnap_req_bytes,
     input wire [     23:0] msnap_req_item,
+    input wire [      7:0] msnap_req_row_elem,
+    input wire [      7:0] msnap_req_row_dim,
     input wire             msnap_dat_valid,
     input wire             msnap_dat_ready,
     input wire [BUS_W-1:0] msnap_dat_data,
@@ -96,12 +102,16 @@ module ldm_dfb_merge_chk #(
   wire snp_dat_fire = msnap_dat_valid && msnap_dat_ready;
 
   // REGION MODEL
-  // Row parts follow from the region's flat bounds, independently of the walks.
+  // Requests follow from the region's flat bounds, independently of the walks.
+  // Packed rows are cut into runs of 128 elements from the region's first
+  // element, and padded rows into row parts.
   reg [31:0] region_lo;
   reg [31:0] region_hi;
-  reg [31:0] read_row;
-  reg [31:0] tab_row;
-  reg [31:0] snp_row;
+  reg [31:0] first_row;
+  reg        packed_rows;
+  reg [31:0] read_req;
+  reg [31:0] tab_req;
+  reg [31:0] snp_req;
 
   function automatic [31:0] part_lo(input [31:0] row);
     part_lo = (row * dim > region_lo) ? row * dim : region_lo;
@@ -115,8 +125,18 @@ module ldm_dfb_merge_chk #(
     part_off = row * stride + 2 * (part_lo(row) - row * dim);
   endfunction
 
-  function automatic [31:0] part_bytes(input [31:0] row);
-    part_bytes = 2 * (part_hi(row) - part_lo(row));
+  function automatic [31:0] req_lo(input [31:0] k);
+    req_lo = packed_rows ? region_lo + 128 * k : part_lo(first_row + k);
+  endfunction
+  function automatic [31:0] req_hi(input [31:0] k);
+    if (packed_rows) req_hi = (region_lo + 128 * (k + 1) < region_hi) ? region_lo + 128 * (k + 1) : region_hi;
+    else req_hi = part_hi(first_row + k);
+  endfunction
+  function automatic [31:0] req_off(input [31:0] k);
+    req_off = packed_rows ? 2 * req_lo(k) : part_off(first_row + k);
+  endfunction
+  function automatic [31:0] req_bytes(input [31:0] k);
+    req_bytes = 2 * (req_hi(k) - req_lo(k));
   endfunction
 
   // WRITE DATA MODEL
@@ -146,9 +166,11 @@ module ldm_dfb_merge_chk #(
     if (!rst_n) begin
       region_lo  <= 32'd0;
       region_hi  <= 32'd0;
-      read_row   <= 32'd0;
-      tab_row    <= 32'd0;
-      snp_row    <= 32'd0;
+      first_row  <= 32'd0;
+      packed_rows <= 1'b0;
+      read_req   <= 32'd0;
+      tab_req    <= 32'd0;
+      snp_req    <= 32'd0;
       tab_owed   <= 32'd0;
       snp_owed   <= 32'd0;
       tab_left   <= 32'd0;
@@ -176,18 +198,20 @@ module ldm_dfb_merge_chk #(
       if (walk_start) begin
         region_lo <= {16'd0, start_row} * {24'd0, dim} + {24'd0, start_elem};
         region_hi <= {16'd0, start_row} * {24'd0, dim} + {24'd0, start_elem} + {11'd0, count};
-        read_row  <= {16'd0, start_row};
-        tab_row   <= {16'd0, start_row};
-        snp_row   <= {16'd0, start_row};
+        first_row <= {16'd0, start_row};
+        packed_rows <= (stride == 2 * dim);
+        read_req  <= 32'd0;
+        tab_req   <= 32'd0;
+        snp_req   <= 32'd0;
       end
-      if (snap_fire) read_row <= read_row + 32'd1;
+      if (snap_fire) read_req <= read_req + 32'd1;
       if (tab_fire) begin
-        tab_row               <= tab_row + 32'd1;
+        tab_req               <= tab_req + 32'd1;
         tab_words_q[tab_tail] <= tab_req_words;
         tab_tail              <= tab_tail + 4'd1;
       end
       if (snp_fire) begin
-        snp_row               <= snp_row + 32'd1;
+        snp_req               <= snp_req + 32'd1;
         snp_words_q[snp_tail] <= snp_req_words;
         snp_tail              <= snp_tail + 4'd1;
       end
@@ -247,42 +271,31 @@ module ldm_dfb_merge_chk #(
       {msnap_dat_data, msnap_dat_last}
   ));
 
-  // ROW PARTS
-  // Every read and write covers exactly the region's part of its row.
-  a_snap_part :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) snap_req_valid |-> (part_hi(
-      read_row
-  ) > part_lo(
-      read_row
-  )) && (snap_req_addr == snap + part_off(
-      read_row
-  )) && ({23'd0, snap_req_bytes} == part_bytes(
-      read_row
-  )));
-  a_tab_part :
+  // REQUESTS
+  // Every read and write covers exactly its request of the region, and a
+  // write request names the row and element of its first byte.
+  a_snap_request :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   mtab_req_valid |-> ({8'd0, mtab_req_item} == tab_row) &&
-                   (part_hi(
-      tab_row
-  ) > part_lo(
-      tab_row
-  )) && (mtab_req_addr == base + part_off(
-      tab_row
-  )) && ({23'd0, mtab_req_bytes} == part_bytes(
-      tab_row
-  )));
-  a_snp_part :
+                   snap_req_valid |-> (req_hi(read_req) > req_lo(read_req)) &&
+                   (snap_req_addr == snap + req_off(read_req)) &&
+                   ({23'd0, snap_req_bytes} == req_bytes(read_req)));
+  a_tab_request :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   msnap_req_valid |-> ({8'd0, msnap_req_item} == snp_row) &&
-                   (part_hi(
-      snp_row
-  ) > part_lo(
-      snp_row
-  )) && (msnap_req_addr == cfg_snap_out + part_off(
-      snp_row
-  )) && ({23'd0, msnap_req_bytes} == part_bytes(
-      snp_row
-  )));
+                   mtab_req_valid |-> (req_hi(tab_req) > req_lo(tab_req)) &&
+                   ({8'd0, mtab_req_item} == req_lo(tab_req) / 32'(dim)) &&
+                   ({24'd0, mtab_req_row_elem} == req_lo(tab_req) % 32'(dim)) && (mtab_req_row_dim == dim) &&
+                   (mtab_req_addr == base + req_off(tab_req)) &&
+                   ({23'd0, mtab_req_bytes} == req_bytes(tab_req)));
+  a_snp_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   msnap_req_valid |-> (req_hi(snp_req) > req_lo(snp_req)) &&
+                   ({8'd0, msnap_req_item} == req_lo(snp_req) / 32'(dim)) &&
+                   ({24'd0, msnap_req_row_elem} == req_lo(snp_req) % 32'(dim)) && (msnap_req_row_dim == dim) &&
+                   (msnap_req_addr == cfg_snap_out + req_off(snp_req)) &&
+                   ({23'd0, msnap_req_bytes} == req_bytes(snp_req)));
+  // The write walk's row has caught up before its next request
+  a_write_row_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wr_step |-> wr_settled);
 
   // Nothing is read or written before every packet passed the check pass,
   // and nothing new starts after a stop.

@@ -16,6 +16,8 @@ module ldm_wr_chk #(
     input wire [       NWC*9-1:0] wr_req_bytes,
     input wire [      NWC*24-1:0] wr_req_item,
     input wire [         NWC-1:0] wr_req_word_item,
+    input wire [       NWC*8-1:0] wr_req_row_elem,
+    input wire [       NWC*8-1:0] wr_req_row_dim,
     input wire [         NWC-1:0] wr_req_more,
     input wire [         NWC-1:0] wr_req_barrier,
     input wire [         NWC-1:0] wr_dat_valid,
@@ -221,9 +223,11 @@ module ldm_wr_chk #(
   bit [       31:0] entry_addr      [NHAZ];
   bit [       23:0] entry_item      [NHAZ];
   bit               entry_word_item [NHAZ];
+  int               entry_row_elem  [NHAZ];
+  int               entry_row_dim   [NHAZ];
   int               entry_client    [NHAZ];
   bit [       31:0] entry_aw_q      [NHAZ] [$];
-  bit               report_due;
+  int               report_wait;  // edges until the capture shows, two for a row item
   bit [       27:0] report_tag;
   bit [       31:0] report_addr;
 
@@ -242,7 +246,7 @@ module ldm_wr_chk #(
       unit_count = 0;
       open_set = '0;
       haz_before = '0;
-      report_due = 1'b0;
+      report_wait = 0;
       for (int e = 0; e < NHAZ; e++) begin
         entry_bursts_out[e] = 0;
         entry_wait[e] = '0;
@@ -250,10 +254,12 @@ module ldm_wr_chk #(
       end
     end else begin
       // the first failing burst since the clear is reported by its first byte
-      if (report_due) begin
+      if (report_wait == 2) begin
+        report_wait = wr_err_clear ? 0 : 1;
+      end else if (report_wait == 1) begin
         a_err_burst :
         assert (wr_err_valid && wr_err_tag == report_tag && wr_err_addr == report_addr);
-        report_due = 1'b0;
+        report_wait = 0;
       end
 
       // hazard entries stay visible while a response is owed
@@ -292,12 +298,18 @@ module ldm_wr_chk #(
         if (entry_aw_q[mem_b_id].size() > 0) begin
           first_byte = entry_aw_q[mem_b_id].pop_front();
           if (first_byte < entry_addr[mem_b_id]) first_byte = entry_addr[mem_b_id];
-          if (mem_b_err && !entry_error[mem_b_id] && (wr_err_clear || !wr_err_valid)) begin
-            report_due  = 1'b1;
+          if (mem_b_err && !entry_error[mem_b_id] &&
+              (wr_err_clear || (!wr_err_valid && report_wait == 0))) begin
+            report_wait = 1;
             report_addr = first_byte;
             report_tag  = {4'(entry_client[mem_b_id]), entry_item[mem_b_id]};
             if (entry_word_item[mem_b_id])
               report_tag[23:0] = entry_item[mem_b_id] + 24'((first_byte - entry_addr[mem_b_id]) / 4);
+            if (entry_row_dim[mem_b_id] != 0) begin
+              report_wait = 2;
+              report_tag[23:0] = entry_item[mem_b_id] + 24'((2 * entry_row_elem[mem_b_id] +
+                  int'(first_byte - entry_addr[mem_b_id])) / (2 * entry_row_dim[mem_b_id]));
+            end
           end
         end
         if (mem_b_err) entry_error[mem_b_id] = 1'b1;
@@ -363,6 +375,8 @@ module ldm_wr_chk #(
           entry_addr[e] = wr_req_addr[c*32+:32];
           entry_item[e] = wr_req_item[c*24+:24];
           entry_word_item[e] = wr_req_word_item[c];
+          entry_row_elem[e] = int'(wr_req_row_elem[c*8+:8]);
+          entry_row_dim[e] = int'(wr_req_row_dim[c*8+:8]);
           entry_client[e] = c;
           entry_aw_q[e].delete();
           entry_bursts_out[e] = 0;
@@ -395,6 +409,8 @@ bind ldm_wr ldm_wr_chk #(
     .wr_req_bytes    (wr_req_bytes),
     .wr_req_item     (wr_req_item),
     .wr_req_word_item(wr_req_word_item),
+    .wr_req_row_elem (wr_req_row_elem),
+    .wr_req_row_dim  (wr_req_row_dim),
     .wr_req_more     (wr_req_more),
     .wr_req_barrier  (wr_req_barrier),
     .wr_dat_valid    (wr_dat_valid),

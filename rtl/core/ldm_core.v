@@ -259,6 +259,8 @@ module ldm_core #(
   wire [       NWC*9-1:0] wr_req_bytes;
   wire [      NWC*24-1:0] wr_req_item;
   wire [         NWC-1:0] wr_req_word_item;
+  wire [       NWC*8-1:0] wr_req_row_elem;
+  wire [       NWC*8-1:0] wr_req_row_dim;
   wire [         NWC-1:0] wr_req_more;
   wire [         NWC-1:0] wr_req_barrier;
   wire [         NWC-1:0] wr_dat_valid;
@@ -1140,6 +1142,8 @@ module ldm_core #(
           .mtab_req_addr    (wr_req_addr[LDM_WC_MTAB*32+:32]),
           .mtab_req_bytes   (wr_req_bytes[LDM_WC_MTAB*9+:9]),
           .mtab_req_item    (wr_req_item[LDM_WC_MTAB*24+:24]),
+          .mtab_req_row_elem(wr_req_row_elem[LDM_WC_MTAB*8+:8]),
+          .mtab_req_row_dim (wr_req_row_dim[LDM_WC_MTAB*8+:8]),
           .mtab_req_more    (wr_req_more[LDM_WC_MTAB]),
           .mtab_req_barrier (wr_req_barrier[LDM_WC_MTAB]),
           .mtab_dat_valid   (wr_dat_valid[LDM_WC_MTAB]),
@@ -1153,6 +1157,8 @@ module ldm_core #(
           .msnap_req_addr   (wr_req_addr[LDM_WC_MSNAP*32+:32]),
           .msnap_req_bytes  (wr_req_bytes[LDM_WC_MSNAP*9+:9]),
           .msnap_req_item   (wr_req_item[LDM_WC_MSNAP*24+:24]),
+          .msnap_req_row_elem(wr_req_row_elem[LDM_WC_MSNAP*8+:8]),
+          .msnap_req_row_dim(wr_req_row_dim[LDM_WC_MSNAP*8+:8]),
           .msnap_req_more   (wr_req_more[LDM_WC_MSNAP]),
           .msnap_req_barrier(wr_req_barrier[LDM_WC_MSNAP]),
           .msnap_dat_valid  (wr_dat_valid[LDM_WC_MSNAP]),
@@ -1353,6 +1359,8 @@ module ldm_core #(
       assign wr_req_addr[LDM_WC_MTAB*32+:32]        = 32'd0;
       assign wr_req_bytes[LDM_WC_MTAB*9+:9]         = 9'd0;
       assign wr_req_item[LDM_WC_MTAB*24+:24]        = 24'd0;
+      assign wr_req_row_elem[LDM_WC_MTAB*8+:8]      = 8'd0;
+      assign wr_req_row_dim[LDM_WC_MTAB*8+:8]       = 8'd0;
       assign wr_req_more[LDM_WC_MTAB]               = 1'b0;
       assign wr_req_barrier[LDM_WC_MTAB]            = 1'b0;
       assign wr_dat_valid[LDM_WC_MTAB]              = 1'b0;
@@ -1362,6 +1370,8 @@ module ldm_core #(
       assign wr_req_addr[LDM_WC_MSNAP*32+:32]       = 32'd0;
       assign wr_req_bytes[LDM_WC_MSNAP*9+:9]        = 9'd0;
       assign wr_req_item[LDM_WC_MSNAP*24+:24]       = 24'd0;
+      assign wr_req_row_elem[LDM_WC_MSNAP*8+:8]     = 8'd0;
+      assign wr_req_row_dim[LDM_WC_MSNAP*8+:8]      = 8'd0;
       assign wr_req_more[LDM_WC_MSNAP]              = 1'b0;
       assign wr_req_barrier[LDM_WC_MSNAP]           = 1'b0;
       assign wr_dat_valid[LDM_WC_MSNAP]             = 1'b0;
@@ -1565,7 +1575,8 @@ module ldm_core #(
   // WRITE ENGINE
   // Residual words carry one region index each, so their items step by word. The
   // packetizer marks its correction runs the same way and its packet chunks not.
-  // Merged rows report their row number whatever burst fails.
+  // Merged requests carry the row and element of their first byte, so that a
+  // failing burst names the row that holds its own first byte.
   assign wr_req_word_item[LDM_WC_CMD]    = 1'b0;
   assign wr_req_word_item[LDM_WC_POOL]   = 1'b0;
   assign wr_req_word_item[LDM_WC_OROW]   = 1'b0;
@@ -1574,6 +1585,16 @@ module ldm_core #(
   assign wr_req_word_item[LDM_WC_UPQ]    = 1'b0;
   assign wr_req_word_item[LDM_WC_MTAB]   = 1'b0;
   assign wr_req_word_item[LDM_WC_MSNAP]  = 1'b0;
+
+  genvar row_client;
+  generate
+    for (row_client = 0; row_client < NWC; row_client = row_client + 1) begin : g_row_item
+      if (row_client != LDM_WC_MTAB && row_client != LDM_WC_MSNAP) begin : g_none
+        assign wr_req_row_elem[row_client*8+:8] = 8'd0;
+        assign wr_req_row_dim[row_client*8+:8]  = 8'd0;
+      end
+    end
+  endgenerate
 
   ldm_wr #(
       .NWC        (NWC),
@@ -1591,6 +1612,8 @@ module ldm_core #(
       .wr_req_bytes    (wr_req_bytes),
       .wr_req_item     (wr_req_item),
       .wr_req_word_item(wr_req_word_item),
+      .wr_req_row_elem (wr_req_row_elem),
+      .wr_req_row_dim  (wr_req_row_dim),
       .wr_req_more     (wr_req_more),
       .wr_req_barrier  (wr_req_barrier),
       .wr_dat_valid    (wr_dat_valid),

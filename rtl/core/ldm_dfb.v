@@ -81,6 +81,8 @@ module ldm_dfb #(
     output wire [     31:0] mtab_req_addr,
     output wire [      8:0] mtab_req_bytes,
     output wire [     23:0] mtab_req_item,
+    output wire [      7:0] mtab_req_row_elem,
+    output wire [      7:0] mtab_req_row_dim,
     output wire             mtab_req_more,
     output wire             mtab_req_barrier,
     output wire             mtab_dat_valid,
@@ -96,6 +98,8 @@ module ldm_dfb #(
     output wire [     31:0] msnap_req_addr,
     output wire [      8:0] msnap_req_bytes,
     output wire [     23:0] msnap_req_item,
+    output wire [      7:0] msnap_req_row_elem,
+    output wire [      7:0] msnap_req_row_dim,
     output wire             msnap_req_more,
     output wire             msnap_req_barrier,
     output wire             msnap_dat_valid,
@@ -202,8 +206,9 @@ module ldm_dfb #(
 
   // STOP CONDITIONS
   reg             fail_q;
+  reg             write_failed;  // a residual-out acknowledgement failed
   reg             aborted;
-  wire            halt = active && (job_abort || job_stop || fail_q);
+  wire            halt = active && (job_abort || job_stop || fail_q || write_failed);
 
   // REGION START
   // A restoring division of FIRST by dim gives the row and element, one
@@ -631,7 +636,6 @@ module ldm_dfb #(
   // A request goes out when its first group enters the lanes, so it is
   // accepted before its data. After a stop, words still owed to accepted
   // requests are sent as zeros, because the write engine waits for them.
-  reg  [SEGW-1:0] ack_count;
   reg  [  SEGW:0] wr_open;  // accepted requests not yet acknowledged
   reg  [     6:0] req_words;
   reg  [    11:0] wd_credit;  // words owed to accepted requests
@@ -656,21 +660,18 @@ module ldm_dfb #(
       rout_req_valid <= 1'b0;
       rout_dat_valid <= 1'b0;
       wr_open        <= {(SEGW + 1) {1'b0}};
-      ack_count      <= {SEGW{1'b0}};
       wd_credit      <= 12'd0;
       wd_index       <= 21'd0;
     end else if (go) begin
       rout_req_valid <= 1'b0;
       rout_dat_valid <= 1'b0;
       wr_open        <= {(SEGW + 1) {1'b0}};
-      ack_count      <= {SEGW{1'b0}};
       wd_credit      <= 12'd0;
       wd_index       <= 21'd0;
     end else begin
       if (rout_req_fire) rout_req_valid <= 1'b0;
       if (join_take && seg_start) rout_req_valid <= 1'b1;
       wr_open <= wr_open + {{SEGW{1'b0}}, rout_req_fire} - {{SEGW{1'b0}}, rout_ack_valid};
-      if (rout_ack_valid) ack_count <= ack_count + 1'b1;
       wd_credit <= wd_credit + (rout_req_fire ? {5'd0, req_words} : 12'd0) - {11'd0, wd_load};
       if (rout_dat_fire) rout_dat_valid <= 1'b0;
       if (wd_load) begin
@@ -694,36 +695,25 @@ module ldm_dfb #(
   end
 
   // FAILURES
-  // The first failure of the unit is kept. Read errors name the request's
-  // first element, and a write error the acknowledged request's first element.
-  wire [20:0] ack_item = {ack_count, 6'd0};
-  wire        ack_bad = rout_ack_valid && rout_ack_err;
-  wire        any_bad = cur_fail || snap_fail || res_bad || ack_bad;
-  reg  [ 7:0] bad_code;
+  // The first read failure of the unit is kept, named by the request's first
+  // element.
+  wire        any_bad = cur_fail || snap_fail || res_bad;
   reg  [20:0] bad_item;
   reg  [31:0] bad_addr;
   reg  [ 3:0] bad_client;
 
   always @(*) begin
-    bad_code   = LDM_ST_READ_ERROR;
     bad_item   = cur_fail_item;
     bad_addr   = cur_fail_addr;
     bad_client = LDM_RC_CUR[3:0];
-    if (cur_fail) begin
-      bad_code = LDM_ST_READ_ERROR;
-    end else if (snap_fail) begin
+    if (!cur_fail && snap_fail) begin
       bad_item   = snap_fail_item;
       bad_addr   = snap_fail_addr;
       bad_client = LDM_RC_SNAP[3:0];
-    end else if (res_bad) begin
+    end else if (!cur_fail) begin
       bad_item   = res_bad_item;
       bad_addr   = res_bad_addr;
       bad_client = LDM_RC_RES[3:0];
-    end else begin
-      bad_code   = LDM_ST_WRITE_ERROR;
-      bad_item   = ack_item;
-      bad_addr   = cfg_res_out + {9'd0, ack_item, 2'b00};
-      bad_client = LDM_WC_RES[3:0];
     end
   end
 
@@ -794,6 +784,8 @@ module ldm_dfb #(
       .mtab_req_addr    (mtab_req_addr),
       .mtab_req_bytes   (mtab_req_bytes),
       .mtab_req_item    (mtab_req_item),
+      .mtab_req_row_elem(mtab_req_row_elem),
+      .mtab_req_row_dim (mtab_req_row_dim),
       .mtab_req_more    (mtab_req_more),
       .mtab_req_barrier (mtab_req_barrier),
       .mtab_dat_valid   (mtab_dat_valid),
@@ -807,6 +799,8 @@ module ldm_dfb #(
       .msnap_req_addr   (msnap_req_addr),
       .msnap_req_bytes  (msnap_req_bytes),
       .msnap_req_item   (msnap_req_item),
+      .msnap_req_row_elem(msnap_req_row_elem),
+      .msnap_req_row_dim(msnap_req_row_dim),
       .msnap_req_more   (msnap_req_more),
       .msnap_req_barrier(msnap_req_barrier),
       .msnap_dat_valid  (msnap_dat_valid),
@@ -857,6 +851,7 @@ module ldm_dfb #(
       active     <= 1'b0;
       merge_mode <= 1'b0;
       fail_q     <= 1'b0;
+      write_failed <= 1'b0;
       aborted    <= 1'b0;
       end_pushed <= 1'b0;
       nan_count  <= 21'd0;
@@ -871,6 +866,7 @@ module ldm_dfb #(
       active     <= sp_go;
       merge_mode <= merge_go;
       fail_q     <= 1'b0;
+      write_failed <= 1'b0;
       aborted    <= 1'b0;
       end_pushed <= 1'b0;
       nan_count  <= 21'd0;
@@ -886,9 +882,12 @@ module ldm_dfb #(
       if (end_push) end_pushed <= 1'b1;
       nan_count <= nan_count + {19'd0, nan_step};
       if (active && job_abort && !end_pushed && !fail_q) aborted <= 1'b1;
+      // A failed write only stops the unit. The write engine's capture names
+      // it in the job's status, so only reads are reported here.
+      if (active && rout_ack_valid && rout_ack_err) write_failed <= 1'b1;
       if (active && any_bad && !fail_q && !aborted) begin
         fail_q    <= 1'b1;
-        sp_code   <= bad_code;
+        sp_code   <= LDM_ST_READ_ERROR;
         sp_item   <= {3'd0, bad_item};
         sp_addr   <= bad_addr;
         sp_client <= bad_client;

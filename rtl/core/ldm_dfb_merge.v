@@ -50,6 +50,8 @@ module ldm_dfb_merge #(
     output reg  [     31:0] mtab_req_addr,
     output wire [      8:0] mtab_req_bytes,
     output wire [     23:0] mtab_req_item,
+    output wire [      7:0] mtab_req_row_elem,
+    output wire [      7:0] mtab_req_row_dim,
     output wire             mtab_req_more,
     output wire             mtab_req_barrier,
     output reg              mtab_dat_valid,
@@ -65,6 +67,8 @@ module ldm_dfb_merge #(
     output reg  [     31:0] msnap_req_addr,
     output wire [      8:0] msnap_req_bytes,
     output wire [     23:0] msnap_req_item,
+    output wire [      7:0] msnap_req_row_elem,
+    output wire [      7:0] msnap_req_row_dim,
     output wire             msnap_req_more,
     output wire             msnap_req_barrier,
     output reg              msnap_dat_valid,
@@ -92,7 +96,7 @@ module ldm_dfb_merge #(
   localparam integer LANE_W = $clog2(LANES);
   localparam integer LAT = (ELEM_FMT == LDM_FMT_INT16) ? 1 : LDM_FP32_ADD_LAT + LDM_BF16_ROUND_LAT;
   localparam integer SNAP_DEPTH = (ELEM_FMT == LDM_FMT_INT16) ? 8 : 32;  // snapshot words queued
-  localparam integer OUT_DEPTH = 256 / BUS_BYTES;  // words of the longest row part
+  localparam integer OUT_DEPTH = 256 / BUS_BYTES;  // words of the longest request
   localparam integer OUT_PW = $clog2(OUT_DEPTH);
   localparam integer OUT_CW = OUT_PW + 1;
   localparam integer SQ_W = 2 + LANE_W + 21 + BUS_W;
@@ -110,9 +114,11 @@ module ldm_dfb_merge #(
   reg started;
   reg end_seen;
   reg fail_q;
+  reg write_failed;  // an acknowledgement of either write client failed
   reg aborted;
   reg [31:0] cfg_snap_out;
-  wire halt = running && (job_abort || job_stop || fail_q);
+  reg packed_rows;  // rows without padding, cut into runs of 128 elements
+  wire halt = running && (job_abort || job_stop || fail_q || write_failed);
   wire walk_start = start && running;
 
   always @(posedge clk or negedge rst_n) begin
@@ -120,9 +126,14 @@ module ldm_dfb_merge #(
     else if (go) cfg_snap_out <= snap_out;
   end
 
-  // ROW PART WALKS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) packed_rows <= 1'b0;
+    else if (walk_start) packed_rows <= (stride == {7'd0, dim, 1'b0});
+  end
+
+  // REQUEST WALKS
   // Reads, responses and write requests each follow their own copy of the
-  // walk, so no part record has to be queued between them.
+  // walk, so no request record has to be queued between them.
   wire        rd_active;
   wire [31:0] rd_offset;
   wire [ 7:0] rd_elems;
@@ -132,6 +143,7 @@ module ldm_dfb_merge #(
   wire [20:0] rs_index;
   wire        wr_step;
   wire [15:0] wr_row;
+  wire [ 7:0] wr_lead;
   wire [31:0] wr_offset;
   wire [ 7:0] wr_elems;
   wire        rd_step;
@@ -139,14 +151,21 @@ module ldm_dfb_merge #(
   // Each walk copy serves one side and leaves the other outputs unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] rd_row;
+  wire [ 7:0] rd_lead;
+  wire        rd_settled;
   wire [20:0] rd_index;
   wire        rs_active;
   wire [15:0] rs_row;
+  wire [ 7:0] rs_lead;
+  wire        rs_settled;
   wire        wr_active;
+  wire        wr_settled;  // read by the checker
   wire [20:0] wr_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ldm_dfb_merge_walk u_read_walk (
+  ldm_dfb_merge_walk #(
+      .ROW_TRACK(0)
+  ) u_read_walk (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (walk_start),
@@ -156,15 +175,20 @@ module ldm_dfb_merge #(
       .dim       (dim),
       .stride    (stride),
       .count     (count),
+      .packed_rows(packed_rows),
       .step      (rd_step),
       .active    (rd_active),
       .row       (rd_row),
+      .lead      (rd_lead),
+      .settled   (rd_settled),
       .offset    (rd_offset),
       .elems     (rd_elems),
       .index     (rd_index)
   );
 
-  ldm_dfb_merge_walk u_response_walk (
+  ldm_dfb_merge_walk #(
+      .ROW_TRACK(0)
+  ) u_response_walk (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (walk_start),
@@ -174,15 +198,20 @@ module ldm_dfb_merge #(
       .dim       (dim),
       .stride    (stride),
       .count     (count),
+      .packed_rows(packed_rows),
       .step      (rs_step),
       .active    (rs_active),
       .row       (rs_row),
+      .lead      (rs_lead),
+      .settled   (rs_settled),
       .offset    (rs_offset),
       .elems     (rs_elems),
       .index     (rs_index)
   );
 
-  ldm_dfb_merge_walk u_write_walk (
+  ldm_dfb_merge_walk #(
+      .ROW_TRACK(1)
+  ) u_write_walk (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (walk_start),
@@ -192,9 +221,12 @@ module ldm_dfb_merge #(
       .dim       (dim),
       .stride    (stride),
       .count     (count),
+      .packed_rows(packed_rows),
       .step      (wr_step),
       .active    (wr_active),
       .row       (wr_row),
+      .lead      (wr_lead),
+      .settled   (wr_settled),
       .offset    (wr_offset),
       .elems     (wr_elems),
       .index     (wr_index)
@@ -202,7 +234,7 @@ module ldm_dfb_merge #(
 
   // SNAPSHOT READS
   // Reads are issued while fewer than SNAP_DEPTH words wait for the merge,
-  // so a row part may run past the queue and wait in the read engine.
+  // so a request may run past the queue and wait in the read engine.
   reg  [7:0] words_pending;  // requested words not yet merged
   reg  [7:0] rd_open;  // requests without their last word
   wire [7:0] rd_sum = rd_elems + LANES8 - 8'd1;
@@ -241,11 +273,11 @@ module ldm_dfb_merge #(
   end
 
   // SNAPSHOT WORDS
-  // Word k of a part holds its elements k * LANES onwards, because the read
-  // engine packs the words from the request's first byte.
+  // Word k of a request holds its elements k * LANES onwards, because the
+  // read engine packs the words from the request's first byte.
   reg             discard;
-  reg  [     7:0] part_left;  // elements of the part still to come
-  reg  [    20:0] part_next;  // region index of the part's next word
+  reg  [     7:0] part_left;  // elements of the request still to come
+  reg  [    20:0] part_next;  // region index of the request's next word
   reg  [    20:0] part_item;
   reg  [    31:0] part_addr;
   wire            sq_in_ready;
@@ -461,8 +493,8 @@ module ldm_dfb_merge #(
   // MERGED WORDS
   // One buffer feeds both write clients, each from its own read pointer. The
   // write engine takes a whole request from one client before it serves the
-  // other, so the buffer holds a whole row part, or the two copies of a part
-  // could wait on each other.
+  // other, so the buffer holds a whole request, or the two copies of a
+  // request could wait on each other.
   reg [   BUS_W:0] out_mem  [0:OUT_DEPTH-1];
   reg [OUT_PW-1:0] out_wptr;
   reg [OUT_PW-1:0] tab_rptr;
@@ -473,10 +505,12 @@ module ldm_dfb_merge #(
   end
 
   // WRITE REQUESTS
-  // Both requests of a part go out when its first word enters the lanes, so
-  // the write engine holds them before their data.
+  // Both copies of a request go out when its first word enters the lanes, so
+  // the write engine holds them before their data. The row and element of
+  // the first byte let the write engine name the row of each failing burst.
   reg  [ 8:0] req_bytes;
   reg  [23:0] req_item;
+  reg  [ 7:0] req_row_elem;
   reg  [ 7:0] req_words;
   wire [ 7:0] wr_sum = wr_elems + LANES8 - 8'd1;
   wire [ 7:0] wr_words = wr_sum >> LANE_W;
@@ -485,10 +519,14 @@ module ldm_dfb_merge #(
 
   assign mtab_req_bytes    = req_bytes;
   assign mtab_req_item     = req_item;
+  assign mtab_req_row_elem = req_row_elem;
+  assign mtab_req_row_dim  = dim;
   assign mtab_req_more     = 1'b0;
   assign mtab_req_barrier  = 1'b0;
   assign msnap_req_bytes   = req_bytes;
   assign msnap_req_item    = req_item;
+  assign msnap_req_row_elem = req_row_elem;
+  assign msnap_req_row_dim = dim;
   assign msnap_req_more    = 1'b0;
   assign msnap_req_barrier = 1'b0;
 
@@ -515,14 +553,15 @@ module ldm_dfb_merge #(
       msnap_req_addr <= cfg_snap_out + wr_offset;
       req_bytes      <= {wr_elems, 1'b0};
       req_item       <= {8'd0, wr_row};
+      req_row_elem   <= wr_lead;
       req_words      <= wr_words;
     end
   end
 
   // WRITE DATA
   // After a stop, words still owed to accepted requests go out as zeros,
-  // because the write engine waits for them. Only the part that was entering
-  // the lanes can be short, so the last owed word ends it.
+  // because the write engine waits for them. Only the request that was
+  // entering the lanes can be short, so the last owed word ends it.
   reg [11:0] tab_credit;  // words owed to accepted table requests
   reg [11:0] snp_credit;
   reg [7:0] tab_open;  // accepted table requests not yet acknowledged
@@ -595,77 +634,6 @@ module ldm_dfb_merge #(
     end
   end
 
-  // ACKNOWLEDGED PARTS
-  // Each client's acknowledgements come back in request order, one part per
-  // row from the first row on. The row and start address of the next part to
-  // be acknowledged are kept ready, so a failing acknowledgement is reported
-  // without an adder behind it.
-  reg  [15:0] tab_ack_row;
-  reg  [31:0] tab_ack_addr;
-  reg  [31:0] tab_ack_next;  // start of the row after it
-  reg  [15:0] snp_ack_row;
-  reg  [31:0] snp_ack_addr;
-  reg  [31:0] snp_ack_next;
-  wire [31:0] first_off = start_off + {23'd0, start_elem, 1'b0};
-  wire [31:0] second_off = start_off + {16'd0, stride};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_ack_row  <= 16'd0;
-      tab_ack_addr <= 32'd0;
-      tab_ack_next <= 32'd0;
-      snp_ack_row  <= 16'd0;
-      snp_ack_addr <= 32'd0;
-      snp_ack_next <= 32'd0;
-    end else if (start) begin
-      tab_ack_row  <= start_row;
-      tab_ack_addr <= base + first_off;
-      tab_ack_next <= base + second_off;
-      snp_ack_row  <= start_row;
-      snp_ack_addr <= cfg_snap_out + first_off;
-      snp_ack_next <= cfg_snap_out + second_off;
-    end else begin
-      if (mtab_ack_valid) begin
-        tab_ack_row  <= tab_ack_row + 16'd1;
-        tab_ack_addr <= tab_ack_next;
-        tab_ack_next <= tab_ack_next + {16'd0, stride};
-      end
-      if (msnap_ack_valid) begin
-        snp_ack_row  <= snp_ack_row + 16'd1;
-        snp_ack_addr <= snp_ack_next;
-        snp_ack_next <= snp_ack_next + {16'd0, stride};
-      end
-    end
-  end
-
-  // FAILURES
-  wire        tab_bad = mtab_ack_valid && mtab_ack_err;
-  wire        snp_bad = msnap_ack_valid && msnap_ack_err;
-  wire        any_bad = word_bad || tab_bad || snp_bad;
-  reg  [ 7:0] bad_code;
-  reg  [20:0] bad_item;
-  reg  [31:0] bad_addr;
-  reg  [ 3:0] bad_client;
-
-  always @(*) begin
-    bad_code   = LDM_ST_READ_ERROR;
-    bad_item   = word_item;
-    bad_addr   = word_addr;
-    bad_client = LDM_RC_SNAP[3:0];
-    if (word_bad) begin
-      bad_code = LDM_ST_READ_ERROR;
-    end else if (tab_bad) begin
-      bad_code   = LDM_ST_WRITE_ERROR;
-      bad_item   = {5'd0, tab_ack_row};
-      bad_addr   = tab_ack_addr;
-      bad_client = LDM_WC_MTAB[3:0];
-    end else begin
-      bad_code   = LDM_ST_WRITE_ERROR;
-      bad_item   = {5'd0, snp_ack_row};
-      bad_addr   = snp_ack_addr;
-      bad_client = LDM_WC_MSNAP[3:0];
-    end
-  end
 
   // JOB END
   wire merged_all = started && end_seen && !rd_active && (rd_open == 8'd0) && !snap_req_valid &&
@@ -685,6 +653,7 @@ module ldm_dfb_merge #(
       started  <= 1'b0;
       end_seen <= 1'b0;
       fail_q   <= 1'b0;
+      write_failed <= 1'b0;
       aborted  <= 1'b0;
       done     <= 1'b0;
       fail     <= 1'b0;
@@ -698,6 +667,7 @@ module ldm_dfb_merge #(
       started  <= 1'b0;
       end_seen <= 1'b0;
       fail_q   <= 1'b0;
+      write_failed <= 1'b0;
       aborted  <= 1'b0;
       done     <= 1'b0;
       fail     <= 1'b0;
@@ -711,12 +681,17 @@ module ldm_dfb_merge #(
       if (walk_start) started <= 1'b1;
       if (take_end) end_seen <= 1'b1;
       if (running && job_abort && !merged_all && !fail_q) aborted <= 1'b1;
-      if (running && any_bad && !fail_q && !aborted) begin
+      // A failed write only stops the unit. The write engine's capture names
+      // it in the job's status, so only snapshot reads are reported here.
+      if (running && ((mtab_ack_valid && mtab_ack_err) || (msnap_ack_valid && msnap_ack_err))) begin
+        write_failed <= 1'b1;
+      end
+      if (running && word_bad && !fail_q && !aborted) begin
         fail_q <= 1'b1;
-        code   <= bad_code;
-        item   <= {3'd0, bad_item};
-        addr   <= bad_addr;
-        client <= bad_client;
+        code   <= LDM_ST_READ_ERROR;
+        item   <= {3'd0, word_item};
+        addr   <= word_addr;
+        client <= LDM_RC_SNAP[3:0];
       end
       if (finish) begin
         running <= 1'b0;

@@ -18,6 +18,8 @@ module ldm_wr #(
     input  wire [    NWC*9-1:0] wr_req_bytes,
     input  wire [   NWC*24-1:0] wr_req_item,
     input  wire [      NWC-1:0] wr_req_word_item,
+    input  wire [    NWC*8-1:0] wr_req_row_elem,   // element of the first byte within its row
+    input  wire [    NWC*8-1:0] wr_req_row_dim,    // elements per packed row, zero for a fixed item
     input  wire [      NWC-1:0] wr_req_more,
     input  wire [      NWC-1:0] wr_req_barrier,
     input  wire [      NWC-1:0] wr_dat_valid,
@@ -104,6 +106,8 @@ module ldm_wr #(
   reg [31:0] entry_hi_q[0:NHAZ-1];
   reg [23:0] entry_item_q[0:NHAZ-1];
   reg [NHAZ-1:0] entry_word_item_q;
+  reg [7:0] entry_row_elem_q[0:NHAZ-1];
+  reg [7:0] entry_row_dim_q[0:NHAZ-1];
   reg [31:0] entry_answer_q[0:NHAZ-1];  // first byte of the oldest burst still owed a response
   reg [CLIENT_W-1:0] entry_client_q[0:NHAZ-1];
   reg [WORDS_W-1:0] entry_words_q[0:NHAZ-1];
@@ -140,6 +144,8 @@ module ldm_wr #(
   reg [8:0] accept_bytes;
   reg [23:0] accept_item;
   reg accept_word_item;
+  reg [7:0] accept_row_elem;
+  reg [7:0] accept_row_dim;
   reg accept_more;
   reg accept_barrier;
   reg [NWC-1:0] accept_candidates;
@@ -229,8 +235,11 @@ module ldm_wr #(
   wire b_fire = mem_b_valid & b_ready_q;
   wire [ENTRY_W-1:0] b_entry = mem_b_id[ENTRY_W-1:0];
   reg err_valid_q;
+  reg err_row_q;  // a captured row item still takes its row steps
   reg [27:0] err_tag_q;
   reg [31:0] err_addr_q;
+  reg [8:0] err_elems_q;
+  reg [7:0] err_dim_q;
   reg [15:0] err_count_q;
   wire [31:0] answer_addr = entry_answer_q[b_entry];
   wire [31:0] answer_word = {answer_addr[31:OFFSET_W], {OFFSET_W{1'b0}}};
@@ -239,6 +248,8 @@ module ldm_wr #(
   wire [8:0] answer_offset = answer_addr[8:0] - entry_lo_q[b_entry][8:0];
   wire [6:0] answer_words;
   wire [23:0] answer_item;
+  wire answer_rows;
+  wire [8:0] answer_elems;
 
   // ACCEPTED REQUEST FIELDS
   always @* begin
@@ -247,6 +258,8 @@ module ldm_wr #(
     accept_bytes     = 9'd0;
     accept_item      = 24'd0;
     accept_word_item = 1'b0;
+    accept_row_elem  = 8'd0;
+    accept_row_dim   = 8'd0;
     accept_more      = 1'b0;
     accept_barrier   = 1'b0;
     for (i = 0; i < NWC; i = i + 1) begin
@@ -256,6 +269,8 @@ module ldm_wr #(
         accept_bytes   = wr_req_bytes[i*9+:9];
         accept_item    = wr_req_item[i*24+:24];
         accept_word_item = wr_req_word_item[i];
+        accept_row_elem = wr_req_row_elem[i*8+:8];
+        accept_row_dim = wr_req_row_dim[i*8+:8];
         accept_more    = wr_req_more[i];
         accept_barrier = wr_req_barrier[i];
       end
@@ -483,6 +498,8 @@ module ldm_wr #(
       entry_hi_q[accept_entry_q]        <= accept_hi;
       entry_item_q[accept_entry_q]      <= accept_item;
       entry_word_item_q[accept_entry_q] <= accept_word_item;
+      entry_row_elem_q[accept_entry_q]  <= accept_row_elem;
+      entry_row_dim_q[accept_entry_q]   <= accept_row_dim;
       entry_client_q[accept_entry_q]    <= accept_client;
       entry_more_q[accept_entry_q]      <= accept_more;
       entry_words_q[accept_entry_q]     <= accept_words;
@@ -498,6 +515,31 @@ module ldm_wr #(
   assign answer_next  = answer_word + {{(27 - OFFSET_W) {1'b0}}, answer_len, {OFFSET_W{1'b0}}};
   assign answer_words = entry_word_item_q[b_entry] ? answer_offset[8:2] : 7'd0;
   assign answer_item  = entry_item_q[b_entry] + {17'd0, answer_words};
+
+  // A request that spans packed rows reports the row of the burst's first
+  // byte. The rows from the request's first row to that byte take a
+  // restoring division, so the capture spends one more cycle on them.
+  assign answer_rows  = (entry_row_dim_q[b_entry] != 8'd0);
+  assign answer_elems = {1'b0, entry_row_elem_q[b_entry]} + {1'b0, answer_offset[8:1]};
+
+  function [5:0] row_steps;
+    input [8:0] elems;
+    input [7:0] dim;
+    reg [14:0] rest;
+    reg [14:0] part;
+    integer k;
+    begin
+      rest = {6'd0, elems};
+      row_steps = 6'd0;
+      for (k = 5; k >= 0; k = k - 1) begin
+        part = {7'd0, dim} << k;
+        if (rest >= part) begin
+          rest = rest - part;
+          row_steps[k] = 1'b1;
+        end
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (b_fire) entry_answer_q[b_entry] <= answer_next;
@@ -679,25 +721,36 @@ module ldm_wr #(
     if (!rst_n) begin
       b_ready_q   <= 1'b0;
       err_valid_q <= 1'b0;
+      err_row_q   <= 1'b0;
       err_tag_q   <= 28'd0;
       err_addr_q  <= 32'd0;
+      err_elems_q <= 9'd0;
+      err_dim_q   <= 8'd0;
       err_count_q <= 16'd0;
     end else begin
       b_ready_q <= 1'b1;
       if (wr_err_clear) begin
         err_valid_q <= 1'b0;
+        err_row_q   <= 1'b0;
         err_tag_q   <= 28'd0;
         err_addr_q  <= 32'd0;
         err_count_q <= 16'd0;
+      end else if (err_row_q) begin
+        err_valid_q      <= 1'b1;
+        err_row_q        <= 1'b0;
+        err_tag_q[23:0]  <= err_tag_q[23:0] + {18'd0, row_steps(err_elems_q, err_dim_q)};
       end
       if (b_fire && mem_b_err && !entry_error_q[b_entry]) begin
         if (wr_err_clear || err_count_q != 16'hFFFF) begin
           err_count_q <= (wr_err_clear ? 16'd0 : err_count_q) + 16'd1;
         end
-        if (wr_err_clear || !err_valid_q) begin
-          err_valid_q <= 1'b1;
+        if (wr_err_clear || (!err_valid_q && !err_row_q)) begin
+          err_valid_q <= !answer_rows;
+          err_row_q   <= answer_rows;
           err_tag_q   <= {answer_client, answer_item};
           err_addr_q  <= answer_addr;
+          err_elems_q <= answer_elems;
+          err_dim_q   <= entry_row_dim_q[b_entry];
         end
       end
     end
@@ -737,7 +790,7 @@ module ldm_wr #(
   assign wr_err_count = err_count_q;
 
   // Pending pulses and readies keep the gated clock running until they settle.
-  assign wr_busy = (|entry_used_q) || former_active_q || (buffer_count_q != {(BUFFER_PTR_W + 1) {1'b0}}) ||
+  assign wr_busy = (|entry_used_q) || former_active_q || err_row_q || (buffer_count_q != {(BUFFER_PTR_W + 1) {1'b0}}) ||
       (aw_count_q != {AW_COUNT_W{1'b0}}) || (|ack_valid_q) || (|req_ready_q) || (|data_ready_q);
 
 endmodule
