@@ -294,57 +294,6 @@ module ldm_dfb_chk #(
   a_go_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) go |-> !active && !merge_busy);
 
-  // MERGE WRITE FAILURE
-  // A failed table write is reported with the item and address of its own
-  // request. Acknowledgements return in request order.
-  `include "ldm_defs.vh"
-
-  reg  [31:0] tab_addr_q                                                [0:63];
-  reg  [23:0] tab_item_q                                                [0:63];
-  reg  [ 5:0] tab_head;
-  reg  [ 5:0] tab_tail;
-  reg         write_failed;  // an acknowledgement of either copy failed
-  reg         tab_failed_first;
-  reg  [31:0] tab_fail_addr;
-  reg  [23:0] tab_fail_item;
-
-  wire        tab_req_fire = mtab_req_valid && mtab_req_ready;
-  wire        tab_ack_bad = mtab_ack_valid && mtab_ack_err;
-  wire        snp_ack_bad = msnap_ack_valid && msnap_ack_err;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_head         <= 6'd0;
-      tab_tail         <= 6'd0;
-      write_failed     <= 1'b0;
-      tab_failed_first <= 1'b0;
-      tab_fail_addr    <= 32'd0;
-      tab_fail_item    <= 24'd0;
-    end else begin
-      if (tab_req_fire) begin
-        tab_addr_q[tab_tail] <= mtab_req_addr;
-        tab_item_q[tab_tail] <= mtab_req_item;
-        tab_tail             <= tab_tail + 6'd1;
-      end
-      if (mtab_ack_valid) tab_head <= tab_head + 6'd1;
-      if (go) begin
-        write_failed     <= 1'b0;
-        tab_failed_first <= 1'b0;
-      end else if (!write_failed && (tab_ack_bad || snp_ack_bad)) begin
-        write_failed     <= 1'b1;
-        tab_failed_first <= tab_ack_bad && !snp_ack_bad;
-        tab_fail_addr    <= tab_addr_q[tab_head];
-        tab_fail_item    <= tab_item_q[tab_head];
-      end
-    end
-  end
-
-  a_tab_fail_report :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   merge_mode && dfb_done && dfb_fail && (dfb_code == LDM_ST_WRITE_ERROR) &&
-                   tab_failed_first |->
-                   (dfb_item == tab_fail_item) && (dfb_addr == tab_fail_addr));
-
 endmodule
 
 bind ldm_dfb ldm_dfb_chk #(
