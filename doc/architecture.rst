@@ -553,16 +553,40 @@ keeps the divider that finds the first row and element of the region for
 SELECT_PACK and hands its result to the submodule, and it shares the
 snapshot client (read client 7) between the delta pass and the merge.
 
-The submodule works row part by row part. The part of row r in the region
-runs from element e0 (FIRST mod dim in the first row, else 0) to e1 (the
-region's last element in the last row, else dim - 1). It is read from the
-snapshot as one request, and the read engine returns its words packed from
-the request's first byte. That is the packing that the write clients take,
-so the merged words go to the table (write client 7) and to SNAP_OUT (write
-client 8) unchanged, one request each with the same length and ITEM r.
-Three copies of a small walker (``ldm_dfb_merge_walk``) step through the row
-parts for the reads, the response words and the write requests, so no part
-record is queued between them.
+The submodule works request by request, and each request is read from the
+snapshot once and written once to the table (write client 7) and once to
+SNAP_OUT (write client 8), with the same offset and length. The read engine
+returns the words packed from the request's first byte, which is the packing
+that the write clients take, so the merged words go out unchanged. We cut
+the region in one of two ways:
+
+- With STRIDE equal to 2 x dim the region is one run of bytes, cut into
+  requests of 128 elements (256 bytes) from its first element, so a request
+  can span rows. At dim 8 a request is 32 LB words where a row part was 2,
+  which keeps the read engine's reorder slots full behind a long latency.
+- With any other STRIDE each request is the part of one row in the region,
+  from element e0 (FIRST mod dim in the first row, else 0) to e1 (the
+  region's last element in the last row, else dim - 1).
+
+The compare of STRIDE with 2 x dim is made once, when the start search ends,
+into the flop ``packed_rows``. Three copies of a small walker
+(``ldm_dfb_merge_walk``) step through the requests for the reads, the
+response words and the write requests, so no request record is queued
+between them. Only the write copy keeps the row and element of each
+request's first element. A packed request moves the element on by up to
+128, and the row catches up by one dim a cycle (at most 17 cycles), well
+before the next write request, which follows at least 32 words later. The
+checker asserts that the row has settled at every write request.
+
+A write request carries as ITEM the row of its first byte, with that byte's
+element within the row and dim (``wr_req_row_elem``, ``wr_req_row_dim``).
+The write engine keeps both in the request's entry. A failing burst at byte
+offset o from the request's start lies in row ITEM + floor((element + o / 2)
+/ dim), and the engine finds the quotient (below 48) by a six-step restoring
+division from flops in the cycle after the response, so ``wr_err_valid``
+rises one cycle later for these two clients than for the others. For a
+padded stride the quotient is always zero. A write client that leaves dim
+at zero keeps its fixed or per-word ITEM.
 
 Snapshot reads are issued while fewer than 8 (LQ) or 32 (LB) words wait, and
 the wait queue has the same depth. Entries enter a two-entry queue, so
@@ -583,14 +607,14 @@ element that no entry names bypasses the adder through a delay line of the
 same length, because an add of +0 would turn -0 into +0 and a NaN into the
 canonical one.
 
-The merged words go into a buffer of one row part (64 x 33 bits in LQ, 32 x
+The merged words go into a buffer of one request (64 x 33 bits in LQ, 32 x
 65 bits in LB) with one write pointer and a read pointer for each of the two
-write clients. Both write requests of a part go out when its first word
-enters the lanes, and only after both requests of the previous part were
+write clients. Both write requests go out when the request's first word
+enters the lanes, and only after both requests of the previous one were
 accepted. The write engine takes one whole request from one client before it
 serves another, and its round robin alternates the table and SNAP_OUT
-copies, so one copy never lags the other by more than a part and one part of
-buffer cannot deadlock. A change of the write engine's arbitration must
+copies, so one copy never lags the other by more than a request and one
+request of buffer cannot deadlock. A change of the write engine's arbitration must
 revisit this. After a stop, words still owed to accepted write requests are
 sent as zeros, because the write engine waits for them.
 
@@ -598,10 +622,10 @@ sent as zeros, because the write engine waits for them.
 Client         Direction Carries                                 Unit
 ============== ========= ======================================= ===========
 read 9         read      packet slots, both passes               ``ldm_dnl``
-read 7         read      snapshot row parts (shared with the     ``ldm_dfb``
+read 7         read      snapshot requests (shared with the      ``ldm_dfb``
                          delta pass)
-write 7        write     the region's part of each table row     ``ldm_dfb``
-write 8        write     the region's part of each SNAP_OUT row  ``ldm_dfb``
+write 7        write     the region's table requests             ``ldm_dfb``
+write 8        write     the region's SNAP_OUT requests          ``ldm_dfb``
 ============== ========= ======================================= ===========
 
 Failures and reruns
@@ -612,7 +636,11 @@ gives it, and the job's units are ``ldm_dnl`` and ``ldm_dfb``. Any bus error,
 and a decoder that ends with a failure, raise ``job_stop`` for both, so
 ``ldm_dfb`` stops when the decoder finds a bad packet. The job ends when both
 units have reported done, and the report takes the first failure. COUNT comes
-from the decoder's count of entries.
+from the decoder's count of entries. A failed write is reported by the write
+engine's own capture, which shows before the merge datapath can drain, so
+the datapath only stops on a failed acknowledgement and reports snapshot
+read errors alone. The delta pass of SELECT_PACK treats its residual-out
+writes the same way.
 
 MERGE changes none of its inputs. A failed, aborted or reset MERGE is cured
 by running it again from the same descriptor, and there is no field to
