@@ -192,21 +192,24 @@ std::vector<WriteRequest> slot_requests(const Job& job, uint32_t p) {
   return write_requests(slot_address(job, p), bytes, kSlotRequestBytes);
 }
 
-std::vector<RowPart> row_parts(const Job& job) {
-  std::vector<RowPart> parts;
+bool packed(const Job& job) { return job.stride == 2 * job.dim; }
+
+std::vector<Request> requests(const Job& job) {
+  std::vector<Request> cut;
   uint32_t i = 0;
   while (i < job.count) {
-    uint32_t flat = job.first + i;
-    RowPart part;
-    part.row = flat / job.dim;
-    part.first = i;
-    part.elements = job.dim - flat % job.dim;
-    if (part.elements > job.count - i) part.elements = job.count - i;
-    parts.push_back(part);
-    i += part.elements;
+    Request request;
+    request.first = i;
+    request.elements = packed(job) ? kPackedRequestElements : job.dim - (job.first + i) % job.dim;
+    if (request.elements > job.count - i) request.elements = job.count - i;
+    cut.push_back(request);
+    i += request.elements;
   }
-  return parts;
+  return cut;
 }
+
+uint32_t table_row(const Job& job, uint32_t addr) { return (addr - job.base) / job.stride; }
+uint32_t snap_out_row(const Job& job, uint32_t addr) { return (addr - job.snap_out) / job.stride; }
 
 // DECODER
 Decode decode(const SparseMem& mem, const Job& job, bool lb, const std::vector<BusFault>& faults) {

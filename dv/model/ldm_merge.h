@@ -84,15 +84,24 @@ uint32_t slot_address(const Job& job, uint32_t p);
 // Read requests of slot p in either pass
 std::vector<WriteRequest> slot_requests(const Job& job, uint32_t p);
 
-// The part of one row that lies in the region: one snapshot read request,
-// one table write request and one SNAP_OUT write request.
-struct RowPart {
-  uint32_t row = 0;
+// One request of the merge pass: one snapshot read, one table write and one
+// SNAP_OUT write, each a single run of bytes. Packed rows (STRIDE of 2 * dim)
+// are cut into runs of 128 elements from the region's first element, so a
+// request can span rows. With any other stride a request is the part of one
+// row that lies in the region.
+constexpr uint32_t kPackedRequestElements = 128;
+
+struct Request {
   uint32_t first = 0;     // region index of its first element
   uint32_t elements = 0;
 };
 
-std::vector<RowPart> row_parts(const Job& job);
+bool packed(const Job& job);
+std::vector<Request> requests(const Job& job);
+
+// Row that holds the byte at addr, rounded down, in the table and in SNAP_OUT
+uint32_t table_row(const Job& job, uint32_t addr);
+uint32_t snap_out_row(const Job& job, uint32_t addr);
 
 // One decoded entry: the region index and g, the dequantized value in the
 // accumulator format of the build (LQ: the exact integer in table LSBs; LB:

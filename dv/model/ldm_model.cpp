@@ -1062,9 +1062,9 @@ void Model::undefine_merge_region(const uint32_t* desc) {
   for (int i = 0; i < 16; i++) tdesc[i] = mem.read32(tdesc_addr + 4 * i);
   if (merge::check_fields(desc, tdesc) != merge::kOk) return;
   merge::Job job = merge::job_from_descriptor(desc, tdesc);
-  for (const merge::RowPart& part : merge::row_parts(job)) {
-    set_undefined(merge::table_address(job, part.first), 2 * part.elements);
-    set_undefined(merge::snap_out_address(job, part.first), 2 * part.elements);
+  for (const merge::Request& request : merge::requests(job)) {
+    set_undefined(merge::table_address(job, request.first), 2 * request.elements);
+    set_undefined(merge::snap_out_address(job, request.first), 2 * request.elements);
   }
 }
 
@@ -1093,7 +1093,7 @@ void Model::run_merge(const uint32_t* desc, const JobObservation& seen, Expect& 
   if (result.code != kOk) return;
   const merge::Job job = merge::job_from_descriptor(desc, tdesc);
   const merge::Decode decode = merge::decode(mem, job, lb_, faults);
-  const std::vector<merge::RowPart> parts = merge::row_parts(job);
+  const std::vector<merge::Request> requests = merge::requests(job);
 
   // FAILURES THE JOB CAN REPORT
   // The check pass reports its first failing packet alone. In the merge pass
@@ -1113,29 +1113,33 @@ void Model::run_merge(const uint32_t* desc, const JobObservation& seen, Expect& 
   uint32_t failing_writes = 0;
   if (!decode.check_pass) {
     const uint32_t width = lb_ ? 8 : 4;
-    for (const merge::RowPart& part : parts) {
-      uint32_t addr = merge::snapshot_address(job, part.first);
+    for (const merge::Request& request : requests) {
+      uint32_t addr = merge::snapshot_address(job, request.first);
       uint32_t low = lb_ ? addr & ~(width - 1) : addr;
-      uint32_t high = lb_ ? (addr + 2 * part.elements + width - 1) & ~(width - 1) : addr + 2 * part.elements;
+      uint32_t high = lb_ ? (addr + 2 * request.elements + width - 1) & ~(width - 1) : addr + 2 * request.elements;
       if (!read_fault(low, high - low)) continue;
       MergeFailure failure;
       failure.code = kReadError;
       failure.tag = merge::kTagReadSnap;
-      failure.item = part.first;
+      failure.item = request.first;
       failure.addr = addr;
       failures.push_back(failure);
       break;
     }
-    for (const merge::RowPart& part : parts) {
-      const uint32_t targets[2] = {merge::table_address(job, part.first), merge::snap_out_address(job, part.first)};
+
+    // A failed burst reports the row of its first written byte, which in a
+    // request of packed rows need not be the request's first row.
+    for (const merge::Request& request : requests) {
+      const uint32_t targets[2] = {merge::table_address(job, request.first),
+                                   merge::snap_out_address(job, request.first)};
       const uint32_t tags[2] = {merge::kTagWriteTable, merge::kTagWriteSnapOut};
       for (int target = 0; target < 2; target++) {
         WriteBurst burst;
-        if (!write_burst_fault({{targets[target], 2 * part.elements}}, FaultKind::kAll, &burst)) continue;
+        if (!write_burst_fault({{targets[target], 2 * request.elements}}, FaultKind::kAll, &burst)) continue;
         MergeFailure failure;
         failure.code = kWriteError;
         failure.tag = tags[target];
-        failure.item = part.row;
+        failure.item = target == 0 ? merge::table_row(job, burst.first) : merge::snap_out_row(job, burst.first);
         failure.addr = burst.first;
         failures.push_back(failure);
         failing_writes++;

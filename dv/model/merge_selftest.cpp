@@ -512,7 +512,7 @@ void hook_cases(std::mt19937& rng) {
     check(model.undefined(merge::table_address(job, 0)) && model.undefined(merge::snap_out_address(job, job.count - 1)),
           "%s: a merge pass failure leaves the region defined", build);
     check(!model.undefined(merge::table_address(job, 0) - 2), "%s: the element before the region is undefined", build);
-    std::vector<merge::RowPart> parts = merge::row_parts(job);
+    std::vector<merge::Request> parts = merge::requests(job);
     uint32_t snap_addr = merge::snapshot_address(job, parts[3].first);
     BusFault snap_fault{snap_addr + 4, 2, false};
     uint32_t snap_read[4] = {parts[3].first, 0, 0, 0x80000607u};
@@ -525,14 +525,16 @@ void hook_cases(std::mt19937& rng) {
     uint32_t row_addr = merge::table_address(job, parts[5].first);
     std::vector<WriteBurst> bursts = write_bursts(row_addr, 2 * parts[5].elements, lb);
     const WriteBurst& hit = bursts.back();
-    uint32_t table_write[4] = {parts[5].row, 0, 0, 0x80000608u};
-    errors = run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | parts[5].row, hit.first, 1);
+    uint32_t row = (job.first + parts[5].first) / job.dim;
+    uint32_t table_write[4] = {row, 0, 0, 0x80000608u};
+    errors = run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | row, hit.first, 1);
     check(errors.empty(), "%s table write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
-    check(!run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | parts[5].row, hit.first, 0).empty(),
+    check(!run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | row, hit.first, 0).empty(),
           "%s: ERR_COUNT 0 passes after a write fault", build);
     uint32_t out_addr = merge::snap_out_address(job, parts[2].first);
-    uint32_t out_write[4] = {parts[2].row, 0, 0, 0x80000608u};
-    errors = run_hook(hook, job, {{out_addr, 2, true}}, out_write, 0xC8000000u | parts[2].row, out_addr, 1);
+    row = (job.first + parts[2].first) / job.dim;
+    uint32_t out_write[4] = {row, 0, 0, 0x80000608u};
+    errors = run_hook(hook, job, {{out_addr, 2, true}}, out_write, 0xC8000000u | row, out_addr, 1);
     check(errors.empty(), "%s SNAP_OUT write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
 
     // A reset in mid-job leaves the region undefined and nothing else
@@ -555,6 +557,76 @@ void hook_cases(std::mt19937& rng) {
   }
 }
 
+// PACKED ROWS
+// With STRIDE 2 * dim the merge pass runs in requests of 128 elements from
+// the region's first element. A failed write burst reports the row of its
+// first written byte, and a failed snapshot read the request's first element.
+void packed_cases(std::mt19937& rng) {
+  for (int lb = 0; lb < 2; lb++) {
+    const char* build = lb ? "LB" : "LQ";
+    HookCase hook;
+    hook.lb = lb != 0;
+    DownlinkJob update{2, 0x91, 13, 1000, lb != 0};
+    std::vector<DownlinkPacket> packets = random_downlink(rng, update, 0.2, false, 128);
+    hook.packets = build_all(update, packets);
+    hook.job = make_job(update, 8, static_cast<uint32_t>(packets.size()), largest(hook.packets));
+    hook.job.stride = 16;
+    hook.job.base += 2;
+    hook.job.snap_out += 6;
+    const merge::Job& job = hook.job;
+    place_downlink(hook.mem, job.pkt_base, job.pkt_stride, hook.packets);
+    for (uint32_t at = 0; at < job.rows * job.stride; at += 2)
+      hook.mem.write16(job.snap + at, static_cast<uint16_t>(rng()));
+
+    // The cut
+    std::vector<merge::Request> cut = merge::requests(job);
+    bool exact = cut.size() == 8 && cut.back().first == 896 && cut.back().elements == 104;
+    for (size_t n = 0; n + 1 < cut.size(); n++) exact = exact && cut[n].first == 128 * n && cut[n].elements == 128;
+    check(merge::packed(job) && exact, "%s: %zu packed requests, expected 7 of 128 and one of 104", build, cut.size());
+    merge::Job padded = job;
+    padded.stride = 18;
+    cut = merge::requests(padded);
+    check(!merge::packed(padded) && cut.size() == 126 && cut[0].elements == 3 && cut[1].elements == 8 &&
+              cut.back().elements == 1000 - 3 - 124 * 8,
+          "%s: a padded stride does not give row parts", build);
+
+    // A table write burst in the third row of request 1
+    uint32_t entries = merge::decode(hook.mem, job, lb, {}).count;
+    uint32_t request = merge::table_address(job, 128);
+    std::vector<WriteBurst> bursts = write_bursts(request, 256, lb);
+    const WriteBurst& hit = bursts[lb ? 1 : 3];
+    uint32_t row = merge::table_row(job, hit.first);
+    check(row > (job.first + 128) / 8, "%s: burst at 0x%08x lies in the request's first row", build, hit.first);
+    uint32_t table_write[4] = {row, 0, 0, 0x80000608u};
+    std::vector<std::string> errors =
+        run_hook(hook, job, {{hit.first + 2, 2, true}}, table_write, 0xC7000000u | row, hit.first, 1);
+    check(errors.empty(), "%s packed table write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+    uint32_t first_row[4] = {(job.first + 128) / 8, 0, 0, 0x80000608u};
+    check(!run_hook(hook, job, {{hit.first + 2, 2, true}}, first_row, 0xC7000000u | first_row[0], hit.first, 1).empty(),
+          "%s: the request's first row passes for a burst in a later row", build);
+
+    // A SNAP_OUT write burst of the last request
+    request = merge::snap_out_address(job, 896);
+    bursts = write_bursts(request, 208, lb);
+    const WriteBurst& last = bursts.back();
+    row = merge::snap_out_row(job, last.first);
+    uint32_t out_write[4] = {row, 0, 0, 0x80000608u};
+    errors = run_hook(hook, job, {{last.end - 2, 2, true}}, out_write, 0xC8000000u | row, last.first, 1);
+    check(errors.empty(), "%s packed SNAP_OUT write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+
+    // A snapshot read fault in the fourth row of request 3
+    uint32_t start = merge::snapshot_address(job, 384);
+    uint32_t snap_read[4] = {384, 0, 0, 0x80000607u};
+    errors = run_hook(hook, job, {{start + 3 * 16, 2, false}}, snap_read, 0x87000000u | 384, start, 0);
+    check(errors.empty(), "%s packed snapshot read fault: %s", build, errors.empty() ? "" : errors[0].c_str());
+
+    // Success
+    uint32_t ok[4] = {0, entries, 0, 0x80000600u};
+    errors = run_hook(hook, job, {}, ok, 0, 0, 0);
+    check(errors.empty(), "%s packed success: %s", build, errors.empty() ? "" : errors[0].c_str());
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -568,6 +640,7 @@ int main() {
   order_cases();
   seq_wrap_cases();
   hook_cases(rng);
+  packed_cases(rng);
   std::printf("%s merge_selftest: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

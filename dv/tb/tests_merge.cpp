@@ -173,9 +173,9 @@ void check_reads(Bench& bench, const MergeTable& table, const MergeJob& job, uin
   model_job.dim = shape.dim;
   model_job.stride = shape.stride;
   model_job.snap = shape.snap;
-  for (const ldm::merge::RowPart& part : ldm::merge::row_parts(model_job)) {
-    uint64_t low = ldm::merge::snapshot_address(model_job, part.first) & ~(width - 1);
-    uint64_t high = ldm::merge::snapshot_address(model_job, part.first) + 2 * part.elements;
+  for (const ldm::merge::Request& request : ldm::merge::requests(model_job)) {
+    uint64_t low = ldm::merge::snapshot_address(model_job, request.first) & ~(width - 1);
+    uint64_t high = ldm::merge::snapshot_address(model_job, request.first) + 2 * request.elements;
     snapshot_words += (high - low + width - 1) / width;
   }
   uint64_t slot_words = 2 * uint64_t(packets) * (cut / width);
