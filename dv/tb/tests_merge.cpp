@@ -676,3 +676,192 @@ LDM_TEST_BOTH(merge_round, 807, 827) {
   compare_images(bench, "next SELECT_PACK");
   bench.finish();
 }
+
+// PACKED ROWS
+namespace {
+
+// Residual-in of the next round: small int32 (LQ) or binary32 (LB) values
+uint32_t next_residual(Bench& bench) {
+  if (Bench::lb()) return float_bits(static_cast<float>(static_cast<int>(bench.rng() % 2001) - 1000) / 4096.0f);
+  return static_cast<uint32_t>(static_cast<int>(bench.rng() % 201) - 100);
+}
+
+// The next round's SELECT_PACK of the merged region, with SNAP pointed at
+// SNAP_OUT as software does after the MERGE. The table then equals the
+// snapshot, so every acc must equal its residual. SNAP is set back after.
+void next_select(Bench& bench, Consumer& consumer, const MergeTable& table, const MergeJob& job, const char* what) {
+  const bool lb = Bench::lb();
+  SelectTable shape = table.shape;
+  shape.snap = job.snap_out ? job.snap_out : table.snap_out;
+  const uint32_t snap_word = kTdescBase + shape.number * ldm::kDescBytes + 16;
+  bench.poke32(snap_word, shape.snap);
+
+  SelectJob select;
+  select.table = shape.number;
+  select.first = job.first;
+  select.count = job.count;
+  select.k = std::min<uint32_t>(job.count, 8 + bench.rng() % 120);
+  select.round = job.round + 1;
+  select.payload = 200;
+  Inputs in;
+  for (uint32_t i = 0; i < select.count; i++) {
+    uint32_t res = next_residual(bench);
+    bench.poke32(select.res_in + 4 * i, res);
+    in.cur.push_back(bench.memory.read16(current_address(shape, select, i)));
+    in.snap.push_back(bench.memory.read16(snapshot_address(shape, select, i)));
+    in.res.push_back(res);
+  }
+
+  // In LB a -0 residual comes back as +0, and an infinite or NaN element
+  // gives a NaN difference with itself.
+  Expected expected = expect_from(in, select.k);
+  uint32_t moved = 0;
+  for (uint32_t i = 0; i < select.count; i++) {
+    bool special = lb && ((in.cur[i] >> 7) & 0xFF) == 0xFF;
+    bool same = expected.acc[i] == in.res[i] || (lb && in.res[i] == 0x80000000u && expected.acc[i] == 0);
+    if (!same && !special) moved++;
+  }
+  bench.check(moved == 0, "%s: %u elements of the next round's acc differ from their residual", what, moved);
+  run_and_check(bench, consumer, shape, select, in);
+  char label[96];
+  std::snprintf(label, sizeof label, "%s, next SELECT_PACK", what);
+  compare_images(bench, label);
+  bench.reg_write(ldm::kRegIrqStatus, 3);
+  bench.poke32(snap_word, table.shape.snap);
+}
+
+struct PackedRegion {
+  uint32_t first;
+  uint32_t count;
+  const char* name;
+};
+
+// Regions of a packed table of the given dim and element count: mid-row ends
+// over many requests, exactly one request from mid-row, whole requests from
+// a row start, less than one request across a row boundary, and a region
+// that ends at the table's last element with a short last request
+std::vector<PackedRegion> packed_regions(uint32_t dim, uint32_t elements) {
+  return {{dim / 2 + 1, 20 * 128 + 77, "mid-row ends, 21 requests"},
+          {3 * dim + 3, 128, "one request from mid-row"},
+          {2 * dim, 8 * 128, "8 whole requests from a row start"},
+          {5 * dim - 3, 100, "100 elements across a row boundary"},
+          {elements - 3 * 128 - 5, 3 * 128 + 5, "to the table's end, last request of 5"}};
+}
+
+}  // namespace
+
+// PACKED REGIONS
+// Tables whose STRIDE is exactly 2 x dim, at dims 8, 16 and 128, with every
+// array off the bus word. MERGE runs in requests of 128 elements from the
+// region's first element, which span rows. Each region is checked bit-exact
+// on the table, SNAP_OUT and the whole image, and is followed by the next
+// round's SELECT_PACK with SNAP at SNAP_OUT.
+LDM_TEST_BOTH(merge_packed_regions, 808, 828) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  observe_writes(bench);
+  Consumer consumer{ring};
+  if (Bench::lb())
+    busy_system(bench, 16);
+  else
+    bench.ahb.set_waits(20, 2);
+
+  struct Shape {
+    uint32_t dim;
+    uint32_t rows;
+    uint32_t offset;
+  };
+  const Shape shapes[] = {{8, 420, 2}, {16, 220, 6}, {128, 30, 2}};
+  uint32_t number = 0;
+  for (const Shape& s : shapes) {
+    MergeTable table = merge_table(bench, number, s.dim, s.rows, 2 * s.dim, s.offset);
+    uint32_t region = 0;
+    for (const PackedRegion& r : packed_regions(s.dim, s.dim * s.rows)) {
+      MergeJob job;
+      job.table = number;
+      job.first = r.first;
+      job.count = r.count;
+      job.round = 0x900 + 16 * number + region;
+      bool raw = (number + region) % 2;
+      std::vector<DownlinkPacket> packets =
+          ldm::random_downlink(bench.rng, downlink_of(job), 0.1 + 0.1 * (bench.rng() % 5), raw, 64 + bench.rng() % 400);
+      char what[96];
+      std::snprintf(what, sizeof what, "dim %u packed, %s", s.dim, r.name);
+      run_merge(bench, table, job, packets, what);
+      next_select(bench, consumer, table, job, what);
+      region++;
+    }
+    number++;
+  }
+  bench.finish();
+}
+
+// PADDED ROWS
+// At dim 8 with STRIDE above 2 x dim each request is still the region's part
+// of one row: a region over many rows with mid-row ends, one row part, and
+// whole rows, at strides of 20 and 18 bytes.
+LDM_TEST_BOTH(merge_padded_rows, 809, 829) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  observe_writes(bench);
+  Consumer consumer{ring};
+  if (Bench::lb())
+    busy_system(bench, 16);
+  else
+    bench.ahb.set_waits(20, 2);
+
+  const uint32_t strides[] = {20, 18};
+  uint32_t number = 0;
+  for (uint32_t stride : strides) {
+    MergeTable table = merge_table(bench, number, 8, 300, stride, 2);
+    const PackedRegion regions[] = {{5, 2000, "mid-row ends over 251 rows"},
+                                    {83, 4, "one row part"},
+                                    {16, 8 * 40, "40 whole rows"}};
+    uint32_t region = 0;
+    for (const PackedRegion& r : regions) {
+      MergeJob job;
+      job.table = number;
+      job.first = r.first;
+      job.count = r.count;
+      job.round = 0xA00 + 16 * number + region;
+      bool raw = region % 2;
+      std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), 0.3, raw, 256);
+      char what[96];
+      std::snprintf(what, sizeof what, "dim 8 stride %u, %s", stride, r.name);
+      run_merge(bench, table, job, packets, what);
+      if (region == 0) next_select(bench, consumer, table, job, what);
+      region++;
+    }
+    number++;
+  }
+  bench.finish();
+}
+
+// PACKED REGION BEHIND READ LATENCY
+// A packed dim-8 region of 4,500 elements with dense updates, with LB read
+// data 40 cycles after each AR and LQ on AHB wait states. The result must be
+// bit-exact. The rate is measured by merge_cost, and the cycles here are
+// only printed.
+LDM_TEST_BOTH(merge_packed_latency, 810, 830) {
+  standard_setup(bench, 4);
+  if (Bench::lb())
+    bench.axi.timing.read_latency = 40;
+  else
+    bench.ahb.set_waits(30, 3);
+  MergeTable table = merge_table(bench, 6, 8, 600, 16, 2);
+  MergeJob job;
+  job.table = 6;
+  job.first = 3;
+  job.count = 4500;
+  job.round = 0xB00;
+  for (int raw = 0; raw < 2; raw++) {
+    std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), 0.6, raw != 0, 1024);
+    uint64_t start = bench.cycle();
+    const char* what = raw ? "dim 8 packed behind read latency, raw" : "dim 8 packed behind read latency, INT8";
+    run_merge(bench, table, job, packets, what);
+    std::printf("%s: %llu cycles for %u elements\n", what, static_cast<unsigned long long>(bench.cycle() - start),
+                job.count);
+    job.round++;
+  }
+  bench.finish();
+}
