@@ -2,6 +2,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <map>
 #include <random>
 #include <string>
@@ -945,5 +946,141 @@ LDM_TEST_BOTH(merge_quiesce_idle, 1708, 1718) {
   expect_accept(bench, "after the rerun");
   release_quiesce(bench);
   unwatch(bench);
+  bench.finish();
+}
+
+// PACKED ROWS
+namespace {
+
+constexpr uint32_t kPackedRequest = 128;  // elements of a MERGE request of packed rows
+
+// Table 4 with STRIDE exactly 2 x dim, every array off the bus word, and a
+// region from mid-row over many 128-element requests
+Merge packed_merge(Bench& bench, uint32_t dim, uint32_t rows, uint32_t first, uint32_t count) {
+  Merge merge;
+  merge.table = select_table(4, dim, rows, 2 * dim);
+  merge.table.base = kRowsBase + 2;
+  merge.table.snap = kSnapBase + 6;
+  merge.first = first;
+  merge.count = count;
+  merge.round = 0x7AC0000u | (bench.rng() & 0xFFFF);
+  write_select_table(bench, merge.table);
+  fill_rows(bench, merge);
+  merge.update = server_update(bench, merge, 0.3, 480);
+  place_update(bench, merge);
+  return merge;
+}
+
+uint32_t request_elements(const Merge& merge, uint32_t q) {
+  return std::min(kPackedRequest, merge.count - q * kPackedRequest);
+}
+
+// Requests of the array that a two-byte fault fails
+uint32_t packed_requests_hit(const Merge& merge, uint32_t array, uint32_t fault) {
+  uint32_t hits = 0;
+  for (uint32_t q = 0; q * kPackedRequest < merge.count; q++)
+    if (failing_burst_address(array + merge.offset(q * kPackedRequest), 2 * request_elements(merge, q), fault, 2))
+      hits++;
+  return hits;
+}
+
+}  // namespace
+
+// WRITE AND READ ERRORS ON PACKED ROWS
+// At dims 8 and 128 with STRIDE 2 x dim, a table write burst and a SNAP_OUT
+// write burst fail inside a request that spans rows, each in a burst that
+// starts in a later row than the request's first. ITEM is the row of the
+// burst's first written byte and ERR_ADDR that byte. A snapshot read fails in
+// a later row of a spanning request, which reports the request's first
+// element and start address. Each failure is followed by the same
+// descriptor, clean.
+LDM_TEST_BOTH(merge_packed_errors, 1709, 1719) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Traffic traffic;
+  struct Shape {
+    uint32_t dim;
+    uint32_t rows;
+    uint32_t first;
+    uint32_t count;
+  };
+  for (const Shape& s : {Shape{8, 300, 5, 1900}, Shape{128, 24, 70, 2700}}) {
+    Merge merge = packed_merge(bench, s.dim, s.rows, s.first, s.count);
+    watch(bench, traffic, merge);
+
+    // Writes
+    struct WriteCase {
+      uint32_t client;
+      uint32_t request;
+      bool last_burst;
+    };
+    for (const WriteCase& c : {WriteCase{kTableWriteClient, 3, false}, WriteCase{kSnapOutWriteClient, 6, true},
+                               WriteCase{kTableWriteClient, 9, true}}) {
+      uint32_t array = c.client == kTableWriteClient ? merge.table.base : merge.snap_out;
+      uint32_t first = c.request * kPackedRequest;
+      uint32_t request = array + merge.offset(first);
+      uint32_t bytes = 2 * request_elements(merge, c.request);
+      uint32_t first_row = (merge.first + first) / s.dim;
+      std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, bytes, Bench::lb());
+
+      // Bursts that start in a later row and whose fault fails this request alone
+      std::vector<size_t> later;
+      for (size_t b = 0; b < bursts.size(); b++)
+        if ((bursts[b].first - array) / merge.table.stride != first_row &&
+            packed_requests_hit(merge, array, burst_middle(bursts[b])) == 1)
+          later.push_back(b);
+      char what[128];
+      std::snprintf(what, sizeof what, "dim %u packed, %s request %u", s.dim,
+                    c.client == kTableWriteClient ? "table" : "SNAP_OUT", c.request);
+      bench.check(!later.empty(), "%s: no burst starts in a later row", what);
+      if (later.empty()) continue;
+      size_t burst = c.last_burst ? later.back() : later[later.size() / 2];
+      uint32_t fault = burst_middle(bursts[burst]);
+      uint32_t row = (bursts[burst].first - array) / merge.table.stride;
+      uint32_t err_addr = failing_burst_address(request, bytes, fault, 2);
+      bench.check(err_addr == bursts[burst].first && row != first_row,
+                  "%s: burst %zu at 0x%08x in row %u, the request's first row %u", what, burst, err_addr, row,
+                  first_row);
+      std::snprintf(what + std::strlen(what), sizeof what - std::strlen(what), ", burst %zu of %zu in row %u",
+                    burst, bursts.size(), row);
+
+      bench.inject_write_error(fault, 2, c.client == kSnapOutWriteClient ? axi::kDecerr : axi::kSlverr);
+      size_t before = bench.status_count();
+      uint32_t index = start_merge(bench, traffic, merge);
+      bench.wait_jobs(before + 1, budget(merge));
+      expect_write_error(bench, c.client, row, err_addr, 1, what);
+      expect_status(bench, ldm::kWriteError, row, 0, 0, what);
+      bench.check((bench.reg_read(ldm::kRegErrCode) & 0xFFF) == ((kMergeOp << 8) | ldm::kWriteError),
+                  "%s: ERR_CODE does not name a MERGE WRITE_ERROR", what);
+      expect_failure(bench, ldm::kWriteError, what);
+      expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+      compare_images(bench, what);
+      rerun(bench, traffic, merge, what);
+    }
+
+    // Snapshot read in a later row of request 4
+    {
+      uint32_t first = 4 * kPackedRequest;
+      uint32_t request = merge.table.snap + merge.offset(first);
+      uint32_t element = first + kPackedRequest / 2 + 1;
+      uint32_t fault = merge.table.snap + merge.offset(element);
+      char what[128];
+      std::snprintf(what, sizeof what, "dim %u packed, snapshot read of request 4 in row %u", s.dim,
+                    (merge.first + element) / s.dim);
+      bench.check((merge.first + element) / s.dim != (merge.first + first) / s.dim,
+                  "%s: the fault lies in the request's first row", what);
+      bench.inject_read_error(fault, 2);
+      size_t before = bench.status_count();
+      uint32_t index = start_merge(bench, traffic, merge);
+      bench.wait_jobs(before + 1, budget(merge));
+      expect_status(bench, ldm::kReadError, first, 0, 0, what);
+      expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kSnapClient << 24) | first, request, what);
+      expect_failure(bench, ldm::kReadError, what);
+      expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+      compare_images(bench, what);
+      rerun(bench, traffic, merge, what);
+    }
+    unwatch(bench);
+  }
   bench.finish();
 }
