@@ -560,7 +560,12 @@ SELECT_PACK sees only new local changes and the residual.
      - ``make merge-cost`` over N, entry density and value format on both
        builds, and ``merge_cost`` in each build's suite. The decoder's unit
        bench fails below one word a cycle in the check pass and one entry a
-       cycle in the merge pass (``check_rate``, ``merge_rate``).
+       cycle in the merge pass (``check_rate``, ``merge_rate``). The cut of
+       packed rows into 128-element requests is checked, without a rate, by
+       ``merge_packed_regions``, ``merge_padded_rows``,
+       ``merge_packed_latency`` and ``merge_packed_errors`` on both builds:
+       merged values, snapshot read beats and the ITEM and ERR_ADDR of a
+       failed request that spans rows, against the model.
    * - M3
      - The merge arithmetic was ambiguous. With F = 8, SCALE 2.0 and q = 3,
        one reading gave g = 6 and another 1,536. Clamping g to int16 before

@@ -395,7 +395,9 @@ Client Write client                     Tests                                   
 5      packets and residual corrections ``select_bus_error``                         ``c_wr_err_pkt``
 6      upload ring producer index       ``select_bus_error``                         ``c_wr_err_upq``
 7      merged table rows                ``merge_write_errors``                       ``c_wr_err_mtab``
+                                        ``merge_packed_errors``
 8      SNAP_OUT rows                    ``merge_write_errors``                       ``c_wr_err_msnap``
+                                        ``merge_packed_errors``
 ====== ================================ ============================================ ===================
 
 The tests below inject one write error on a burst in the middle of a request
@@ -1066,8 +1068,11 @@ The MERGE tests of ``dv/tb/tests_merge.cpp`` and
 testbench's own downlink builder and corrupter (``dv/tb/downlink.cpp``),
 which encodes LEB128 and the CRC-32 apart from the model, and every job is
 checked against the reference model: status block, ERR registers and the
-whole memory image. In LB every merged element is also recomputed with
-NumPy, ml-dtypes and SoftFloat (``dv/tb/merge_check.py``).
+whole memory image. The runs of ``dv/tb/tests_merge.cpp`` also count the
+snapshot read beats against the requests of the merge pass, which for packed
+rows are runs of 128 elements from the region's first element and otherwise
+row parts. In LB every merged element is also recomputed with NumPy,
+ml-dtypes and SoftFloat (``dv/tb/merge_check.py``).
 
 =================================== ==========================================
 Feature                             Tests
@@ -1097,6 +1102,23 @@ pass and on snapshot reads, then a
 rerun
 Bus errors on table and SNAP_OUT    ``merge_write_errors``
 writes, then a rerun
+Packed rows (STRIDE of 2 x dim) at  ``merge_packed_regions``
+dims 8, 16 and 128: mid-row ends
+over many 128-element requests,
+exactly one request, N not a
+multiple of 128, less than one
+request across a row boundary, each
+followed by the next SELECT_PACK
+Padded rows at dim 8, one request   ``merge_padded_rows``
+per row part
+A packed dim-8 region of 4,500      ``merge_packed_latency``
+elements behind 40 cycles of LB
+read latency (LQ on wait states)
+Table and SNAP_OUT write bursts and ``merge_packed_errors``
+a snapshot read that fail in a
+later row of a request spanning
+rows, exact ERR_ADDR, ITEM and
+ERR_TAG, then a rerun
 Abort and reset in each pass, then  ``merge_abort`` ``merge_reset``
 a rerun
 Q-channel during and after MERGE,   ``merge_quiesce_idle``
