@@ -36,6 +36,23 @@ uint8_t Slave::fault(uint32_t addr, uint32_t bytes, bool write) const {
   return kOkay;
 }
 
+void Slave::reverse_write_responses(uint32_t addr_a, uint32_t bytes_a, uint32_t addr_b, uint32_t bytes_b,
+                                    uint64_t limit) {
+  hold_ = Hold();
+  hold_.armed = true;
+  hold_.addr[0] = addr_a;
+  hold_.bytes[0] = bytes_a;
+  hold_.addr[1] = addr_b;
+  hold_.bytes[1] = bytes_b;
+  hold_.limit = limit;
+}
+
+int Slave::hold_range(uint32_t addr, uint32_t bytes) const {
+  for (int i = 0; i < 2; i++)
+    if (addr < hold_.addr[i] + hold_.bytes[i] && hold_.addr[i] < addr + bytes) return i;
+  return -1;
+}
+
 // The readies stay high through reset, so the master may start a burst in
 // the first cycle after it.
 void Slave::reset() {
@@ -50,6 +67,7 @@ void Slave::reset() {
   aws_.clear();
   wbeats_.clear();
   responses_.clear();
+  hold_.armed = false;
 }
 
 // MASTER CHECKS
@@ -145,7 +163,26 @@ void Slave::finish_writes() {
           if ((beat.strb >> b) & 1) mem_.write8(addr + b, static_cast<uint8_t>(beat.data >> (8 * b)));
       if (on_write_beat) on_write_beat({cycle_, aw.id, addr, beat.data, beat.strb, resp});
     }
-    responses_.push_back({aw.id, resp, cycle_ + static_cast<uint64_t>(timing.write_latency)});
+    Response response{aw.id, resp, cycle_ + static_cast<uint64_t>(timing.write_latency)};
+    response.addr = aw.addr;
+    response.len = aw.len;
+    response.first = aw.addr;
+    for (int b = 0; b < 8; b++)
+      if ((wbeats_[0].strb >> b) & 1) {
+        response.first = aw.addr + static_cast<uint32_t>(b);
+        break;
+      }
+
+    // First burst of a reversed pair
+    if (hold_.armed && hold_.held_range < 0) {
+      int range = hold_range(aw.addr, static_cast<uint32_t>(beats) * 8);
+      if (range >= 0) {
+        response.held = true;
+        hold_.held_range = range;
+        hold_.release_cycle = response.ready_cycle + hold_.limit;
+      }
+    }
+    responses_.push_back(response);
     wbeats_.erase(wbeats_.begin(), wbeats_.begin() + static_cast<long>(beats));
     aws_.pop_front();
   }
@@ -191,6 +228,7 @@ void Slave::choose_outputs() {
     std::vector<int> eligible;
     for (size_t i = 0; i < responses_.size(); i++) {
       if (responses_[i].ready_cycle > cycle_) continue;
+      if (responses_[i].held && cycle_ < hold_.release_cycle) continue;
       bool older_same_id = false;
       for (size_t j = 0; j < i; j++)
         if (responses_[j].id == responses_[i].id) older_same_id = true;
@@ -234,6 +272,19 @@ void Slave::clock(const MasterOut& master, bool rst_n) {
     r_held_ = false;
   }
   if (b) {
+    const Response& taken = responses_[static_cast<size_t>(b_index_)];
+    if (on_write_response) on_write_response({cycle_, taken.id, taken.addr, taken.len, taken.first, taken.resp});
+
+    // The other burst of a reversed pair releases the held one.
+    if (hold_.armed && hold_.held_range >= 0 && !taken.held) {
+      int range = hold_range(taken.addr, (taken.len + 1u) * 8u);
+      if (range >= 0 && range != hold_.held_range) {
+        hold_.released_by_other = true;
+        hold_.armed = false;
+        for (Response& response : responses_) response.held = false;
+      }
+    }
+    if (taken.held) hold_.armed = false;
     responses_.erase(responses_.begin() + b_index_);
     b_held_ = false;
   }

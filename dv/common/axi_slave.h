@@ -78,6 +78,17 @@ struct WriteBeat {
   uint8_t resp;
 };
 
+// One write response taken by the master. first is the lowest byte that the
+// burst's first beat strobes.
+struct WriteResponse {
+  uint64_t cycle;
+  uint8_t id;
+  uint32_t addr;
+  uint8_t len;
+  uint32_t first;
+  uint8_t resp;
+};
+
 // One accepted address.
 struct Request {
   uint64_t cycle;
@@ -111,6 +122,16 @@ class Slave {
     faults_.push_back({addr, bytes, true, resp});
   }
   void clear_errors() { faults_.clear(); }
+  // Answers two bursts against their issue order: the response of whichever
+  // burst covering range a or range b is accepted first is held back until
+  // the master has taken the response of a burst covering the other range,
+  // or for at most limit cycles. Bursts of one ID stay in order, so a later
+  // burst of the held one's ID waits as well.
+  void reverse_write_responses(uint32_t addr_a, uint32_t bytes_a, uint32_t addr_b, uint32_t bytes_b,
+                               uint64_t limit);
+  void clear_holds() { hold_ = Hold(); }
+  // Whether the last hold was released by the other response, not by its limit
+  bool hold_released_in_order() const { return hold_.released_by_other; }
 
   // CYCLE INTERFACE
   // outputs() gives the slave's pins for the current cycle. clock() is called
@@ -125,6 +146,7 @@ class Slave {
   std::function<void(const ReadBeat&)> on_read_beat;
   std::function<void(const WriteBeat&)> on_write_beat;
   std::function<void(const Request&)> on_request;
+  std::function<void(const WriteResponse&)> on_write_response;
   uint64_t cycles() const { return cycle_; }
   uint64_t read_beats() const { return read_beats_; }
   size_t reads_in_flight() const { return reads_.size(); }
@@ -159,7 +181,24 @@ class Slave {
     uint8_t id;
     uint8_t resp;
     uint64_t ready_cycle;
+    uint32_t addr = 0;
+    uint8_t len = 0;
+    uint32_t first = 0;
+    bool held = false;
   };
+
+  struct Hold {
+    bool armed = false;
+    uint32_t addr[2] = {0, 0};
+    uint32_t bytes[2] = {0, 0};
+    uint64_t limit = 0;
+    int held_range = -1;  // range of the held burst, once one is held
+    uint64_t release_cycle = 0;
+    bool released_by_other = false;
+  };
+
+  // Range of the hold that the burst covers, or -1
+  int hold_range(uint32_t addr, uint32_t bytes) const;
 
   uint8_t fault(uint32_t addr, uint32_t bytes, bool write) const;
   void violation(const std::string& text);
@@ -187,6 +226,7 @@ class Slave {
   std::deque<Request> aws_;
   std::deque<WData> wbeats_;
   std::vector<Response> responses_;
+  Hold hold_;
 
   uint64_t cycle_ = 0;
   uint64_t read_beats_ = 0;
