@@ -1259,7 +1259,12 @@ void Model::train_outcome(const train::Table& table, const train::Outcome& out, 
   }
   // A failed optimizer read reports the start of the reported row's read,
   // BASE + r * STRIDE or STATE + r * 4, whichever of its requests failed.
-  if (out.code == kWriteError) expect.err_count = 1;
+  // A failed write-back counts its row and its state word as two requests
+  // when both fail.
+  if (out.code == kWriteError) {
+    size_t requests = row_write_failures(table, out.item).size();
+    expect.err_count = requests > 0 ? static_cast<uint32_t>(requests) : 1;
+  }
 
   for (const train::WriteBack& wb : out.writebacks) {
     if (wb.after.empty()) continue;
@@ -1271,6 +1276,48 @@ void Model::train_outcome(const train::Table& table, const train::Outcome& out, 
       if (table.adagrad()) set_undefined(table.state_address(wb.row), 4);
     }
   }
+}
+
+std::vector<Model::RowWriteFailure> Model::row_write_failures(const train::Table& table, uint32_t row) const {
+  auto hit = [&](const WriteBurst& burst) {
+    for (const BusFault& fault : faults)
+      if (fault.write && burst_hit(burst, fault.addr, fault.bytes, lb_)) return true;
+    return false;
+  };
+  std::vector<RowWriteFailure> failures;
+  for (const WriteBurst& burst : write_bursts(table.row_address(row), 2 * table.dim, lb_))
+    if (hit(burst)) {
+      failures.push_back({row, train::kTagWriteRow, burst});
+      break;
+    }
+  if (table.adagrad()) {
+    WriteBurst state = write_bursts(table.state_address(row), 4, lb_).front();
+    if (hit(state)) failures.push_back({row, train::kTagWriteState, state});
+  }
+  return failures;
+}
+
+// Of several failed write requests the one whose error response reached the
+// engine first is reported. The candidates are the failing row's requests and
+// those of every row seen failing on the bus after it. Without a recorded
+// response order the report stays the model's own first failure.
+void Model::order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
+                                   Expect& expect) {
+  if (expect.result.code != kWriteError || seen.write_errors.empty()) return;
+  std::vector<RowWriteFailure> candidates = row_write_failures(table, out.item);
+  for (const auto& row : rows_written(table)) {
+    if (!row.second || row.first == out.item) continue;
+    for (const RowWriteFailure& failure : row_write_failures(table, row.first)) candidates.push_back(failure);
+  }
+  for (uint32_t addr : seen.write_errors)
+    for (const RowWriteFailure& candidate : candidates) {
+      if (addr < candidate.burst.word || addr >= candidate.burst.word_end) continue;
+      expect.result.item = candidate.row;
+      expect.tag_high = candidate.tag;
+      expect.err_addr_low = candidate.burst.first;
+      expect.err_addr_high = candidate.burst.first;
+      return;
+    }
 }
 
 // After a failure the design may complete write-backs that it had issued
@@ -1322,7 +1369,8 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
     if (failed) {
       set_undefined(row_addr, 2 * table.dim);
       if (table.adagrad()) set_undefined(table.state_address(row), 4);
-      (*failed_writes)++;
+      size_t requests = row_write_failures(table, row).size();
+      *failed_writes += requests > 0 ? static_cast<uint32_t>(requests) : 1;
       continue;
     }
     for (uint32_t e = 0; e < table.dim; e++) mem.write16(row_addr + 2 * e, static_cast<uint16_t>(values[e]));
@@ -1499,6 +1547,7 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
       if (slot == failed) after = true;
     }
     result.count += finish_writebacks(table, desc, out, candidates, true, &expect.err_count, errors);
+    order_row_write_report(table, out, seen, expect);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);

@@ -139,6 +139,10 @@ struct JobObservation {
   uint32_t fence_reads = 0;
   uint32_t fence_read_errors = 0;
   bool stream_owed = false;  // LB: the pooled-vector port owed part of a cut packet at the job's start
+  // A byte of each failed write burst, in the order in which the error
+  // responses reached the engine (ERR_ADDR of the burst in LB, the HADDR of
+  // its failing transfer in LQ)
+  std::vector<uint32_t> write_errors;
 };
 
 // One pooled-vector packet that an LB GATHER must send. A packet marked
@@ -273,6 +277,16 @@ class Model {
   bool train_tdesc(const uint32_t* desc, Expect& expect, uint32_t* tdesc);
   void train_faults();
   void train_outcome(const train::Table& table, const train::Outcome& out, Expect& expect);
+  // The write requests of a row write-back that an injected error fails,
+  // each by its first failing burst, with the row request ahead of the state word
+  struct RowWriteFailure {
+    uint32_t row = 0;
+    uint32_t tag = 0;
+    WriteBurst burst;
+  };
+  std::vector<RowWriteFailure> row_write_failures(const train::Table& table, uint32_t row) const;
+  void order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
+                              Expect& expect);
   std::map<uint32_t, bool> rows_written(const train::Table& table) const;
   uint32_t finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
                              const std::vector<uint32_t>& candidates, bool flush, uint32_t* failed_writes,

@@ -243,6 +243,8 @@ void Bench::sync_model() {
     seen.status_addr = write.addr;
     for (int i = 0; i < 4; i++) seen.status[i] = write.words[i];
     seen.status_write_error = write.error;
+    for (const WriteErrorSeen& error : write_errors)
+      if (error.cycle > since && error.cycle <= write.cycle) seen.write_errors.push_back(error.addr);
     for (uint64_t at : abort_cycles_)
       if (at > since && at <= write.cycle) seen.abort_requested = true;
     size_t job = model.history().size();

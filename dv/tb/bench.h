@@ -158,6 +158,14 @@ class Bench {
   size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const;
   std::function<void()> cycle_hook;
 
+  // Error responses to writes in the order the engine took them, each with a
+  // byte of its burst: ERR_ADDR of the burst (LB) or the failing transfer (LQ)
+  struct WriteErrorSeen {
+    uint64_t cycle;
+    uint32_t addr;
+  };
+  std::vector<WriteErrorSeen> write_errors;
+
   // AHB log of reads for FENCE and bandwidth checks
   bool log_reads = true;
   std::vector<ahb::Beat> read_beats;

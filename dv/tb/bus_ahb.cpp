@@ -31,7 +31,10 @@ void Bench::attach_models(uint32_t seed) {
       std::printf("  beat cycle %llu %s 0x%08x size %u burst %u data 0x%08x%s\n",
                   static_cast<unsigned long long>(beat.cycle), beat.write ? "write" : "read", beat.addr, beat.size,
                   beat.burst, beat.data, beat.error ? " ERROR" : "");
-    if (beat.write && beat.error) failed_writes.push_back(beat);
+    if (beat.write && beat.error) {
+      failed_writes.push_back(beat);
+      write_errors.push_back({beat.cycle, beat.addr});
+    }
     if (beat.write) {
       uint32_t bytes = 1u << beat.size;
       uint32_t first = beat.addr & ~(bytes - 1);

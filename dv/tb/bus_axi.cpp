@@ -68,6 +68,9 @@ void Bench::attach_models(uint32_t seed) {
     status_bytes(beat.cycle, beat.addr, beat.data, beat.strb, beat.resp != axi::kOkay, false);
     if (write_hook) write_hook(beat);
   };
+  axi.on_write_response = [this](const axi::WriteResponse& response) {
+    if (response.resp != axi::kOkay) write_errors.push_back({response.cycle, response.first});
+  };
   axi.on_request = [this](const axi::Request& request) {
     if (!bus_stray_reported_ && (!bus_allowed_ || request.addr >= kMemoryLimit)) {
       fail("%s at 0x%08x %s", request.write ? "write" : "read", request.addr,
