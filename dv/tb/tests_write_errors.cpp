@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <vector>
 
@@ -109,6 +110,107 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
     write_update(bench, bench.producer(), table.number, bench.rng());
     run_jobs(bench, 1);
     expect_write_error(bench, client, row, err_addr, 1, what);
+    expect_failure(bench, ldm::kWriteError, what);
+    compare_images(bench, what);
+    clean_update(bench, table, what);
+  }
+  bench.finish();
+}
+
+// ROW AND STATE WORD OF ONE ROW
+// The same Adagrad rows, and one UPDATE in which both write requests of a row
+// fail, a burst of the row and its state word. The row unit is issued whole,
+// so both reach the bus. In LB the memory holds back the BRESP of whichever
+// of the two was issued first until the other's error response has been
+// taken, and in LQ the AHB answers them in bus order. ERR_TAG and ERR_ADDR
+// name the request answered first, and ERR_COUNT is 2.
+namespace {
+
+// Which of the two failing bursts an address falls in: 0 for the row's, 1 for
+// the state word's, -1 for neither
+int pair_member(const ldm::WriteBurst& row_burst, const ldm::WriteBurst& state, uint32_t addr) {
+  if (addr >= row_burst.word && addr < row_burst.word_end) return 0;
+  if (addr >= state.word && addr < state.word_end) return 1;
+  return -1;
+}
+
+}  // namespace
+
+LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  memory_waits(bench, 20, 3);
+  Table table = train_table(bench, 1, 128, 64, 1, 6, 2 * 128 + 8);
+  fill_train(bench, table);
+  const char* member_name[] = {"row burst", "state word"};
+  for (uint32_t round = 0; round < 2; round++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
+    backward_rows(bench, table, round, {bag});
+    bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+
+    // Failing bursts
+    uint32_t row = bag[3 + round];
+    uint32_t bytes = 2 * table.dim;
+    std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(table.row_address(row), bytes, Bench::lb());
+    Target target = target_in(table.row_address(row), bytes, round == 0 ? bursts.size() / 2 : bursts.size() - 1);
+    const ldm::WriteBurst row_burst = bursts[target.burst];
+    const ldm::WriteBurst state = ldm::write_bursts(table.state_address(row), 4, Bench::lb()).front();
+    bench.inject_write_error(target.fault, 2);
+    bench.inject_write_error(table.state_address(row), 4);
+    if (Bench::lb())
+      bench.axi.reverse_write_responses(row_burst.word, row_burst.word_end - row_burst.word, state.word,
+                                        state.word_end - state.word, 4000);
+
+    // Issue order of the two
+    std::vector<int> issued;
+    auto issue = [&](uint32_t addr, uint32_t span) {
+      for (uint32_t at = addr; at < addr + span; at += 4) {
+        int member = pair_member(row_burst, state, at);
+        if (member < 0) continue;
+        if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
+        return;
+      }
+    };
+    bench.request_hook = [&](const axi::Request& request) {
+      if (request.write) issue(request.addr, 8u * (request.len + 1u));
+    };
+    bench.address_hook = [&](const ahb::Address& address) {
+      if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
+    };
+
+    size_t errors_before = bench.write_errors.size();
+    write_update(bench, bench.producer(), table.number, bench.rng());
+    run_jobs(bench, 1);
+    bench.request_hook = nullptr;
+    bench.address_hook = nullptr;
+    bool released_by_other = Bench::lb() && bench.axi.hold_released_in_order();
+    if (Bench::lb()) bench.axi.clear_holds();
+
+    // Response order
+    std::vector<int> answered;
+    for (size_t i = errors_before; i < bench.write_errors.size(); i++) {
+      int member = pair_member(row_burst, state, bench.write_errors[i].addr);
+      if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
+        answered.push_back(member);
+    }
+    char what[128];
+    std::snprintf(what, sizeof what, "row %u, burst %zu of %zu and state word", row, target.burst, bursts.size());
+    bench.check(issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
+    bench.check(answered.size() == 2, "%s: %zu of the two error responses seen", what, answered.size());
+    if (issued.size() < 2 || answered.size() < 2) continue;
+    if (Bench::lb())
+      bench.check(answered[0] == issued[1] && released_by_other,
+                  "%s: the memory did not answer the later-issued %s first", what, member_name[issued[1]]);
+    else
+      bench.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
+                  member_name[answered[0]]);
+    bench.note("%s: %s issued first, %s answered first", what, member_name[issued[0]], member_name[answered[0]]);
+
+    bool state_first = answered[0] == 1;
+    uint32_t client = state_first ? 3 : 2;
+    uint32_t err_addr = state_first ? table.state_address(row) : expected_address(target);
+    expect_write_error(bench, client, row, err_addr, 2, what);
     expect_failure(bench, ldm::kWriteError, what);
     compare_images(bench, what);
     clean_update(bench, table, what);
