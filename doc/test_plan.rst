@@ -414,7 +414,28 @@ a packet, a residual correction
 run, the producer index and a
 status block
 Pooled vectors (LQ)                ``werr_pooled_burst``
+Two failing requests in one UPDATE ``werr_update_two_requests``
 ================================== ==============================================
+
+``werr_update_two_requests`` fails two write requests in one UPDATE of
+Adagrad rows, and the report must name the one whose error response the
+engine took first:
+
+- A middle row burst and the row's state word, then the last row burst and
+  the state word. Both belong to one write-back unit, so both reach the bus
+  and ERR_COUNT is 2.
+- The last burst of one row and the first burst of a row two slots later.
+  In LB both go out and ERR_COUNT is 2. In LQ the later row is not started
+  after the first error, which the test prints, and ERR_COUNT is 1.
+
+In LB the bench's AXI4 memory holds back the BRESP of whichever failing burst
+was issued first until the master has taken the other's error response, so
+the later-issued burst is answered first, and the test checks that this
+happened. In LQ the AHB-Lite slave answers in bus order, and the test checks
+that the burst issued first was answered first. The bench records the issue
+and response order, and both the test and the model expect ITEM, ERR_TAG and
+ERR_ADDR of the first-answered burst. After each failure the images are
+compared and an UPDATE of the restored rows must match the model.
 
 Reset
 -----

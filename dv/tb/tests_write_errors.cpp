@@ -117,21 +117,50 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
   bench.finish();
 }
 
-// ROW AND STATE WORD OF ONE ROW
-// The same Adagrad rows, and one UPDATE in which both write requests of a row
-// fail, a burst of the row and its state word. The row unit is issued whole,
-// so both reach the bus. In LB the memory holds back the BRESP of whichever
-// of the two was issued first until the other's error response has been
-// taken, and in LQ the AHB answers them in bus order. ERR_TAG and ERR_ADDR
-// name the request answered first, and ERR_COUNT is 2.
+// TWO FAILING REQUESTS IN ONE UPDATE
+// The same Adagrad rows, and one UPDATE in which two write requests fail:
+// a burst of a row and the row's state word, which belong to one unit and so
+// both reach the bus, first in the row's middle burst and then in its last.
+// A third case fails bursts of two rows, the last burst of the earlier row
+// and the first of a later one. In LB the memory holds back the BRESP of
+// whichever of the two bursts was issued first until the other's error
+// response has been taken, and in LQ the AHB answers in bus order. ERR_TAG,
+// ERR_ADDR and ITEM name the request answered first. ERR_COUNT is 2 whenever
+// both failing bursts were issued, which the row unit ensures in the first
+// two cases.
 namespace {
 
-// Which of the two failing bursts an address falls in: 0 for the row's, 1 for
-// the state word's, -1 for neither
-int pair_member(const ldm::WriteBurst& row_burst, const ldm::WriteBurst& state, uint32_t addr) {
-  if (addr >= row_burst.word && addr < row_burst.word_end) return 0;
-  if (addr >= state.word && addr < state.word_end) return 1;
+struct PairMember {
+  const char* name;
+  ldm::WriteBurst burst;
+  uint32_t client;
+  uint32_t row;
+  uint32_t err_addr;
+};
+
+// Which member of the pair a write address falls in, or -1
+int pair_member(const PairMember* pair, uint32_t addr) {
+  for (int i = 0; i < 2; i++)
+    if (addr >= pair[i].burst.word && addr < pair[i].burst.word_end) return i;
   return -1;
+}
+
+enum class Burst { kFirst, kMiddle, kLast };
+
+PairMember row_member(const Table& table, uint32_t row, Burst which, Bench& bench) {
+  uint32_t bytes = 2 * table.dim;
+  std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(table.row_address(row), bytes, Bench::lb());
+  size_t index = which == Burst::kFirst ? 0 : which == Burst::kMiddle ? bursts.size() / 2 : bursts.size() - 1;
+  const char* names[] = {"first row burst", "middle row burst", "last row burst"};
+  Target target = target_in(table.row_address(row), bytes, index);
+  bench.inject_write_error(target.fault, 2);
+  return {names[static_cast<int>(which)], bursts[target.burst], 2, row, expected_address(target)};
+}
+
+PairMember state_member(const Table& table, uint32_t row, Bench& bench) {
+  bench.inject_write_error(table.state_address(row), 4);
+  return {"state word", ldm::write_bursts(table.state_address(row), 4, Bench::lb()).front(), 3, row,
+          table.state_address(row)};
 }
 
 }  // namespace
@@ -142,31 +171,30 @@ LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
   memory_waits(bench, 20, 3);
   Table table = train_table(bench, 1, 128, 64, 1, 6, 2 * 128 + 8);
   fill_train(bench, table);
-  const char* member_name[] = {"row burst", "state word"};
-  for (uint32_t round = 0; round < 2; round++) {
+  for (uint32_t round = 0; round < 3; round++) {
     std::vector<uint32_t> bag;
     for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
     backward_rows(bench, table, round, {bag});
     bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
 
     // Failing bursts
-    uint32_t row = bag[3 + round];
-    uint32_t bytes = 2 * table.dim;
-    std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(table.row_address(row), bytes, Bench::lb());
-    Target target = target_in(table.row_address(row), bytes, round == 0 ? bursts.size() / 2 : bursts.size() - 1);
-    const ldm::WriteBurst row_burst = bursts[target.burst];
-    const ldm::WriteBurst state = ldm::write_bursts(table.state_address(row), 4, Bench::lb()).front();
-    bench.inject_write_error(target.fault, 2);
-    bench.inject_write_error(table.state_address(row), 4);
+    PairMember pair[2];
+    if (round < 2) {
+      pair[0] = row_member(table, bag[3 + round], round == 0 ? Burst::kMiddle : Burst::kLast, bench);
+      pair[1] = state_member(table, bag[3 + round], bench);
+    } else {
+      pair[0] = row_member(table, bag[2], Burst::kLast, bench);
+      pair[1] = row_member(table, bag[4], Burst::kFirst, bench);
+    }
     if (Bench::lb())
-      bench.axi.reverse_write_responses(row_burst.word, row_burst.word_end - row_burst.word, state.word,
-                                        state.word_end - state.word, 4000);
+      bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
+                                        pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
 
     // Issue order of the two
     std::vector<int> issued;
     auto issue = [&](uint32_t addr, uint32_t span) {
       for (uint32_t at = addr; at < addr + span; at += 4) {
-        int member = pair_member(row_burst, state, at);
+        int member = pair_member(pair, at);
         if (member < 0) continue;
         if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
         return;
@@ -190,27 +218,30 @@ LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
     // Response order
     std::vector<int> answered;
     for (size_t i = errors_before; i < bench.write_errors.size(); i++) {
-      int member = pair_member(row_burst, state, bench.write_errors[i].addr);
+      int member = pair_member(pair, bench.write_errors[i].addr);
       if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
         answered.push_back(member);
     }
-    char what[128];
-    std::snprintf(what, sizeof what, "row %u, burst %zu of %zu and state word", row, target.burst, bursts.size());
-    bench.check(issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
-    bench.check(answered.size() == 2, "%s: %zu of the two error responses seen", what, answered.size());
-    if (issued.size() < 2 || answered.size() < 2) continue;
-    if (Bench::lb())
-      bench.check(answered[0] == issued[1] && released_by_other,
-                  "%s: the memory did not answer the later-issued %s first", what, member_name[issued[1]]);
-    else
-      bench.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
-                  member_name[answered[0]]);
-    bench.note("%s: %s issued first, %s answered first", what, member_name[issued[0]], member_name[answered[0]]);
+    char what[160];
+    std::snprintf(what, sizeof what, "row %u %s and row %u %s", pair[0].row, pair[0].name, pair[1].row,
+                  pair[1].name);
+    bench.check(round == 2 || issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
+    bench.check(answered.size() == issued.size(), "%s: %zu failing bursts issued, %zu error responses seen", what,
+                issued.size(), answered.size());
+    if (issued.empty() || answered.empty()) continue;
+    if (issued.size() == 2 && answered.size() == 2) {
+      if (Bench::lb())
+        bench.check(answered[0] == issued[1] && released_by_other,
+                    "%s: the memory did not answer the later-issued %s first", what, pair[issued[1]].name);
+      else
+        bench.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
+                    pair[answered[0]].name);
+    }
+    bench.note("%s: %s issued first, %s answered first, %zu issued", what, pair[issued[0]].name,
+               pair[answered[0]].name, issued.size());
 
-    bool state_first = answered[0] == 1;
-    uint32_t client = state_first ? 3 : 2;
-    uint32_t err_addr = state_first ? table.state_address(row) : expected_address(target);
-    expect_write_error(bench, client, row, err_addr, 2, what);
+    const PairMember& first = pair[answered[0]];
+    expect_write_error(bench, first.client, first.row, first.err_addr, static_cast<uint32_t>(answered.size()), what);
     expect_failure(bench, ldm::kWriteError, what);
     compare_images(bench, what);
     clean_update(bench, table, what);
