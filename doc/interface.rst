@@ -432,13 +432,21 @@ bursts reports the row in which the burst's first written byte lies, that is
 ``(ERR_ADDR - BASE) / STRIDE`` for the table and
 ``(ERR_ADDR - SNAP_OUT) / STRIDE`` for SNAP_OUT, rounded down.
 
-When several bursts of a job fail, ERR_TAG and ERR_ADDR report the one whose
-error response reached the engine first, within the rules of each job below.
-The bursts of one request share an AWID, so their responses come back in
-order and a request reports its lowest failing burst. Bursts of different
-requests can be answered in any order in LB, and the report then follows the
-response order. The AHB master answers in bus order. ERR_COUNT counts a
-request once, however many of its bursts fail.
+When several write bursts of a job fail, ERR_TAG and ERR_ADDR report the
+burst whose error response the engine took first. In LB this is the first
+response other than OKAY taken on the B channel, which carries one response
+a cycle, so no two responses arrive together. The bursts of one request
+share an AWID, so their responses come back in issue order and a request
+reports its lowest failing burst. The memory may answer bursts of different
+requests in any order, and the report then follows the response order, not
+the issue order. For example, when a row burst is issued before its state
+word and the state word's error response is taken first, the state word is
+reported. In LQ the AHB-Lite slave answers the transfers in bus order, so
+the failing burst issued first is reported. This rule decides between write
+failures in every job, and the rules of each job below decide only between a
+write failure and a failure of another kind. ERR_COUNT counts a request
+once, however many of its bursts fail, so a row whose row burst and state
+word both fail counts two.
 
 Table descriptor
 ----------------
