@@ -1051,6 +1051,7 @@ struct MergeFailure {
   uint32_t item = 0;
   uint32_t reason = 0;
   uint32_t addr = 0;
+  uint32_t burst_end = 0;  // one past the failing write burst's last bus word
   bool check_pass = false;
 };
 
@@ -1137,9 +1138,33 @@ void Model::run_merge(const uint32_t* desc, const JobObservation& seen, Expect& 
         failure.tag = tags[target];
         failure.item = part.row;
         failure.addr = burst.first;
+        failure.burst_end = burst.word_end;
         failures.push_back(failure);
         failing_writes++;
       }
+    }
+  }
+
+  // Of several failed write requests only the one answered first can be
+  // reported, when the bench recorded the response order.
+  if (failing_writes > 1) {
+    const MergeFailure* answered = nullptr;
+    for (uint32_t addr : seen.write_errors) {
+      for (const MergeFailure& failure : failures)
+        if (failure.code == kWriteError && addr >= (failure.addr & ~(lb_ ? 7u : 3u)) &&
+            addr < failure.burst_end) {
+          answered = &failure;
+          break;
+        }
+      if (answered) break;
+    }
+    if (answered) {
+      MergeFailure kept = *answered;
+      std::vector<MergeFailure> others;
+      for (const MergeFailure& failure : failures)
+        if (failure.code != kWriteError) others.push_back(failure);
+      others.push_back(kept);
+      failures = others;
     }
   }
 
