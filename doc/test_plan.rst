@@ -415,6 +415,8 @@ run, the producer index and a
 status block
 Pooled vectors (LQ)                ``werr_pooled_burst``
 Two failing requests in one UPDATE ``werr_update_two_requests``
+Table and SNAP_OUT writes failing  ``merge_two_write_errors``
+in one MERGE
 ================================== ==============================================
 
 ``werr_update_two_requests`` fails two write requests in one UPDATE of
@@ -436,6 +438,14 @@ that the burst issued first was answered first. The bench records the issue
 and response order, and both the test and the model expect ITEM, ERR_TAG and
 ERR_ADDR of the first-answered burst. After each failure the images are
 compared and an UPDATE of the restored rows must match the model.
+
+``merge_two_write_errors`` does the same in a MERGE, with the middle burst
+of a table row write and that of the next row's SNAP_OUT write, so the two
+reports differ in client, ITEM and ERR_ADDR. In LB both bursts go out,
+the SNAP_OUT burst is answered first and ERR_COUNT is 2. In LQ the table
+burst fails first and the SNAP_OUT write of the next row is not issued, so
+ERR_COUNT is 1. Nothing outside the status block and the region is written,
+and the rerun must merge exactly.
 
 Reset
 -----

@@ -768,6 +768,120 @@ LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
   bench.finish();
 }
 
+// TWO WRITE ERRORS
+// The middle burst of a table row write and the middle burst of the next
+// row's SNAP_OUT write fail in one MERGE. In LB the memory holds back the
+// BRESP of whichever was issued first until the other's error response has
+// been taken, and in LQ the AHB answers in bus order. ERR_TAG, ERR_ADDR and
+// ITEM name the write answered first, and ERR_COUNT counts the two requests
+// when both reached the bus. The rerun must merge exactly.
+LDM_TEST_BOTH(merge_two_write_errors, 1709, 1719) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, 2000, 0.3, 480);
+  Traffic traffic;
+  watch(bench, traffic, merge);
+  uint32_t middle_row = (merge.first_row() + merge.last_row()) / 2;
+
+  // Failing bursts
+  struct Member {
+    uint32_t client;
+    uint32_t row;
+    ldm::WriteBurst burst;
+  };
+  Member pair[2];
+  for (int i = 0; i < 2; i++) {
+    uint32_t client = i == 0 ? kTableWriteClient : kSnapOutWriteClient;
+    uint32_t row = middle_row + static_cast<uint32_t>(i);
+    uint32_t element = 0;
+    uint32_t item = 0;
+    uint32_t elements = 0;
+    merge.row_part(row, &element, &item, &elements);
+    uint32_t array = i == 0 ? merge.table.base : merge.snap_out;
+    uint32_t request = array + row * merge.table.stride + 2 * element;
+    std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, 2 * elements, Bench::lb());
+    size_t burst = bursts.size() / 2;
+    uint32_t fault = burst_middle(bursts[burst]);
+    bench.check(requests_hit(merge, array, row, fault) == 1, "row %u: the fault fails more than one request", row);
+    bench.inject_write_error(fault, 2);
+    pair[i] = {client, row, bursts[burst]};
+  }
+  auto member_of = [&](uint32_t addr) {
+    for (int i = 0; i < 2; i++)
+      if (addr >= pair[i].burst.word && addr < pair[i].burst.word_end) return i;
+    return -1;
+  };
+  if (Bench::lb())
+    bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
+                                      pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
+
+  // Issue order, beside the traffic watch
+  std::vector<int> issued;
+  auto issue = [&](uint32_t addr, uint32_t span) {
+    for (uint32_t at = addr; at < addr + span; at += 4) {
+      int member = member_of(at);
+      if (member < 0) continue;
+      if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
+      return;
+    }
+  };
+  auto traffic_request = bench.request_hook;
+  auto traffic_address = bench.address_hook;
+  bench.request_hook = [&](const axi::Request& request) {
+    traffic_request(request);
+    if (request.write) issue(request.addr, 8u * (request.len + 1u));
+  };
+  bench.address_hook = [&](const ahb::Address& address) {
+    traffic_address(address);
+    if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
+  };
+
+  size_t errors_before = bench.write_errors.size();
+  size_t before = bench.status_count();
+  uint32_t index = start_merge(bench, traffic, merge);
+  bench.wait_jobs(before + 1, budget(merge));
+  bench.request_hook = traffic_request;
+  bench.address_hook = traffic_address;
+  bool released_by_other = Bench::lb() && bench.axi.hold_released_in_order();
+  if (Bench::lb()) bench.axi.clear_holds();
+
+  // Response order
+  std::vector<int> answered;
+  for (size_t i = errors_before; i < bench.write_errors.size(); i++) {
+    int member = member_of(bench.write_errors[i].addr);
+    if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
+      answered.push_back(member);
+  }
+  const char* names[] = {"table", "SNAP_OUT"};
+  char what[128];
+  std::snprintf(what, sizeof what, "table row %u and SNAP_OUT row %u", pair[0].row, pair[1].row);
+  bench.check(answered.size() == issued.size() && !answered.empty(), "%s: %zu failing bursts issued, %zu answered",
+              what, issued.size(), answered.size());
+  if (Bench::lb()) {
+    bench.check(issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
+    if (issued.size() == 2 && answered.size() == 2)
+      bench.check(answered[0] == issued[1] && released_by_other,
+                  "%s: the memory did not answer the later-issued %s burst first", what, names[issued[1]]);
+  } else if (!issued.empty() && !answered.empty()) {
+    bench.check(answered[0] == issued[0], "%s: the AHB answered the %s burst first, issued second", what,
+                names[answered[0]]);
+  }
+  if (!answered.empty()) {
+    bench.note("%s: %s issued first, %s answered first, %zu issued", what, names[issued.empty() ? 0 : issued[0]],
+               names[answered[0]], issued.size());
+    const Member& first = pair[answered[0]];
+    expect_write_error(bench, first.client, first.row, first.burst.first, static_cast<uint32_t>(answered.size()),
+                       what);
+    expect_status(bench, ldm::kWriteError, first.row, 0, 0, what);
+  }
+  expect_failure(bench, ldm::kWriteError, what);
+  expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+  compare_images(bench, what);
+  rerun(bench, traffic, merge, what);
+  unwatch(bench);
+  bench.finish();
+}
+
 // ABORT
 // CTRL.ABORT in the check pass, written at a delay after the read of slot 1
 // goes out, and in the merge pass after the first snapshot read or the first
