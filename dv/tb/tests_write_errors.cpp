@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <vector>
 
@@ -109,6 +110,138 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
     write_update(bench, bench.producer(), table.number, bench.rng());
     run_jobs(bench, 1);
     expect_write_error(bench, client, row, err_addr, 1, what);
+    expect_failure(bench, ldm::kWriteError, what);
+    compare_images(bench, what);
+    clean_update(bench, table, what);
+  }
+  bench.finish();
+}
+
+// TWO FAILING REQUESTS IN ONE UPDATE
+// The same Adagrad rows, and one UPDATE in which two write requests fail:
+// a burst of a row and the row's state word, which belong to one unit and so
+// both reach the bus, first in the row's middle burst and then in its last.
+// A third case fails bursts of two rows, the last burst of the earlier row
+// and the first of a later one. In LB the memory holds back the BRESP of
+// whichever of the two bursts was issued first until the other's error
+// response has been taken, and in LQ the AHB answers in bus order. ERR_TAG,
+// ERR_ADDR and ITEM name the request answered first. ERR_COUNT is 2 whenever
+// both failing bursts were issued, which the row unit ensures in the first
+// two cases.
+namespace {
+
+struct PairMember {
+  const char* name;
+  ldm::WriteBurst burst;
+  uint32_t client;
+  uint32_t row;
+  uint32_t err_addr;
+};
+
+// Which member of the pair a write address falls in, or -1
+int pair_member(const PairMember* pair, uint32_t addr) {
+  for (int i = 0; i < 2; i++)
+    if (addr >= pair[i].burst.word && addr < pair[i].burst.word_end) return i;
+  return -1;
+}
+
+enum class Burst { kFirst, kMiddle, kLast };
+
+PairMember row_member(const Table& table, uint32_t row, Burst which, Bench& bench) {
+  uint32_t bytes = 2 * table.dim;
+  std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(table.row_address(row), bytes, Bench::lb());
+  size_t index = which == Burst::kFirst ? 0 : which == Burst::kMiddle ? bursts.size() / 2 : bursts.size() - 1;
+  const char* names[] = {"first row burst", "middle row burst", "last row burst"};
+  Target target = target_in(table.row_address(row), bytes, index);
+  bench.inject_write_error(target.fault, 2);
+  return {names[static_cast<int>(which)], bursts[target.burst], 2, row, expected_address(target)};
+}
+
+PairMember state_member(const Table& table, uint32_t row, Bench& bench) {
+  bench.inject_write_error(table.state_address(row), 4);
+  return {"state word", ldm::write_bursts(table.state_address(row), 4, Bench::lb()).front(), 3, row,
+          table.state_address(row)};
+}
+
+}  // namespace
+
+LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  memory_waits(bench, 20, 3);
+  Table table = train_table(bench, 1, 128, 64, 1, 6, 2 * 128 + 8);
+  fill_train(bench, table);
+  for (uint32_t round = 0; round < 3; round++) {
+    std::vector<uint32_t> bag;
+    for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
+    backward_rows(bench, table, round, {bag});
+    bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+
+    // Failing bursts
+    PairMember pair[2];
+    if (round < 2) {
+      pair[0] = row_member(table, bag[3 + round], round == 0 ? Burst::kMiddle : Burst::kLast, bench);
+      pair[1] = state_member(table, bag[3 + round], bench);
+    } else {
+      pair[0] = row_member(table, bag[2], Burst::kLast, bench);
+      pair[1] = row_member(table, bag[4], Burst::kFirst, bench);
+    }
+    if (Bench::lb())
+      bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
+                                        pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
+
+    // Issue order of the two
+    std::vector<int> issued;
+    auto issue = [&](uint32_t addr, uint32_t span) {
+      for (uint32_t at = addr; at < addr + span; at += 4) {
+        int member = pair_member(pair, at);
+        if (member < 0) continue;
+        if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
+        return;
+      }
+    };
+    bench.request_hook = [&](const axi::Request& request) {
+      if (request.write) issue(request.addr, 8u * (request.len + 1u));
+    };
+    bench.address_hook = [&](const ahb::Address& address) {
+      if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
+    };
+
+    size_t errors_before = bench.write_errors.size();
+    write_update(bench, bench.producer(), table.number, bench.rng());
+    run_jobs(bench, 1);
+    bench.request_hook = nullptr;
+    bench.address_hook = nullptr;
+    bool released_by_other = Bench::lb() && bench.axi.hold_released_in_order();
+    if (Bench::lb()) bench.axi.clear_holds();
+
+    // Response order
+    std::vector<int> answered;
+    for (size_t i = errors_before; i < bench.write_errors.size(); i++) {
+      int member = pair_member(pair, bench.write_errors[i].addr);
+      if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
+        answered.push_back(member);
+    }
+    char what[160];
+    std::snprintf(what, sizeof what, "row %u %s and row %u %s", pair[0].row, pair[0].name, pair[1].row,
+                  pair[1].name);
+    bench.check(round == 2 || issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
+    bench.check(answered.size() == issued.size(), "%s: %zu failing bursts issued, %zu error responses seen", what,
+                issued.size(), answered.size());
+    if (issued.empty() || answered.empty()) continue;
+    if (issued.size() == 2 && answered.size() == 2) {
+      if (Bench::lb())
+        bench.check(answered[0] == issued[1] && released_by_other,
+                    "%s: the memory did not answer the later-issued %s first", what, pair[issued[1]].name);
+      else
+        bench.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
+                    pair[answered[0]].name);
+    }
+    bench.note("%s: %s issued first, %s answered first, %zu issued", what, pair[issued[0]].name,
+               pair[answered[0]].name, issued.size());
+
+    const PairMember& first = pair[answered[0]];
+    expect_write_error(bench, first.client, first.row, first.err_addr, static_cast<uint32_t>(answered.size()), what);
     expect_failure(bench, ldm::kWriteError, what);
     compare_images(bench, what);
     clean_update(bench, table, what);
