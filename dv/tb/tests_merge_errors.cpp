@@ -1084,3 +1084,100 @@ LDM_TEST_BOTH(merge_packed_errors, 1709, 1719) {
   }
   bench.finish();
 }
+
+// PACKED ROW ERRORS AT THE LIMITS
+// Write errors of packed rows where the capture of the failing row is at its
+// edges: a region that starts at the last element of a row at dim 8 with two
+// failing bursts in one request, then with both copies of one request
+// failing, whose order is free, and a
+// failing SNAP_OUT burst in row 65,535 of a table of 65,536 rows at dim 16.
+namespace {
+
+struct PackedFault {
+  uint32_t client;
+  uint32_t request;
+  size_t burst;  // burst of the request, counted from its end when above the count
+};
+
+// The burst of the given request that a fault falls on, and its row
+ldm::WriteBurst packed_burst(const Merge& merge, const PackedFault& fault, uint32_t* row) {
+  uint32_t array = fault.client == kTableWriteClient ? merge.table.base : merge.snap_out;
+  uint32_t first = fault.request * kPackedRequest;
+  uint32_t request = array + merge.offset(first);
+  std::vector<ldm::WriteBurst> bursts =
+      ldm::write_bursts(request, 2 * request_elements(merge, fault.request), Bench::lb());
+  size_t b = fault.burst < bursts.size() ? fault.burst : bursts.size() - 1;
+  *row = (bursts[b].first - array) / merge.table.stride;
+  return bursts[b];
+}
+
+void packed_fault_run(Bench& bench, Traffic& traffic, const Merge& merge, const std::vector<PackedFault>& faults,
+                      uint32_t want_count, bool order_free, const char* what) {
+  std::vector<uint32_t> rows;
+  std::vector<uint32_t> addrs;
+  for (const PackedFault& fault : faults) {
+    uint32_t row = 0;
+    ldm::WriteBurst burst = packed_burst(merge, fault, &row);
+    bench.inject_write_error(burst_middle(burst), 2, axi::kSlverr);
+    rows.push_back(row);
+    addrs.push_back(burst.first);
+  }
+  size_t before = bench.status_count();
+  uint32_t index = start_merge(bench, traffic, merge);
+  bench.wait_jobs(before + 1, budget(merge));
+
+  // The first fault in bus order, or any of them where the order is free
+  size_t pick = 0;
+  if (order_free) {
+    uint32_t seen = bench.reg_read(ldm::kRegErrAddr);
+    for (size_t k = 0; k < addrs.size(); k++)
+      if (addrs[k] == seen) pick = k;
+  }
+  // With want_count zero, either copy of a request may be dropped at the stop
+  // once the other has failed, so one or two requests can count.
+  if (want_count == 0) {
+    uint32_t seen = bench.reg_read(ldm::kRegErrCount);
+    bench.check(seen == 1 || seen == 2, "%s: ERR_COUNT %u, expected 1 or 2", what, seen);
+    want_count = seen;
+  }
+  expect_write_error(bench, faults[pick].client, rows[pick], addrs[pick], want_count, what);
+  expect_status(bench, ldm::kWriteError, rows[pick], 0, 0, what);
+  expect_failure(bench, ldm::kWriteError, what);
+  expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
+  compare_images(bench, what);
+  rerun(bench, traffic, merge, what);
+}
+
+}  // namespace
+
+LDM_TEST_BOTH(merge_packed_error_limits, 1731, 1733) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Traffic traffic;
+
+  // Region from the last element of row 0 at dim 8
+  {
+    Merge merge = packed_merge(bench, 8, 200, 7, 900);
+    watch(bench, traffic, merge);
+    packed_fault_run(bench, traffic, merge, {{kTableWriteClient, 2, 2}, {kTableWriteClient, 2, 3}}, 1, false,
+                     "dim 8 from the last element of row 0, two bursts of table request 2");
+    packed_fault_run(bench, traffic, merge, {{kSnapOutWriteClient, 3, 99}, {kTableWriteClient, 3, 1}}, 0, true,
+                     "dim 8 from the last element of row 0, both copies of request 3");
+    unwatch(bench);
+  }
+
+  // Last rows of a table of 65,536 rows at dim 16
+  {
+    Merge merge = packed_merge(bench, 16, 65536, 65536 * 16 - 300, 300);
+    watch(bench, traffic, merge);
+    uint32_t row = 0;
+    packed_burst(merge, {kSnapOutWriteClient, 2, 99}, &row);
+    bench.check(row == 65535, "the last SNAP_OUT burst lies in row %u, expected 65535", row);
+    packed_fault_run(bench, traffic, merge, {{kSnapOutWriteClient, 2, 99}}, 1, false,
+                     "dim 16, last SNAP_OUT burst in row 65535");
+    packed_fault_run(bench, traffic, merge, {{kTableWriteClient, 0, 0}}, 1, false,
+                     "dim 16, first table burst in row 65517");
+    unwatch(bench);
+  }
+  bench.finish();
+}
