@@ -449,7 +449,7 @@ once, however many of its bursts fail, so a row whose row burst and state
 word both fail counts two. Which requests still reach the bus after the
 first failure depends on how far they had got when the job stopped, so
 ERR_COUNT depends on the bus timing. For example, when both copies of one
-MERGE request would fail, the SNAP_OUT copy is either written and counted,
+MERGE request would fail, the copy issued second is either written and counted,
 or dropped at the stop, and ERR_COUNT is then 2 or 1.
 
 Table descriptor
