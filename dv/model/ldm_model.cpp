@@ -813,6 +813,11 @@ struct SelectFailure {
   uint32_t count_high = 0;
   uint32_t err_count = 0;
   bool prod_write = false;
+  // A failed write request: its bytes and the burst that reports it
+  bool write_request = false;
+  uint32_t request = 0;
+  uint32_t request_end = 0;
+  int packet = -1;  // packet number of a failed packet request
 };
 
 uint32_t back(uint32_t i, uint32_t elements) { return i >= elements - 1 ? i - (elements - 1) : 0; }
@@ -911,13 +916,18 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
         add(0, kReadError, 0x88, low, i, job.res_in + 4 * low, in);
         res_done = true;
       }
-      // ITEM is the element at the failing burst's first byte.
-      WriteBurst burst;
-      if (!out_done && delta_write_fault(out) &&
-          write_burst_fault(write_requests(job.res_out, 4 * job.count, kResidualRequestBytes), FaultKind::kDelta,
-                            &burst)) {
-        uint32_t item = (burst.first - job.res_out) / 4;
-        add(0, kWriteError, 0xC4, item, item, burst.first, burst.first);
+      // Every failing residual-out request, each by its lowest failing
+      // burst. ITEM is the element at that burst's first byte.
+      if (!out_done && delta_write_fault(out)) {
+        for (const WriteRequest& request : write_requests(job.res_out, 4 * job.count, kResidualRequestBytes)) {
+          WriteBurst burst;
+          if (!write_burst_fault({request}, FaultKind::kDelta, &burst)) continue;
+          uint32_t item = (burst.first - job.res_out) / 4;
+          SelectFailure* failure = add(0, kWriteError, 0xC4, item, item, burst.first, burst.first);
+          failure->write_request = true;
+          failure->request = request.addr;
+          failure->request_end = request.addr + request.bytes;
+        }
         out_done = true;
       }
       if (!pass_done && plan.selection.m > 0 && read_fault(out, 4)) {
@@ -933,36 +943,101 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
         pass_done = true;
       }
     }
+    // Every failing request of a packet and every failing correction run,
+    // in the order of the packets
     for (uint32_t p = 0; p < packets; p++) {
       uint32_t slot = select::slot_address(ring, (ring.prod + p) & 0xFFFF);
       uint32_t bytes = static_cast<uint32_t>(select::slot_image(plan.packets[p]).size());
-      WriteBurst burst;
-      if (write_burst_fault(write_requests(slot, bytes, kPacketRequestBytes), FaultKind::kAll, &burst)) {
+      for (const WriteRequest& request : write_requests(slot, bytes, kPacketRequestBytes)) {
+        WriteBurst burst;
+        if (!write_burst_fault({request}, FaultKind::kAll, &burst)) continue;
         uint32_t item = plan.packets[p].entries[0].index;
         SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
         failure->count_low = failure->count_high = p;
-        break;
+        failure->write_request = true;
+        failure->request = request.addr;
+        failure->request_end = request.addr + request.bytes;
+        failure->packet = static_cast<int>(p);
       }
     }
     for (const select::Packet& packet : plan.packets) {
-      std::vector<WriteRequest> runs;
       for (const WriteRequest& run : select::correction_runs(packet, job.res_out)) {
         bool hit = false;
         for (uint32_t at = run.addr; at < run.addr + run.bytes && !hit; at += 4) hit = emit_fault(at);
-        if (hit) runs.push_back(run);
-      }
-      WriteBurst burst;
-      if (write_burst_fault(runs, FaultKind::kEmit, &burst)) {
+        WriteBurst burst;
+        if (!hit || !write_burst_fault({run}, FaultKind::kEmit, &burst)) continue;
         uint32_t item = (burst.first - job.res_out) / 4;
         SelectFailure* failure = add(2, kWriteError, 0xC5, item, item, burst.first, burst.first);
         failure->count_high = packets;
-        break;
+        failure->write_request = true;
+        failure->request = run.addr;
+        failure->request_end = run.addr + run.bytes;
       }
     }
     if (write_fault(ring.paddr, 4)) {
       SelectFailure* failure = add(3, kWriteError, 0xC6, 0, 0, ring.paddr, ring.paddr);
       failure->count_low = failure->count_high = packets;
       failure->prod_write = true;
+    }
+  }
+
+  // FIRST-ANSWERED WRITE FAILURE
+  // Of the failed write requests of the first stage that fails, only the one
+  // whose error response the engine took first can be reported, and every
+  // one of them that met an error on the bus counts in ERR_COUNT. A packet
+  // that failed holds back its own publication and every later one. Without
+  // a recorded response order the lowest failing request stays.
+  if (!failures.empty()) {
+    int first_stage = failures.front().stage;
+    for (const SelectFailure& f : failures) first_stage = std::min(first_stage, f.stage);
+    std::vector<size_t> writes;
+    for (size_t n = 0; n < failures.size(); n++)
+      if (failures[n].stage == first_stage && failures[n].write_request) writes.push_back(n);
+    auto request_of = [&](uint32_t addr) -> int {
+      for (size_t w = 0; w < writes.size(); w++) {
+        const SelectFailure& f = failures[writes[w]];
+        if (addr >= f.request && addr < f.request_end) return static_cast<int>(w);
+      }
+      return -1;
+    };
+    int answered = -1;
+    std::vector<bool> met(writes.size(), false);
+    for (uint32_t addr : seen.write_errors) {
+      int w = request_of(addr);
+      if (w < 0) continue;
+      if (answered < 0) answered = w;
+      met[static_cast<size_t>(w)] = true;
+    }
+    if (!writes.empty()) {
+      if (answered < 0) {
+        answered = 0;
+        met[0] = true;
+      }
+      uint32_t failed_requests = 0;
+      int lowest_packet = -1;
+      for (size_t w = 0; w < writes.size(); w++) {
+        if (!met[w]) continue;
+        failed_requests++;
+        int p = failures[writes[w]].packet;
+        if (p >= 0 && (lowest_packet < 0 || p < lowest_packet)) lowest_packet = p;
+      }
+      SelectFailure kept = failures[writes[static_cast<size_t>(answered)]];
+      kept.err_count = failed_requests;
+      if (lowest_packet >= 0) {
+        if (kept.packet >= 0) kept.count_low = static_cast<uint32_t>(lowest_packet);
+        kept.count_high = std::min(kept.count_high, static_cast<uint32_t>(lowest_packet));
+      }
+      std::vector<SelectFailure> others;
+      bool placed = false;
+      for (size_t n = 0; n < failures.size(); n++) {
+        if (failures[n].stage == first_stage && failures[n].write_request) {
+          if (!placed) others.push_back(kept);
+          placed = true;
+          continue;
+        }
+        others.push_back(failures[n]);
+      }
+      failures = others;
     }
   }
 
@@ -973,14 +1048,18 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
   if (!failures.empty()) {
     int first_stage = failures.front().stage;
     for (const SelectFailure& f : failures) first_stage = std::min(first_stage, f.stage);
+    const SelectFailure* same_code = nullptr;
     for (const SelectFailure& f : failures) {
       if (f.stage != first_stage) continue;
       if (!failure) failure = &f;
+      if (f.code == seen_code && !same_code) same_code = &f;
       if (f.code == seen_code && seen_item >= f.item_low && seen_item <= f.item_high) {
         failure = &f;
+        same_code = nullptr;
         break;
       }
     }
+    if (same_code) failure = same_code;
   }
   bool aborted = seen.abort_requested && seen_code == kAborted;
 
@@ -1328,7 +1407,8 @@ std::vector<Model::RowWriteFailure> Model::row_write_failures(const train::Table
 
 // Of several failed write requests the one whose error response reached the
 // engine first is reported. The candidates are the failing row's requests and
-// those of every row seen failing on the bus after it. Without a recorded
+// those of every row seen failing on the bus after it, the later victims of a
+// BACKWARD included. Without a recorded
 // response order the report stays the model's own first failure.
 void Model::order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
                                    Expect& expect) {
@@ -1526,6 +1606,7 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
       }
     }
     finish_writebacks(table, desc, out, candidates, false, &expect.err_count, errors);
+    order_row_write_report(table, out, seen, expect);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
