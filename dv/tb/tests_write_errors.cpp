@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "select_region.h"
 #include "select_runs.h"
 #include "write_error_check.h"
 
@@ -504,5 +505,213 @@ LDM_TEST_BOTH(werr_select_requests, 955, 965) {
   Run clean = run_select(bench, consumer, job);
   bench.check(clean.code() == ldm::kOk, "clean run: status 0x%08x", clean.status[3]);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.finish();
+}
+
+// TWO FAILING REQUESTS AGAINST THEIR ISSUE ORDER
+// Each case fails two write requests of one job. In LB the memory holds back
+// the BRESP of whichever failing burst is issued first until the other's
+// error response has been taken, and in LQ the AHB answers in bus order. The
+// report must name the request answered first, and ERR_COUNT counts every
+// failing request that met its error on the bus.
+namespace {
+
+// Issue and answer order of the two failing bursts of a pair
+class PairWatch {
+ public:
+  PairWatch(Bench& bench, const PairMember* pair) : bench_(bench), pair_(pair) {
+    if (Bench::lb())
+      bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
+                                        pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
+    bench.request_hook = [this](const axi::Request& request) {
+      if (request.write) issue(request.addr, 8u * (request.len + 1u));
+    };
+    bench.address_hook = [this](const ahb::Address& address) {
+      if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
+    };
+    errors_before_ = bench.write_errors.size();
+  }
+
+  // Ends the watch after the job. Returns false when no failing burst was
+  // answered.
+  bool finish(const char* what) {
+    bench_.request_hook = nullptr;
+    bench_.address_hook = nullptr;
+    released_ = Bench::lb() && bench_.axi.hold_released_in_order();
+    if (Bench::lb()) bench_.axi.clear_holds();
+    for (size_t i = errors_before_; i < bench_.write_errors.size(); i++) {
+      int member = pair_member(pair_, bench_.write_errors[i].addr);
+      if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
+        answered.push_back(member);
+    }
+    bench_.check(answered.size() == issued.size(), "%s: %zu failing bursts issued, %zu error responses seen", what,
+                 issued.size(), answered.size());
+    if (issued.size() == 2 && answered.size() == 2) {
+      if (Bench::lb())
+        bench_.check(answered[0] == issued[1] && released_, "%s: the memory did not answer the later-issued %s first",
+                     what, pair_[issued[1]].name);
+      else
+        bench_.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
+                     pair_[answered[0]].name);
+    }
+    if (issued.empty() || answered.empty()) {
+      bench_.fail("%s: no failing burst answered", what);
+      return false;
+    }
+    bench_.note("%s: %s issued first, %s answered first, %zu issued", what, pair_[issued[0]].name,
+                pair_[answered[0]].name, issued.size());
+    return true;
+  }
+
+  const PairMember& first() const { return pair_[answered[0]]; }
+
+  std::vector<int> issued;
+  std::vector<int> answered;
+
+ private:
+  void issue(uint32_t addr, uint32_t span) {
+    for (uint32_t at = addr; at < addr + span; at += 4) {
+      int member = pair_member(pair_, at);
+      if (member < 0) continue;
+      if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
+      return;
+    }
+  }
+
+  Bench& bench_;
+  const PairMember* pair_;
+  size_t errors_before_ = 0;
+  bool released_ = false;
+};
+
+// A failing burst in the middle of a write request of a SELECT_PACK
+PairMember request_member(const char* name, uint32_t client, uint32_t request, uint32_t bytes, size_t burst,
+                          uint32_t item_base, bool by_word, uint32_t packet_item, Bench& bench) {
+  Target target = target_in(request, bytes, burst);
+  bench.inject_write_error(target.fault, 2);
+  std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, bytes, Bench::lb());
+  uint32_t addr = expected_address(target);
+  uint32_t item = by_word ? (addr - item_base) / 4 : packet_item;
+  return {name, bursts[target.burst], client, item, addr};
+}
+
+}  // namespace
+
+// Two victims at once in BACKWARD. An Adagrad victim whose middle row burst
+// and state word both fail, which leave as one unit. Then the victims of two
+// consecutive lookups in two sets, the first failing on its last row burst
+// and the second on its first. The specification lets the second victim's
+// write-back go out before the first is acknowledged, and it need not, so
+// one or two failing requests may be issued in that case.
+LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  memory_waits(bench, 20, 3);
+  Table table = train_table(bench, 2, 128, 1024, 1, 6, 2 * 128 + 8);
+  fill_train(bench, table);
+  for (uint32_t round = 0; round < 2; round++) {
+    std::vector<uint32_t> low = rows_in_set(table, 3 + 5 * round, 5);
+    std::vector<uint32_t> high = rows_in_set(table, 9 + 5 * round, 5);
+    PairMember pair[2];
+    std::vector<std::vector<uint32_t>> bags;
+    if (round == 0) {
+      pair[0] = row_member(table, low[0], Burst::kMiddle, bench);
+      pair[1] = state_member(table, low[0], bench);
+      bags = {{low[0], low[1], low[2], low[3]}, {low[4]}};
+    } else {
+      pair[0] = row_member(table, low[0], Burst::kLast, bench);
+      pair[1] = row_member(table, high[0], Burst::kFirst, bench);
+      bags = {{low[0], low[1], low[2], low[3], high[0], high[1], high[2], high[3]}, {low[4], high[4]}};
+    }
+    char what[160];
+    std::snprintf(what, sizeof what, "victim %u %s and victim %u %s", pair[0].row, pair[0].name, pair[1].row,
+                  pair[1].name);
+    PairWatch watch(bench, pair);
+    backward_rows(bench, table, round, bags);
+    if (!watch.finish(what)) continue;
+    bench.check(round == 1 || watch.issued.size() == 2, "%s: %zu of the two failing bursts issued", what,
+                watch.issued.size());
+
+    const PairMember& first = watch.first();
+    expect_write_error(bench, first.client, first.row, first.err_addr,
+                       static_cast<uint32_t>(watch.answered.size()), what);
+    expect_failure(bench, ldm::kWriteError, what);
+    compare_images(bench, what);
+    if (Bench::lb()) drop_gradients(bench);
+    clean_update(bench, table, what);
+  }
+  bench.finish();
+}
+
+// Two failing requests in one SELECT_PACK: the second burst of a
+// residual-out request of the delta pass and the first burst of the next,
+// then two requests of packet 1 in its slot. After each failure the job runs
+// again and must be bit-exact with the model, and every packet published by
+// the failed run must come back unchanged under its SEQ.
+LDM_TEST_BOTH(werr_select_two_requests, 959, 969) {
+  UploadRing ring;
+  select_setup(bench, ring);
+  observe_writes(bench);
+  memory_waits(bench, 15, 3);
+  SelectTable table = select_table(0, 16, 128);
+  write_select_table(bench, table);
+  SelectJob job;
+  job.count = 2048;
+  job.k = 2048;
+  job.payload = 1024;
+  select_region::Inputs in =
+      select_region::fill_region(bench, table, job, select_region::random_values(bench, select_region::Spread::kWide));
+  select_region::Expected expected = select_region::expect_from(in, job.k);
+  sel::Result plan = select_region::plan_of(bench, table, job, expected);
+  bench.check(plan.packets.size() >= 2, "%zu packets, the test needs two", plan.packets.size());
+  if (plan.packets.size() < 2) {
+    bench.finish();
+    return;
+  }
+  Consumer consumer(ring);
+
+  for (int round = 0; round < 2; round++) {
+    PairMember pair[2];
+    uint32_t code_tag = 0xC4;
+    if (round == 0) {
+      std::vector<ldm::WriteRequest> requests =
+          ldm::write_requests(job.res_out, 4 * job.count, ldm::kResidualRequestBytes);
+      const ldm::WriteRequest& a = requests[3];
+      const ldm::WriteRequest& b = requests[4];
+      pair[0] = request_member("residual-out request 3", 4, a.addr, a.bytes, 1, job.res_out, true, 0, bench);
+      pair[1] = request_member("residual-out request 4", 4, b.addr, b.bytes, 0, job.res_out, true, 0, bench);
+    } else {
+      code_tag = 0xC5;
+      uint32_t slot = slot_of(ring, bench.model.regs.upq_prod + 1);
+      uint32_t bytes = static_cast<uint32_t>(sel::slot_image(plan.packets[1]).size());
+      std::vector<ldm::WriteRequest> requests = ldm::write_requests(slot, bytes, ldm::kPacketRequestBytes);
+      bench.check(requests.size() >= 4, "packet 1 has %zu requests", requests.size());
+      uint32_t item = plan.packets[1].entries[0].index;
+      pair[0] = request_member("packet 1 request 2", 5, requests[2].addr, requests[2].bytes, 0, 0, false, item, bench);
+      pair[1] = request_member("packet 1 request 3", 5, requests[3].addr, requests[3].bytes, 0, 0, false, item, bench);
+    }
+    char what[160];
+    std::snprintf(what, sizeof what, "%s and %s", pair[0].name, pair[1].name);
+    PairWatch watch(bench, pair);
+    Run failed = run_select(bench, consumer, job);
+    if (!watch.finish(what)) continue;
+    if (Bench::lb())
+      bench.check(watch.issued.size() == 2, "%s: %zu of the two failing bursts issued", what, watch.issued.size());
+
+    const PairMember& first = watch.first();
+    expect_write_error(bench, first.client, first.row, first.err_addr,
+                       static_cast<uint32_t>(watch.answered.size()), what);
+    expect_failed(bench, failed, ldm::kWriteError, code_tag);
+    if (round == 1)
+      bench.check(failed.status[1] == 1, "%s: COUNT %u, expected packet 0 alone published", what, failed.status[1]);
+    select_region::check_residual_in(bench, job, in);
+
+    // Bit-exact rerun
+    clear_and_resume(bench);
+    Run rerun = run_select(bench, consumer, job);
+    select_region::check_success(bench, job, expected, rerun, plan);
+    compare_by_seq(bench, failed, rerun);
+    bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  }
   bench.finish();
 }
