@@ -417,6 +417,10 @@ run, the producer index and a
 status block
 Pooled vectors (LQ)                ``werr_pooled_burst``
 Two failing requests in one UPDATE ``werr_update_two_requests``
+Two failing requests in one        ``werr_evict_two_requests``
+BACKWARD
+Two failing requests in one        ``werr_select_two_requests``
+SELECT_PACK
 Table and SNAP_OUT writes failing  ``merge_two_write_errors``
 in one MERGE
 ================================== ==============================================
@@ -448,6 +452,28 @@ the SNAP_OUT burst is answered first and ERR_COUNT is 2. In LQ the table
 burst fails first and the SNAP_OUT write of the next row is not issued, so
 ERR_COUNT is 1. Nothing outside the status block and the region is written,
 and the rerun must merge exactly.
+
+``werr_evict_two_requests`` fails two write requests of one BACKWARD:
+
+- The middle row burst and the state word of one Adagrad victim. They leave
+  as one unit, so both reach the bus and ERR_COUNT is 2. In LB the state word
+  is answered first and reported.
+- The last row burst of one victim and the first row burst of the victim of
+  the next lookup, in another set. The specification allows the second
+  write-back to go out before the first is acknowledged but does not require
+  it. The design holds every lookup behind an eviction until the victim is
+  acknowledged, so in both builds only the first victim is written, the test
+  prints this, and ERR_COUNT is 1. The LB hold then ends at its limit.
+
+``werr_select_two_requests`` fails two write requests of one SELECT_PACK of
+2,048 elements with k = N: the second burst of residual-out request 3 and the
+first burst of request 4 in the delta pass, then requests 2 and 3 of packet 1
+in its slot. In LB both go out, the later one is answered first and reported,
+and ERR_COUNT is 2. In LQ the engine stops after the first error and does not
+issue the second request, so ERR_COUNT is 1. With packet 1 failing, COUNT must
+be 1. After each failure the residual-in array must be unchanged, and a rerun
+of the same descriptor must match the model bit for bit and give every packet
+of the failed run again under its SEQ.
 
 Reset
 -----
