@@ -138,16 +138,11 @@ module ldm_cmd_report (
       cap_code  = pool_code;
       cap_item  = pool_item;
       if (pool_code == LDM_ST_WRITE_ERROR) begin
-        cap_bus   = 1'b1;
-        cap_write = 1'b1;
-        if (wr_failed) begin
-          cap_item   = wr_err_tag[LDM_ITEMW-1:0];
-          cap_client = wr_err_tag[LDM_TAGW-1:LDM_ITEMW];
-          cap_addr   = wr_err_addr;
-        end else begin
-          cap_client = LDM_WC_POOL[3:0];
-          cap_addr   = pool_addr;
-        end
+        cap_bus    = 1'b1;
+        cap_write  = 1'b1;
+        cap_item   = wr_err_tag[LDM_ITEMW-1:0];
+        cap_client = wr_err_tag[LDM_TAGW-1:LDM_ITEMW];
+        cap_addr   = wr_err_addr;
       end else if (pool_code == LDM_ST_READ_ERROR) begin
         cap_bus    = 1'b1;
         cap_client = LDM_RC_ROW[3:0];

@@ -299,7 +299,6 @@ module ldm_pool #(
   wire             bag_done;
   wire             bag_error;
   wire [     15:0] ack_bag;
-  wire [     31:0] ack_addr;
   wire             wr_idle;
   wire [LANES-1:0] lane_sel;
   wire             finish;
@@ -369,7 +368,6 @@ module ldm_pool #(
           .bag_done     (bag_done),
           .bag_error    (bag_error),
           .ack_bag      (ack_bag),
-          .ack_addr     (ack_addr),
           .wr_idle      (wr_idle)
       );
 
@@ -449,7 +447,6 @@ module ldm_pool #(
       assign bag_done = bag_sent;
       assign bag_error = 1'b0;
       assign ack_bag = vec_bag;
-      assign ack_addr = 32'd0;
 
       // The pooled vectors leave on the stream, so the write client stays idle.
       assign out_req_valid = 1'b0;
@@ -505,7 +502,9 @@ module ldm_pool #(
       if (bag_error) count_frozen <= 1'b1;
       else if (bag_done && !count_frozen) pool_count <= ack_bag + 16'd1;
 
-      // A write dropped after a stop is not this unit's failure.
+      // A write dropped after a stop is not this unit's failure. A write error
+      // keeps no bag or address, because the write engine's capture of the
+      // failing burst is the one reported.
       if (!pool_fail && row_bad) begin
         pool_fail <= 1'b1;
         pool_code <= LDM_ST_READ_ERROR;
@@ -514,8 +513,6 @@ module ldm_pool #(
       end else if (!pool_fail && bag_error && !stop_q) begin
         pool_fail <= 1'b1;
         pool_code <= LDM_ST_WRITE_ERROR;
-        pool_item <= {8'd0, ack_bag};
-        pool_addr <= ack_addr;
       end
     end
   end

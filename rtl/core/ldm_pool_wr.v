@@ -45,14 +45,13 @@ module ldm_pool_wr #(
     output wire        bag_done,
     output wire        bag_error,
     output wire [15:0] ack_bag,
-    output wire [31:0] ack_addr,
     output wire        wr_idle
 );
 
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer CHUNK = 64;  // int32 elements in a 256-byte request
   localparam integer ACK_DEPTH = 8;
-  localparam integer ACK_W = 49;  // last, bag, addr
+  localparam integer ACK_W = 17;  // last, bag
   localparam integer DAT_DEPTH = 8;
   localparam integer PIPE = 4;  // read to queue push
 
@@ -362,7 +361,7 @@ module ldm_pool_wr #(
       .rst_n     (rst_n),
       .clear     (go),
       .push_count(ack_push),
-      .push_data ({req_last, out_req_item[15:0], out_req_addr}),
+      .push_data ({req_last, out_req_item[15:0]}),
       .pop       (out_ack_valid),
       .head      (ack_head),
       .count     (ack_count),
@@ -370,10 +369,9 @@ module ldm_pool_wr #(
       .full      (ack_full)
   );
 
-  assign bag_done = out_ack_valid && !out_ack_err && ack_head[48];
+  assign bag_done = out_ack_valid && !out_ack_err && ack_head[16];
   assign bag_error = out_ack_valid && out_ack_err;
-  assign ack_bag = ack_head[47:32];
-  assign ack_addr = ack_head[31:0];
+  assign ack_bag = ack_head[15:0];
 
   assign wr_idle = (state == S_IDLE) && (p_valid == {PIPE{1'b0}}) && dat_empty &&
       !out_req_valid && ack_empty;
