@@ -351,7 +351,7 @@ module ldm_opt_chk #(
   a_read_report_first_cut :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       decide && comp_read && comp_rd_err && !cut_seen && !opt_fail
-      |=> opt_code == LDM_ST_WRITE_ERROR || opt_item == {8'd0, $past(comp_row)});
+      |=> opt_item == {8'd0, $past(comp_row)});
   a_read_report_at_free :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       $rose(opt_fail) && (opt_code == LDM_ST_READ_ERROR) |-> $past(free_cut));

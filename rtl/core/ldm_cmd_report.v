@@ -97,7 +97,7 @@ module ldm_cmd_report (
 
   wire idx_bus = (idx_code == LDM_ST_READ_ERROR) || (idx_code == LDM_ST_WRITE_ERROR);
   wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
-  wire opt_bus = (opt_code == LDM_ST_READ_ERROR) || (opt_code == LDM_ST_WRITE_ERROR);
+  wire opt_bus = (opt_code == LDM_ST_READ_ERROR);
   wire dnl_bus = (dnl_code == LDM_ST_READ_ERROR);
   wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR) || (dfb_code == LDM_ST_WRITE_ERROR);
   wire pkt_bus = (pkt_code == LDM_ST_WRITE_ERROR);
@@ -160,7 +160,6 @@ module ldm_cmd_report (
       cap_item  = opt_item;
       if (opt_bus) begin
         cap_bus    = 1'b1;
-        cap_write  = (opt_code == LDM_ST_WRITE_ERROR);
         cap_client = opt_client;
         cap_addr   = opt_addr;
       end

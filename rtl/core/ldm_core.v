@@ -194,7 +194,6 @@ module ldm_core #(
   wire [            23:0] opt_item;
   wire [            31:0] opt_addr;
   wire [             3:0] opt_client;
-  wire [            15:0] opt_count;
   wire                    pool_done;
   wire                    pool_fail;
   wire [             7:0] pool_code;
@@ -397,9 +396,8 @@ module ldm_core #(
       topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel;
 
   // UNUSED REPORT FIELDS
-  // The accumulator fails only with READ_ERROR, and the slot status gives
-  // the UPDATE count, so these fields are not read.
-  wire unused_reports = &{1'b0, gacc_code, dd_addr, opt_count};
+  // The accumulator fails only with READ_ERROR, so its code is not read.
+  wire unused_reports = &{1'b0, gacc_code, dd_addr};
 
   // PUBLICATION
   // The command processor issues a SELECT_PACK status block once the write
@@ -875,7 +873,6 @@ module ldm_core #(
           .opt_item           (opt_item),
           .opt_addr           (opt_addr),
           .opt_client         (opt_client),
-          .opt_count          (opt_count),
           .opt_busy           (opt_busy),
           .opt_ram_sel        (opt_ram_sel)
       );
@@ -945,7 +942,6 @@ module ldm_core #(
       assign opt_item                                = 24'd0;
       assign opt_addr                                = 32'd0;
       assign opt_client                              = 4'd0;
-      assign opt_count                               = 16'd0;
       assign opt_busy                                = 1'b0;
       assign opt_ram_sel                             = 1'b0;
 

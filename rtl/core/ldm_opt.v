@@ -95,7 +95,6 @@ module ldm_opt #(
     output wire [23:0] opt_item,
     output wire [31:0] opt_addr,
     output wire [ 3:0] opt_client,
-    output wire [15:0] opt_count,   // rows written back without error
     output wire        opt_busy,
     output wire        opt_ram_sel
 );
@@ -255,10 +254,6 @@ module ldm_opt #(
   wire [      31:0] comp_mult;
   wire [       6:0] comp_shift;
   wire [      31:0] comp_state;
-  wire [      15:0] row_ack_row;
-  wire [      31:0] row_ack_addr;
-  wire [      15:0] state_ack_row;
-  wire              free_good;
   wire              free_cut;
 
   // READ-OUT INPUT
@@ -760,10 +755,6 @@ module ldm_opt #(
       .state_ack_valid(ostate_wack_valid),
       .state_ack_err  (ostate_wack_err),
       .state_ack_ent  (state_ack_ent),
-      .row_ack_row    (row_ack_row),
-      .row_ack_addr   (row_ack_addr),
-      .state_ack_row  (state_ack_row),
-      .free_good      (free_good),
       .free_cut       (free_cut),
       .sf_valid       (sf_valid),
       .sf_slot        (sf_slot),
@@ -778,7 +769,6 @@ module ldm_opt #(
       .job_stop       (job_stop),
       .cfg_state      (cfg_state),
       .finish         (end_seen && (ent_valid == {NENT{1'b0}})),
-      .free_good      (free_good),
       .free_cut       (free_cut),
       .read_cut       (decide && comp_read && comp_rd_err),
       .cut_row_err    (comp_row_err),
@@ -791,18 +781,14 @@ module ldm_opt #(
       .state_rsp_bad  (state_rsp_end && ostate_rsp_err),
       .row_ack_valid  (orow_wack_valid),
       .row_ack_err    (orow_wack_err),
-      .row_ack_row    (row_ack_row),
-      .row_ack_addr   (row_ack_addr),
       .state_ack_valid(ostate_wack_valid),
       .state_ack_err  (ostate_wack_err),
-      .state_ack_row  (state_ack_row),
       .opt_done       (opt_done),
       .opt_fail       (opt_fail),
       .opt_code       (opt_code),
       .opt_item       (opt_item),
       .opt_addr       (opt_addr),
-      .opt_client     (opt_client),
-      .opt_count      (opt_count)
+      .opt_client     (opt_client)
   );
 
   // POWER

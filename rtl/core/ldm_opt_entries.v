@@ -72,19 +72,15 @@ module ldm_opt_entries #(
     input wire [SPAN_W-1:0] wb_span,
 
     // ACKNOWLEDGEMENTS
-    input  wire             row_ack_valid,
-    input  wire             row_ack_err,
-    input  wire [ENT_W-1:0] row_ack_ent,
-    input  wire             state_ack_valid,
-    input  wire             state_ack_err,
-    input  wire [ENT_W-1:0] state_ack_ent,
-    output wire [     15:0] row_ack_row,
-    output wire [     31:0] row_ack_addr,
-    output wire [     15:0] state_ack_row,
+    input wire             row_ack_valid,
+    input wire             row_ack_err,
+    input wire [ENT_W-1:0] row_ack_ent,
+    input wire             state_ack_valid,
+    input wire             state_ack_err,
+    input wire [ENT_W-1:0] state_ack_ent,
 
     // SLOT FREES TO THE DEDUPLICATOR
-    output wire       free_good,  // a row written back without error leaves
-    output wire       free_cut,   // a row whose read failed leaves
+    output wire       free_cut,  // a row whose read failed leaves
     output reg        sf_valid,
     output reg  [7:0] sf_slot,
     output reg        sf_ok
@@ -169,9 +165,6 @@ module ldm_opt_entries #(
   assign comp_state = span_new_state[comp_span];
 
   assign rsp_row_span = ent_span[rsp_row_ptr];
-  assign row_ack_row = ent_row[row_ack_ent];
-  assign row_ack_addr = ent_addr[row_ack_ent];
-  assign state_ack_row = ent_row[state_ack_ent];
 
   // SPAN RELEASE
   // A span is released a cycle after its last read so that a new row never
@@ -193,8 +186,7 @@ module ldm_opt_entries #(
        (ent_row_acked[free_ptr] && (!cfg_adagrad || ent_state_acked[free_ptr])));
   wire free_ok = ent_write[free_ptr] && !ent_wr_err[free_ptr];
 
-  assign free_good = free_ready && free_ok;
-  assign free_cut  = free_ready && ent_rd_err[free_ptr];
+  assign free_cut = free_ready && ent_rd_err[free_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,7 +7,6 @@ module ldm_opt_report (
     input  wire        job_stop,
     input  wire [31:0] cfg_state,
     input  wire        finish,
-    input  wire        free_good,
     input  wire        free_cut,     // a row whose read failed left its entry
     input  wire        read_cut,     // a row whose read failed reached the decision
     input  wire        cut_row_err,  // that row's own read failed, not only its state word
@@ -18,15 +17,12 @@ module ldm_opt_report (
     output wire        wb_halt,
 
     // FAILURE SOURCES
-    input wire        row_rsp_bad,
-    input wire        state_rsp_bad,
-    input wire        row_ack_valid,
-    input wire        row_ack_err,
-    input wire [15:0] row_ack_row,
-    input wire [31:0] row_ack_addr,
-    input wire        state_ack_valid,
-    input wire        state_ack_err,
-    input wire [15:0] state_ack_row,
+    input wire row_rsp_bad,
+    input wire state_rsp_bad,
+    input wire row_ack_valid,
+    input wire row_ack_err,
+    input wire state_ack_valid,
+    input wire state_ack_err,
 
     // REPORT
     output reg        opt_done,
@@ -34,8 +30,7 @@ module ldm_opt_report (
     output reg [ 7:0] opt_code,
     output reg [23:0] opt_item,
     output reg [31:0] opt_addr,
-    output reg [ 3:0] opt_client,
-    output reg [15:0] opt_count    // rows written back without error
+    output reg [ 3:0] opt_client
 );
 
   `include "ldm_defs.vh"
@@ -51,48 +46,27 @@ module ldm_opt_report (
   reg stopped_q;
   reg write_fail_q;
   reg cut_q;
-  reg reported_q;  // a failure is held in the report registers
 
   assign halt    = stopped_q || job_stop || fail_q;
   assign wb_halt = stopped_q || job_stop || write_fail_q || cut_q;
 
   // FAILURE CAPTURE
-  // A write error is taken when it arrives, and the first one is kept. A read
-  // error is taken when the decision reaches its row rather than when its
-  // response arrives, because row and state word responses return on separate
-  // clients and a later row can fail first. The decision visits rows in entry
-  // order, so the first cut is the row where the write-backs stop. Every write
-  // error belongs to a row ahead of that cut, so it replaces a read error.
-  wire row_write_bad = row_ack_valid && row_ack_err;
-  wire state_write_bad = state_ack_valid && state_ack_err;
-  wire write_bad = row_write_bad || state_write_bad;
+  // A read error is taken when the decision reaches its row rather than when
+  // its response arrives, because row and state word responses return on
+  // separate clients and a later row can fail first. The decision visits rows
+  // in entry order, so the first cut is the row where the write-backs stop. A
+  // write error only halts the unit. Its report is the write engine's capture
+  // of the failing burst, which reaches the command processor first.
+  wire write_bad = (row_ack_valid && row_ack_err) || (state_ack_valid && state_ack_err);
   wire read_bad = row_rsp_bad || state_rsp_bad;
 
   // State error address
-  // The upper address bits are picked by the carry of the 16-bit row sum to
-  // keep the adder off the end of the ack FIFO read.
-  wire [15:0] err_state_row = state_write_bad ? state_ack_row : cut_row;
-  wire [16:0] err_state_sum = {1'b0, cfg_state[17:2]} + {1'b0, err_state_row};
+  // The upper address bits are picked by the carry of the 16-bit row sum.
+  wire [16:0] err_state_sum = {1'b0, cfg_state[17:2]} + {1'b0, cut_row};
   wire [13:0] cfg_state_next = cfg_state[31:18] + 14'd1;
   wire [31:0] err_state_addr = {
     err_state_sum[16] ? cfg_state_next : cfg_state[31:18], err_state_sum[15:0], cfg_state[1:0]
   };
-
-  reg [23:0] write_item;
-  reg [31:0] write_addr;
-  reg [3:0] write_client;
-
-  always @* begin
-    if (row_write_bad) begin
-      write_item   = {8'd0, row_ack_row};
-      write_addr   = row_ack_addr;
-      write_client = LDM_WC_OROW[3:0];
-    end else begin
-      write_item   = {8'd0, state_ack_row};
-      write_addr   = err_state_addr;
-      write_client = LDM_WC_OSTATE[3:0];
-    end
-  end
 
   wire [31:0] read_addr = cut_row_err ? cut_addr : err_state_addr;
   wire [3:0] read_client = cut_row_err ? LDM_RC_OROW[3:0] : LDM_RC_OSTATE[3:0];
@@ -118,41 +92,28 @@ module ldm_opt_report (
       active     <= 1'b0;
       fail_q     <= 1'b0;
       stopped_q  <= 1'b0;
-      reported_q <= 1'b0;
       opt_done   <= 1'b0;
       opt_fail   <= 1'b0;
       opt_code   <= LDM_ST_OK;
       opt_item   <= 24'd0;
       opt_addr   <= 32'd0;
       opt_client <= 4'd0;
-      opt_count  <= 16'd0;
     end else if (go) begin
       active     <= 1'b1;
       fail_q     <= 1'b0;
       stopped_q  <= 1'b0;
-      reported_q <= 1'b0;
       opt_done   <= 1'b0;
       opt_fail   <= 1'b0;
       opt_code   <= LDM_ST_OK;
       opt_item   <= 24'd0;
       opt_addr   <= 32'd0;
       opt_client <= 4'd0;
-      opt_count  <= 16'd0;
     end else begin
       opt_done <= finished;
       if (finished) active <= 1'b0;
       if (active && job_stop) stopped_q <= 1'b1;
-      if (free_good) opt_count <= opt_count + 16'd1;
       if (read_bad || write_bad) fail_q <= 1'b1;
-      if (write_bad && !write_fail_q) begin
-        reported_q <= 1'b1;
-        opt_fail   <= 1'b1;
-        opt_code   <= LDM_ST_WRITE_ERROR;
-        opt_item   <= write_item;
-        opt_addr   <= write_addr;
-        opt_client <= write_client;
-      end else if (read_cut && !reported_q) begin
-        reported_q <= 1'b1;
+      if (read_cut && !cut_q) begin
         opt_code   <= LDM_ST_READ_ERROR;
         opt_item   <= {8'd0, cut_row};
         opt_addr   <= read_addr;
