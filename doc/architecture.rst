@@ -1127,6 +1127,14 @@ stopped), and with it ``<unit>_fail``, ``<unit>_code`` (status code),
 when every taking part unit has reported, the read engine and the write
 engine are idle, and the status write has been acknowledged.
 
+A failed write reaches the command processor through the write engine's
+capture of the failing burst, in the cycle its acknowledgement reaches the
+client, so it is always ahead of any report that the client could make.
+The pooling unit, the optimizer, the packetizer and the upload queue
+therefore keep no item or address of their own failed writes. The pooling
+unit and the optimizer still halt on one, and the packetizer and the upload
+queue, which only write, report no failure at all.
+
 Read client port
 ~~~~~~~~~~~~~~~~
 

@@ -55,16 +55,8 @@ module tb_pkt #(
     input                    upq_ack_err,
 
     output        pkt_done,
-    output        pkt_fail,
-    output [ 7:0] pkt_code,
-    output [23:0] pkt_item,
-    output [31:0] pkt_addr,
     output        pkt_busy,
     output        upq_done,
-    output        upq_fail,
-    output [ 7:0] upq_code,
-    output [23:0] upq_item,
-    output [31:0] upq_addr,
     output [15:0] upq_count,
     output        upq_busy,
     output        upq_full,
@@ -133,10 +125,6 @@ module tb_pkt #(
       .pkt_commit_end  (pkt_commit_end),
       .upq_full        (upq_full),
       .pkt_done        (pkt_done),
-      .pkt_fail        (pkt_fail),
-      .pkt_code        (pkt_code),
-      .pkt_item        (pkt_item),
-      .pkt_addr        (pkt_addr),
       .pkt_busy        (pkt_busy),
       .pkt_ram_sel     (pkt_ram_sel)
   );
@@ -179,10 +167,6 @@ module tb_pkt #(
       .upq_ack_valid   (upq_ack_valid),
       .upq_ack_err     (upq_ack_err),
       .upq_done        (upq_done),
-      .upq_fail        (upq_fail),
-      .upq_code        (upq_code),
-      .upq_item        (upq_item),
-      .upq_addr        (upq_addr),
       .upq_count       (upq_count),
       .upq_busy        (upq_busy)
   );

@@ -43,16 +43,6 @@ module ldm_cmd_report (
     input wire        topk_fail,
     input wire [ 7:0] topk_code,
     input wire [23:0] topk_item,
-    input wire        pkt_done,
-    input wire        pkt_fail,
-    input wire [ 7:0] pkt_code,
-    input wire [23:0] pkt_item,
-    input wire [31:0] pkt_addr,
-    input wire        upq_done,
-    input wire        upq_fail,
-    input wire [ 7:0] upq_code,
-    input wire [23:0] upq_item,
-    input wire [31:0] upq_addr,
 
     // WRITE ENGINE ERROR CAPTURE
     input wire        wr_err_valid,
@@ -91,8 +81,6 @@ module ldm_cmd_report (
   wire dnl_failed = dnl_done && dnl_fail;
   wire dfb_failed = dfb_done && dfb_fail;
   wire topk_failed = topk_done && topk_fail;
-  wire pkt_failed = pkt_done && pkt_fail;
-  wire upq_failed = upq_done && upq_fail;
   wire wr_failed = wr_err_valid && !wr_err_clear;
 
   wire idx_bus = (idx_code == LDM_ST_READ_ERROR) || (idx_code == LDM_ST_WRITE_ERROR);
@@ -100,12 +88,10 @@ module ldm_cmd_report (
   wire opt_bus = (opt_code == LDM_ST_READ_ERROR);
   wire dnl_bus = (dnl_code == LDM_ST_READ_ERROR);
   wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR) || (dfb_code == LDM_ST_WRITE_ERROR);
-  wire pkt_bus = (pkt_code == LDM_ST_WRITE_ERROR);
-  wire upq_bus = (upq_code == LDM_ST_WRITE_ERROR);
 
   wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) || gr_failed ||
       (opt_failed && opt_bus) || (dnl_failed && dnl_bus) || (dfb_failed && dfb_bus) ||
-      (pkt_failed && pkt_bus) || (upq_failed && upq_bus) || wr_failed;
+      wr_failed;
 
   // A MERGE stops on every failure of the decoder, so that the merge datapath
   // does not wait for entries that will never come.
@@ -191,26 +177,6 @@ module ldm_cmd_report (
       cap_valid = 1'b1;
       cap_code  = topk_code;
       cap_item  = topk_item;
-    end else if (pkt_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = pkt_code;
-      cap_item  = pkt_item;
-      if (pkt_bus) begin
-        cap_bus    = 1'b1;
-        cap_write  = 1'b1;
-        cap_client = LDM_WC_PKT[3:0];
-        cap_addr   = pkt_addr;
-      end
-    end else if (upq_failed) begin
-      cap_valid = 1'b1;
-      cap_code  = upq_code;
-      cap_item  = upq_item;
-      if (upq_bus) begin
-        cap_bus    = 1'b1;
-        cap_write  = 1'b1;
-        cap_client = LDM_WC_UPQ[3:0];
-        cap_addr   = upq_addr;
-      end
     end else if (wr_failed) begin
       cap_valid  = 1'b1;
       cap_code   = LDM_ST_WRITE_ERROR;

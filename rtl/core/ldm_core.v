@@ -214,15 +214,7 @@ module ldm_core #(
   wire [            31:0] topk_addr;
   wire [             2:0] topk_passes;
   wire                    pkt_done;
-  wire                    pkt_fail;
-  wire [             7:0] pkt_code;
-  wire [            23:0] pkt_item;
-  wire [            31:0] pkt_addr;
   wire                    upq_done;
-  wire                    upq_fail;
-  wire [             7:0] upq_code;
-  wire [            23:0] upq_item;
-  wire [            31:0] upq_addr;
   wire [            15:0] upq_count;
   wire                    dnl_done;
   wire                    dnl_fail;
@@ -619,15 +611,7 @@ module ldm_core #(
       .topk_item     (topk_item),
       .topk_passes   (topk_passes),
       .pkt_done      (pkt_done),
-      .pkt_fail      (pkt_fail),
-      .pkt_code      (pkt_code),
-      .pkt_item      (pkt_item),
-      .pkt_addr      (pkt_addr),
       .upq_done      (upq_done),
-      .upq_fail      (upq_fail),
-      .upq_code      (upq_code),
-      .upq_item      (upq_item),
-      .upq_addr      (upq_addr),
       .upq_count     (upq_count),
       .dd_count      (dd_count),
       .dd_lookup     (dd_lookup),
@@ -1286,10 +1270,6 @@ module ldm_core #(
           .pkt_commit_end   (pkt_commit_end),
           .upq_full         (upq_full),
           .pkt_done         (pkt_done),
-          .pkt_fail         (pkt_fail),
-          .pkt_code         (pkt_code),
-          .pkt_item         (pkt_item),
-          .pkt_addr         (pkt_addr),
           .pkt_busy         (pkt_busy),
           .pkt_ram_sel      (pkt_ram_sel)
       );
@@ -1333,10 +1313,6 @@ module ldm_core #(
           .upq_ack_valid   (wr_ack_valid[LDM_WC_UPQ]),
           .upq_ack_err     (wr_ack_err[LDM_WC_UPQ]),
           .upq_done        (upq_done),
-          .upq_fail        (upq_fail),
-          .upq_code        (upq_code),
-          .upq_item        (upq_item),
-          .upq_addr        (upq_addr),
           .upq_count       (upq_count),
           .upq_busy        (upq_busy)
       );
@@ -1461,17 +1437,9 @@ module ldm_core #(
       assign topk_busy                              = 1'b0;
       assign topk_ram_sel                           = 1'b0;
       assign pkt_done                               = 1'b0;
-      assign pkt_fail                               = 1'b0;
-      assign pkt_code                               = LDM_ST_OK;
-      assign pkt_item                               = 24'd0;
-      assign pkt_addr                               = 32'd0;
       assign pkt_busy                               = 1'b0;
       assign pkt_ram_sel                            = 1'b0;
       assign upq_done                               = 1'b0;
-      assign upq_fail                               = 1'b0;
-      assign upq_code                               = LDM_ST_OK;
-      assign upq_item                               = 24'd0;
-      assign upq_addr                               = 32'd0;
       assign upq_count                              = 16'd0;
       assign upq_busy                               = 1'b0;
 

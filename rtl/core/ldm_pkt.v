@@ -51,13 +51,9 @@ module ldm_pkt #(
     input  wire        upq_full,
 
     // REPORT
-    output reg         pkt_done,
-    output reg         pkt_fail,
-    output reg  [ 7:0] pkt_code,
-    output reg  [23:0] pkt_item,
-    output reg  [31:0] pkt_addr,
-    output wire        pkt_busy,
-    output wire        pkt_ram_sel
+    output reg  pkt_done,
+    output wire pkt_busy,
+    output wire pkt_ram_sel
 );
 
   `include "ldm_defs.vh"
@@ -70,7 +66,6 @@ module ldm_pkt #(
   // JOB
   reg         active;
   reg         halt;
-  reg         stop_seen;
   reg         end_in;  // se_end has entered the input queue
   reg         end_seen;  // se_end has been taken
   reg         cfg_raw;
@@ -399,12 +394,10 @@ module ldm_pkt #(
   );
 
   // WRITES
-  wire        commit;
-  wire        fail_valid;
-  wire [23:0] fail_item;
-  wire [31:0] fail_addr;
-  wire        out_streaming;
-  wire        out_idle;
+  wire commit;
+  wire fail_valid;
+  wire out_streaming;
+  wire out_idle;
 
   ldm_pkt_out #(
       .BUS_BYTES(BUS_BYTES),
@@ -447,8 +440,6 @@ module ldm_pkt #(
       .out_ack_err    (pkt_ack_err),
       .commit         (commit),
       .fail_valid     (fail_valid),
-      .fail_item      (fail_item),
-      .fail_addr      (fail_addr),
       .out_streaming  (out_streaming),
       .out_idle       (out_idle)
   );
@@ -493,6 +484,8 @@ module ldm_pkt #(
   // JOB STATE AND STREAM READY
   // A failed write of this unit halts it at once. Later packets could not be
   // published in order, and the ring would run out of room waiting for them.
+  // The unit keeps no report of the failure, because the write engine's
+  // capture of the failing burst is the one reported.
   wire halt_n = halt || job_abort || job_stop || fail_valid;
   wire end_in_n = end_in || (in_push && se_end);
   wire finish = commit_fire && pkt_commit_end;
@@ -501,7 +494,6 @@ module ldm_pkt #(
     if (!rst_n) begin
       active    <= 1'b0;
       halt      <= 1'b0;
-      stop_seen <= 1'b0;
       end_in    <= 1'b0;
       end_seen  <= 1'b0;
       se_ready  <= 1'b0;
@@ -509,7 +501,6 @@ module ldm_pkt #(
     end else if (go) begin
       active    <= 1'b1;
       halt      <= 1'b0;
-      stop_seen <= 1'b0;
       end_in    <= 1'b0;
       end_seen  <= 1'b0;
       se_ready  <= 1'b0;
@@ -519,32 +510,10 @@ module ldm_pkt #(
       if (finish) active <= 1'b0;
       if (active) begin
         halt <= halt_n;
-        if (job_stop) stop_seen <= 1'b1;
         end_in <= end_in_n;
         if ((take_end || discard) && head_end) end_seen <= 1'b1;
       end
       se_ready <= active && !finish && !end_in_n && (in_count_n != 2'd2) && (halt_n || !upq_full);
-    end
-  end
-
-  // REPORT
-  // A write dropped after a stop is not this unit's failure.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pkt_fail <= 1'b0;
-      pkt_code <= LDM_ST_OK;
-      pkt_item <= 24'd0;
-      pkt_addr <= 32'd0;
-    end else if (go) begin
-      pkt_fail <= 1'b0;
-      pkt_code <= LDM_ST_OK;
-      pkt_item <= 24'd0;
-      pkt_addr <= 32'd0;
-    end else if (fail_valid && !pkt_fail && !stop_seen && !job_stop) begin
-      pkt_fail <= 1'b1;
-      pkt_code <= LDM_ST_WRITE_ERROR;
-      pkt_item <= fail_item;
-      pkt_addr <= fail_addr;
     end
   end
 

@@ -49,12 +49,10 @@ module ldm_pkt_out #(
     input  wire             out_ack_err,
 
     // RESULTS
-    output wire        commit,         // every chunk of a packet acknowledged without error
-    output wire        fail_valid,     // a request came back with an error
-    output wire [23:0] fail_item,
-    output wire [31:0] fail_addr,
-    output wire        out_streaming,
-    output wire        out_idle
+    output wire commit,         // every chunk of a packet acknowledged without error
+    output wire fail_valid,     // a request came back with an error
+    output wire out_streaming,
+    output wire out_idle
 );
 
   localparam integer LB = $clog2(BUS_BYTES);
@@ -64,7 +62,7 @@ module ldm_pkt_out #(
   localparam integer DESC_W = 32 + 9 + 24 + 1;
   localparam integer RUN_W = 32 + 9 + 24;
   localparam integer ORDER_W = 1 + 6;
-  localparam integer ACK_W = 1 + 1 + 24 + 32;
+  localparam integer ACK_W = 2;  // chunk, last chunk of a packet
   localparam integer ACK_DEPTH = 16;  // covers the write engine's round trip at one request a cycle
   localparam integer ACK_CNTW = $clog2(ACK_DEPTH) + 1;
   localparam [ACK_CNTW-1:0] ACK_LIMIT = ACK_DEPTH[ACK_CNTW-1:0] - 2;
@@ -329,7 +327,7 @@ module ldm_pkt_out #(
       .rst_n     (rst_n),
       .clear     (go),
       .push_count(req_fire),
-      .push_data ({req_chunk, req_last, out_req_item, out_req_addr}),
+      .push_data ({req_chunk, req_last}),
       .pop       (out_ack_valid),
       .head      (ak_head),
       .count     (ak_count),
@@ -337,8 +335,8 @@ module ldm_pkt_out #(
       .full      (ak_full)
   );
 
-  wire ack_chunk = ak_head[57];
-  wire ack_last = ak_head[56];
+  wire ack_chunk = ak_head[1];
+  wire ack_last = ak_head[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) broken <= 1'b0;
@@ -348,8 +346,6 @@ module ldm_pkt_out #(
 
   assign commit = out_ack_valid && !out_ack_err && ack_chunk && ack_last && !broken;
   assign fail_valid = out_ack_valid && out_ack_err;
-  assign fail_item = ak_head[55:32];
-  assign fail_addr = ak_head[31:0];
 
   assign out_streaming = out_req_valid || !od_empty;
   assign out_idle = !out_streaming && ak_empty && pw_empty && cd_empty && cw_empty && rd_empty &&

@@ -51,10 +51,6 @@ module ldm_upq #(
 
     // REPORT
     output reg         upq_done,
-    output reg         upq_fail,
-    output reg  [ 7:0] upq_code,
-    output reg  [23:0] upq_item,
-    output reg  [31:0] upq_addr,
     output reg  [15:0] upq_count,
     output wire        upq_busy
 );
@@ -78,7 +74,6 @@ module ldm_upq #(
   reg  [31:0] mul_sum;
   reg  [ 3:0] mul_count;
   reg         halt;
-  reg         stop_seen;
   reg         req_done;
   reg         dat_done;
 
@@ -129,7 +124,6 @@ module ldm_upq #(
       mul_sum          <= 32'd0;
       mul_count        <= 4'd0;
       halt             <= 1'b0;
-      stop_seen        <= 1'b0;
       upq_grant_valid  <= 1'b0;
       upq_grant_addr   <= 32'd0;
       upq_commit_ready <= 1'b0;
@@ -152,14 +146,10 @@ module ldm_upq #(
         mul_sum    <= ring_base;
         mul_count  <= MUL_STEPS[3:0];
         halt       <= 1'b0;
-        stop_seen  <= 1'b0;
         req_done   <= 1'b0;
         dat_done   <= 1'b0;
       end else begin
-        if (state != U_IDLE) begin
-          halt <= halt_n;
-          if (job_stop) stop_seen <= 1'b1;
-        end
+        if (state != U_IDLE) halt <= halt_n;
         if (state == U_BASE && mul_count != 4'd0) begin
           if (mul_index[0]) mul_sum <= mul_sum + mul_step;
           mul_index <= mul_index >> 1;
@@ -213,33 +203,22 @@ module ldm_upq #(
   assign upq_dat_last    = 1'b1;
 
   // REPORT
-  // A write dropped after a stop is not this unit's failure.
+  // A failed index write is reported by the write engine's capture of its
+  // burst, so the acknowledgement's error flag is not read here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upq_done  <= 1'b0;
-      upq_fail  <= 1'b0;
-      upq_code  <= LDM_ST_OK;
-      upq_item  <= 24'd0;
-      upq_addr  <= 32'd0;
       upq_count <= 16'd0;
     end else if (go) begin
       upq_done  <= 1'b0;
-      upq_fail  <= 1'b0;
-      upq_code  <= LDM_ST_OK;
-      upq_item  <= 24'd0;
-      upq_addr  <= 32'd0;
       upq_count <= 16'd0;
     end else begin
       upq_done <= (state == U_ACK) && upq_ack_valid;
       if (commit_packet) upq_count <= upq_count + 16'd1;
-      if (state == U_ACK && upq_ack_valid && upq_ack_err && !stop_seen && !job_stop) begin
-        upq_fail <= 1'b1;
-        upq_code <= LDM_ST_WRITE_ERROR;
-        upq_item <= 24'd0;
-        upq_addr <= upq_req_addr;
-      end
     end
   end
+
+  wire unused_ack_err = &{1'b0, upq_ack_err};
 
   assign upq_busy = (state != U_IDLE) || upq_done;
 
