@@ -83,7 +83,7 @@ module ldm_cmd_report (
   wire topk_failed = topk_done && topk_fail;
   wire wr_failed = wr_err_valid && !wr_err_clear;
 
-  wire idx_bus = (idx_code == LDM_ST_READ_ERROR) || (idx_code == LDM_ST_WRITE_ERROR);
+  wire idx_bus = (idx_code == LDM_ST_READ_ERROR);
   wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
   wire opt_bus = (opt_code == LDM_ST_READ_ERROR);
   wire dnl_bus = (dnl_code == LDM_ST_READ_ERROR);
@@ -115,7 +115,6 @@ module ldm_cmd_report (
       cap_item  = idx_item;
       if (idx_bus) begin
         cap_bus    = 1'b1;
-        cap_write  = (idx_code == LDM_ST_WRITE_ERROR);
         cap_client = LDM_RC_BAG[3:0];
         cap_addr   = idx_addr;
       end
