@@ -73,13 +73,11 @@ module tb_slot #(
     output        dd_fail,
     output [ 7:0] dd_code,
     output [23:0] dd_item,
-    output [31:0] dd_addr,
     output [15:0] dd_count,
     output [ 4:0] dd_lookup,
     output        dd_slots_busy,
     output        gacc_done,
     output        gacc_fail,
-    output [ 7:0] gacc_code,
     output [23:0] gacc_item,
     output [31:0] gacc_addr
 );
@@ -169,7 +167,6 @@ module tb_slot #(
       .dd_fail       (dd_fail),
       .dd_code       (dd_code),
       .dd_item       (dd_item),
-      .dd_addr       (dd_addr),
       .dd_busy       (dd_busy),
       .dd_ram_sel    (dd_ram_sel)
   );
@@ -240,7 +237,6 @@ module tb_slot #(
       .ro_end        (ro_end),
       .gacc_done     (gacc_done),
       .gacc_fail     (gacc_fail),
-      .gacc_code     (gacc_code),
       .gacc_item     (gacc_item),
       .gacc_addr     (gacc_addr),
       .gacc_busy     (gacc_busy),

@@ -75,7 +75,6 @@ module tb_topk #(
     output        topk_fail,
     output [ 7:0] topk_code,
     output [23:0] topk_item,
-    output [31:0] topk_addr,
     output [ 2:0] topk_passes,
     output        topk_busy
 );
@@ -236,7 +235,6 @@ module tb_topk #(
       .topk_fail     (topk_fail),
       .topk_code     (topk_code),
       .topk_item     (topk_item),
-      .topk_addr     (topk_addr),
       .topk_passes   (topk_passes),
       .topk_busy     (topk_busy),
       .topk_ram_sel  (topk_ram_sel)

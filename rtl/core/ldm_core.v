@@ -182,10 +182,8 @@ module ldm_core #(
   wire                    dd_fail;
   wire [             7:0] dd_code;
   wire [            23:0] dd_item;
-  wire [            31:0] dd_addr;
   wire                    gacc_done;
   wire                    gacc_fail;
-  wire [             7:0] gacc_code;
   wire [            23:0] gacc_item;
   wire [            31:0] gacc_addr;
   wire                    opt_done;
@@ -211,7 +209,6 @@ module ldm_core #(
   wire                    topk_fail;
   wire [             7:0] topk_code;
   wire [            23:0] topk_item;
-  wire [            31:0] topk_addr;
   wire [             2:0] topk_passes;
   wire                    pkt_done;
   wire                    upq_done;
@@ -387,16 +384,9 @@ module ldm_core #(
   assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel | dfb_ram_sel |
       topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel;
 
-  // UNUSED REPORT FIELDS
-  // The accumulator fails only with READ_ERROR, so its code is not read.
-  wire unused_reports = &{1'b0, gacc_code, dd_addr};
-
   // PUBLICATION
   // The command processor issues a SELECT_PACK status block once the write
   // engine has taken the producer index write, which carries the barrier.
-
-  // The selector fails only by abort and names no address.
-  wire unused_topk_addr = &{1'b0, topk_addr};
 
   // POWER CONTROLLER
   ldm_pwr #(
@@ -699,7 +689,6 @@ module ldm_core #(
       .dd_fail       (dd_fail),
       .dd_code       (dd_code),
       .dd_item       (dd_item),
-      .dd_addr       (dd_addr),
       .idx_busy      (idx_busy),
       .idx_ram_sel   (idx_ram_sel)
   );
@@ -774,7 +763,6 @@ module ldm_core #(
           .ro_end        (ro_end),
           .gacc_done     (gacc_done),
           .gacc_fail     (gacc_fail),
-          .gacc_code     (gacc_code),
           .gacc_item     (gacc_item),
           .gacc_addr     (gacc_addr),
           .gacc_busy     (gacc_unit_busy),
@@ -909,7 +897,6 @@ module ldm_core #(
       assign sf_ok                                   = 1'b0;
       assign gacc_done                               = 1'b0;
       assign gacc_fail                               = 1'b0;
-      assign gacc_code                               = LDM_ST_OK;
       assign gacc_item                               = 24'd0;
       assign gacc_addr                               = 32'd0;
       assign gacc_unit_busy                          = 1'b0;
@@ -1224,7 +1211,6 @@ module ldm_core #(
           .topk_fail     (topk_fail),
           .topk_code     (topk_code),
           .topk_item     (topk_item),
-          .topk_addr     (topk_addr),
           .topk_passes   (topk_passes),
           .topk_busy     (topk_busy),
           .topk_ram_sel  (topk_ram_sel)
@@ -1432,7 +1418,6 @@ module ldm_core #(
       assign topk_fail                              = 1'b0;
       assign topk_code                              = LDM_ST_OK;
       assign topk_item                              = 24'd0;
-      assign topk_addr                              = 32'd0;
       assign topk_passes                            = 3'd0;
       assign topk_busy                              = 1'b0;
       assign topk_ram_sel                           = 1'b0;

@@ -87,7 +87,6 @@ module ldm_gacc #(
     // REPORT
     output reg         gacc_done,
     output reg         gacc_fail,
-    output reg  [ 7:0] gacc_code,
     output reg  [23:0] gacc_item,
     output reg  [31:0] gacc_addr,
     output wire        gacc_busy,
@@ -693,10 +692,9 @@ module ldm_gacc #(
   // An abort can stop the gradient stream after the last bag was applied but
   // before the packets of trailing bags without lookups arrived. The job then
   // reports the abort, so that the rest of its packets are flushed.
-  reg        end_out;  // ro_end has been taken
-  wire       finish = active && end_out && fetch_idle && !gq_valid;
-  wire       stream_cut = !INT_LANE && bwd_active && !gs_done;
-  wire [7:0] fail_code = INT_LANE ? LDM_ST_READ_ERROR : LDM_ST_STREAM_ERROR;
+  reg  end_out;  // ro_end has been taken
+  wire finish = active && end_out && fetch_idle && !gq_valid;
+  wire stream_cut = !INT_LANE && bwd_active && !gs_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -705,7 +703,6 @@ module ldm_gacc #(
       end_out    <= 1'b0;
       gacc_done  <= 1'b0;
       gacc_fail  <= 1'b0;
-      gacc_code  <= LDM_ST_OK;
       gacc_item  <= 24'd0;
       gacc_addr  <= 32'd0;
     end else begin
@@ -715,7 +712,6 @@ module ldm_gacc #(
         bwd_active <= bwd_go;
         end_out    <= 1'b0;
         gacc_fail  <= 1'b0;
-        gacc_code  <= LDM_ST_OK;
         gacc_item  <= 24'd0;
         gacc_addr  <= 32'd0;
       end else begin
@@ -724,7 +720,6 @@ module ldm_gacc #(
           active     <= 1'b0;
           bwd_active <= 1'b0;
           gacc_fail  <= fetch_fail || stream_cut;
-          gacc_code  <= fetch_fail ? fail_code : stream_cut ? LDM_ST_ABORTED : LDM_ST_OK;
           gacc_item  <= fetch_item;
           gacc_addr  <= fetch_addr;
         end

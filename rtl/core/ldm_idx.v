@@ -91,7 +91,6 @@ module ldm_idx #(
     output wire        dd_fail,
     output wire [ 7:0] dd_code,
     output wire [23:0] dd_item,
-    output wire [31:0] dd_addr,
 
     // POWER
     output wire idx_busy,
@@ -222,7 +221,6 @@ module ldm_idx #(
       .dd_fail       (dd_fail),
       .dd_code       (dd_code),
       .dd_item       (dd_item),
-      .dd_addr       (dd_addr),
       .dd_busy       (dedup_busy),
       .dd_ram_sel    (idx_ram_sel)
   );

@@ -72,7 +72,6 @@ module ldm_idx_dedup (
     output reg         dd_fail,
     output reg  [ 7:0] dd_code,
     output wire [23:0] dd_item,
-    output wire [31:0] dd_addr,
     output wire        dd_busy,
     output wire        dd_ram_sel
 );
@@ -736,7 +735,6 @@ module ldm_idx_dedup (
   end
 
   assign dd_item = 24'd0;
-  assign dd_addr = 32'd0;
   assign dd_busy = bwd_active || upd_active || dd_done || so_valid || gq_valid;
 
 endmodule

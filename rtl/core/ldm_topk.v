@@ -45,7 +45,6 @@ module ldm_topk #(
     output reg         topk_fail,
     output reg  [ 7:0] topk_code,
     output wire [23:0] topk_item,
-    output wire [31:0] topk_addr,
     output reg  [ 2:0] topk_passes,
     output wire        topk_busy,
     output wire        topk_ram_sel
@@ -87,7 +86,6 @@ module ldm_topk #(
   wire       stop_now = job_abort || job_stop;
 
   assign topk_item = 24'd0;
-  assign topk_addr = 32'd0;
   assign topk_busy = (state != T_IDLE);
 
   // KEY INPUT QUEUE
