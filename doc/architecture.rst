@@ -241,7 +241,8 @@ The decision takes a row only after the last beat of its row read and its
 state word have both arrived, so a row whose state word fails first and
 whose row read fails later is still reported with the row client.
 A write error of a row ahead of the failing one always arrives before the
-failing row leaves its entry, so it is reported first.
+failing row leaves its entry, so the write engine's capture of its burst is
+reported first.
 
 Rows move through the unit as a pipeline, with every stage working on a
 different row:
