@@ -30,8 +30,6 @@ constexpr uint32_t kOpSelectPack = 4;
 #endif
 constexpr bool kLb = TB_LB != 0;
 constexpr uint32_t kBusBytes = kLb ? 8 : tb::kBusBytes;
-constexpr uint32_t kWriteError = 0x08;
-constexpr uint32_t kAborted = 0x09;
 
 // MEMORY MAP
 constexpr uint32_t kResOut = 0x28000000;
@@ -166,7 +164,7 @@ class Bench : public tb::UnitBench<Vtb_pkt> {
       if (raise_abort(start, abort_after)) {
         stop_cycle_ = cycle_;
       }
-      bool failed = outcome.pkt.fail || outcome.upq.fail || error_seen_;
+      bool failed = error_seen_;
       if (failed && !stop_at) stop_at = cycle_ + 2;
       if (stop_at && cycle_ >= stop_at && !dut_->job_stop && !outcome.pkt.count) {
         dut_->job_stop = 1;
@@ -450,8 +448,14 @@ class Bench : public tb::UnitBench<Vtb_pkt> {
   }
 
   void sample_reports(bool& activity) {
-    if (TB_REPORT(dut_, pkt, outcome_->pkt)) activity = true;
-    if (TB_REPORT(dut_, upq, outcome_->upq)) {
+    // Neither unit reports a failure of its own, because the write engine's
+    // capture reports a failed write.
+    if (dut_->pkt_done) {
+      outcome_->pkt.take(false, 0, 0, 0);
+      activity = true;
+    }
+    if (dut_->upq_done) {
+      outcome_->upq.take(false, 0, 0, 0);
       outcome_->upq.packets = dut_->upq_count;
       activity = true;
     }
@@ -589,8 +593,6 @@ void check_success(Bench& bench, const Job& job, const Outcome& got) {
   if (got.timed_out) return;
   uint32_t packets = static_cast<uint32_t>(bench.packets().size());
   if (got.pkt.count != 1 || got.upq.count != 1) bench.fail("each unit must report done once");
-  if (got.pkt.fail) bench.fail("pkt failed with code " + std::to_string(got.pkt.code));
-  if (got.upq.fail) bench.fail("upq failed with code " + std::to_string(got.upq.code));
   if (got.upq.packets != packets)
     bench.fail("upq_count " + std::to_string(got.upq.packets) + ", expected " + std::to_string(packets));
   if (((got.prod_end - got.prod_start) & 0xFFFF) != packets)
@@ -854,17 +856,9 @@ void test_fast(Bench& bench) {
 
 // FAILURES
 
-void check_failed(Bench& bench, const Outcome& got, uint32_t code, uint32_t item, uint32_t addr, bool by_upq) {
+void check_failed(Bench& bench, const Outcome& got) {
   if (got.timed_out) return;
   if (got.pkt.count != 1 || got.upq.count != 1) bench.fail("each unit must report done once after a failure");
-  const Report& r = by_upq ? got.upq : got.pkt;
-  if (!r.fail || r.code != code || r.item != item || r.addr != addr) {
-    char text[240];
-    std::snprintf(text, sizeof text,
-                  "%s report fail %d code 0x%02x item %u addr 0x%08x, expected code 0x%02x item %u addr 0x%08x",
-                  by_upq ? "upq" : "pkt", r.fail, r.code, r.item, r.addr, code, item, addr);
-    bench.fail(text);
-  }
 }
 
 // Published packets must be exactly the leading complete ones.
@@ -890,12 +884,10 @@ void test_write_error_packet(Bench& bench) {
     bool later_request = n >= 2;
     uint32_t seen = 0;
     bool failed = false;
-    tb::WriteRecord failing;
     bench.pkt_w.fail_if = [&](const tb::WriteRecord& r) {
       if (failed || r.item != item || r.addr < kRingBase) return false;
       if (later_request && seen++ == 0 && r.more) return false;
       failed = true;
-      failing = r;
       return true;
     };
     uint32_t prod_before = bench.prod();
@@ -905,7 +897,7 @@ void test_write_error_packet(Bench& bench) {
       bench.fail("the packet was never written");
       return;
     }
-    check_failed(bench, got, kWriteError, item, failing.addr, false);
+    check_failed(bench, got);
     check_published(bench, got, false);
     if (((got.prod_end - prod_before) & 0xFFFF) > victim) bench.fail("the failed packet was published");
     bench.consume_to(bench.prod());
@@ -922,11 +914,9 @@ void test_write_error_correction(Bench& bench) {
     uint32_t victim = job.entries[bench.draw(0, static_cast<uint32_t>(job.entries.size() - 1))].index;
     uint32_t victim_addr = kResOut + 4 * victim;
     bool failed = false;
-    tb::WriteRecord failing;
     bench.pkt_w.fail_if = [&](const tb::WriteRecord& r) {
       if (failed || victim_addr < r.addr || victim_addr >= r.addr + r.bytes) return false;
       failed = true;
-      failing = r;
       return true;
     };
     Outcome got = bench.run(job);
@@ -935,7 +925,7 @@ void test_write_error_correction(Bench& bench) {
       bench.fail("the correction was never written");
       return;
     }
-    check_failed(bench, got, kWriteError, (failing.addr - kResOut) / 4, failing.addr, false);
+    check_failed(bench, got);
     check_published(bench, got, false);
     bench.consume_to(bench.prod());
     bench.pkt_w.clear();
@@ -950,7 +940,7 @@ void test_write_error_prod(Bench& bench) {
   uint32_t before = bench.mem.read32(kProdWord);
   Outcome got = bench.run(job);
   bench.upq_w.fail_if = nullptr;
-  check_failed(bench, got, kWriteError, 0, kProdWord, true);
+  check_failed(bench, got);
   check_published(bench, got, true);
   if (bench.mem.read32(kProdWord) != before) bench.fail("failed producer write changed memory");
   if (got.upq.packets != bench.packets().size()) bench.fail("every packet should be published");
@@ -970,8 +960,6 @@ void abort_case(Bench& bench, bool ring_full) {
   Outcome got = bench.run(job, bench.draw(20, ring_full ? 3000 : 1500));
   if (got.timed_out) return;
   if (got.pkt.count != 1 || got.upq.count != 1) bench.fail("each unit must report done once after an abort");
-  for (const Report* r : {&got.pkt, &got.upq})
-    if (r->fail && r->code != kAborted) bench.fail("abort reported with code " + std::to_string(r->code));
   if (got.packets_started_after_stop)
     bench.fail(std::to_string(got.packets_started_after_stop) + " packets started after the abort");
   check_published(bench, got, false);
