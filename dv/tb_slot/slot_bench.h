@@ -741,12 +741,18 @@ class Bench : public tb::UnitBench<Vtb_slot> {
 
   void sample_reports() {
     if (!result_) return;
-    if (TB_REPORT(dut_, dd, result_->idx)) {
+    // The deduplicator names no address and the accumulator no status code,
+    // because the command processor reads neither.
+    if (dut_->dd_done) {
+      result_->idx.take(dut_->dd_fail, dut_->dd_code, dut_->dd_item, 0);
       result_->idx.value = dut_->dd_count;
       result_->idx.lookup = dut_->dd_lookup;
       activity_ = true;
     }
-    if (TB_REPORT(dut_, gacc, result_->gacc)) activity_ = true;
+    if (dut_->gacc_done) {
+      result_->gacc.take(dut_->gacc_fail, 0, dut_->gacc_item, dut_->gacc_addr);
+      activity_ = true;
+    }
     // The command processor stops the job two cycles after a malformed packet.
     if (kBuild.binary32 && dut_->stream_err && !stop_at_) stop_at_ = cycle_ + 2;
   }
@@ -900,14 +906,14 @@ class Bench : public tb::UnitBench<Vtb_slot> {
     if (failed != seen_fail && expected.code != ldm::train::kWriteError)
       failf("job %s, the model expects code 0x%02x", seen_fail ? "failed" : "passed", expected.code);
     if (expected.code == ldm::train::kReadError && expected.tag == ldm::train::kTagReadGradient) {
-      if (!result.gacc.fail || result.gacc.code != ldm::train::kReadError || result.gacc.item != expected.item)
-        failf("gradient read error: accumulator reports fail %d code 0x%02x item %u, expected item %u",
-              result.gacc.fail, result.gacc.code, result.gacc.item, expected.item);
+      if (!result.gacc.fail || result.gacc.item != expected.item)
+        failf("gradient read error: accumulator reports fail %d item %u, expected item %u", result.gacc.fail,
+              result.gacc.item, expected.item);
     }
     if (expected.code == ldm::train::kStreamError) {
-      if (!result.gacc.fail || result.gacc.code != ldm::train::kStreamError || result.gacc.item != expected.item)
-        failf("stream error: accumulator reports fail %d code 0x%02x item %u, expected item %u", result.gacc.fail,
-              result.gacc.code, result.gacc.item, expected.item);
+      if (!result.gacc.fail || result.gacc.item != expected.item)
+        failf("stream error: accumulator reports fail %d item %u, expected item %u", result.gacc.fail,
+              result.gacc.item, expected.item);
     }
     if (backward && !failed && result.idx.fail) failf("deduplicator failed with code 0x%02x", result.idx.code);
     if (backward && (result.idx.value != expected.count || result.idx.lookup != expected.lookup))

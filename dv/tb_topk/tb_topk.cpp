@@ -246,7 +246,9 @@ class Bench : public tb::UnitBench<Vtb_topk> {
       outcome_->dfb.extra = dut_->dfb_nan;
       activity_ = true;
     }
-    if (TB_REPORT(dut_, topk, outcome_->topk)) {
+    // The selector fails only by abort and names no address.
+    if (dut_->topk_done) {
+      outcome_->topk.take(dut_->topk_fail, dut_->topk_code, dut_->topk_item, 0);
       outcome_->topk.extra = dut_->topk_passes;
       activity_ = true;
     }
