@@ -241,7 +241,8 @@ The decision takes a row only after the last beat of its row read and its
 state word have both arrived, so a row whose state word fails first and
 whose row read fails later is still reported with the row client.
 A write error of a row ahead of the failing one always arrives before the
-failing row leaves its entry, so it is reported first.
+failing row leaves its entry, so the write engine's capture of its burst is
+reported first.
 
 Rows move through the unit as a pipeline, with every stage working on a
 different row:
@@ -1154,6 +1155,14 @@ stopped), and with it ``<unit>_fail``, ``<unit>_code`` (status code),
 ``done`` exactly once per ``job_go`` of a job it takes part in. The job ends
 when every taking part unit has reported, the read engine and the write
 engine are idle, and the status write has been acknowledged.
+
+A failed write reaches the command processor through the write engine's
+capture of the failing burst, in the cycle its acknowledgement reaches the
+client, so it is always ahead of any report that the client could make.
+The pooling unit, the optimizer, the packetizer and the upload queue
+therefore keep no item or address of their own failed writes. The pooling
+unit and the optimizer still halt on one, and the packetizer and the upload
+queue, which only write, report no failure at all.
 
 Read client port
 ~~~~~~~~~~~~~~~~

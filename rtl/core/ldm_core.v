@@ -182,10 +182,8 @@ module ldm_core #(
   wire                    dd_fail;
   wire [             7:0] dd_code;
   wire [            23:0] dd_item;
-  wire [            31:0] dd_addr;
   wire                    gacc_done;
   wire                    gacc_fail;
-  wire [             7:0] gacc_code;
   wire [            23:0] gacc_item;
   wire [            31:0] gacc_addr;
   wire                    opt_done;
@@ -194,7 +192,6 @@ module ldm_core #(
   wire [            23:0] opt_item;
   wire [            31:0] opt_addr;
   wire [             3:0] opt_client;
-  wire [            15:0] opt_count;
   wire                    pool_done;
   wire                    pool_fail;
   wire [             7:0] pool_code;
@@ -212,18 +209,9 @@ module ldm_core #(
   wire                    topk_fail;
   wire [             7:0] topk_code;
   wire [            23:0] topk_item;
-  wire [            31:0] topk_addr;
   wire [             2:0] topk_passes;
   wire                    pkt_done;
-  wire                    pkt_fail;
-  wire [             7:0] pkt_code;
-  wire [            23:0] pkt_item;
-  wire [            31:0] pkt_addr;
   wire                    upq_done;
-  wire                    upq_fail;
-  wire [             7:0] upq_code;
-  wire [            23:0] upq_item;
-  wire [            31:0] upq_addr;
   wire [            15:0] upq_count;
   wire                    dnl_done;
   wire                    dnl_fail;
@@ -398,17 +386,9 @@ module ldm_core #(
   assign core_sram_sel_any = idx_ram_sel | pool_ram_sel | gather_ram_sel | dfb_ram_sel |
       topk_ram_sel | pkt_ram_sel | gacc_ram_sel | opt_ram_sel;
 
-  // UNUSED REPORT FIELDS
-  // The accumulator fails only with READ_ERROR, and the slot status gives
-  // the UPDATE count, so these fields are not read.
-  wire unused_reports = &{1'b0, gacc_code, dd_addr, opt_count};
-
   // PUBLICATION
   // The command processor issues a SELECT_PACK status block once the write
   // engine has taken the producer index write, which carries the barrier.
-
-  // The selector fails only by abort and names no address.
-  wire unused_topk_addr = &{1'b0, topk_addr};
 
   // POWER CONTROLLER
   ldm_pwr #(
@@ -623,15 +603,7 @@ module ldm_core #(
       .topk_item     (topk_item),
       .topk_passes   (topk_passes),
       .pkt_done      (pkt_done),
-      .pkt_fail      (pkt_fail),
-      .pkt_code      (pkt_code),
-      .pkt_item      (pkt_item),
-      .pkt_addr      (pkt_addr),
       .upq_done      (upq_done),
-      .upq_fail      (upq_fail),
-      .upq_code      (upq_code),
-      .upq_item      (upq_item),
-      .upq_addr      (upq_addr),
       .upq_count     (upq_count),
       .dd_count      (dd_count),
       .dd_lookup     (dd_lookup),
@@ -719,7 +691,6 @@ module ldm_core #(
       .dd_fail       (dd_fail),
       .dd_code       (dd_code),
       .dd_item       (dd_item),
-      .dd_addr       (dd_addr),
       .idx_busy      (idx_busy),
       .idx_ram_sel   (idx_ram_sel)
   );
@@ -794,7 +765,6 @@ module ldm_core #(
           .ro_end        (ro_end),
           .gacc_done     (gacc_done),
           .gacc_fail     (gacc_fail),
-          .gacc_code     (gacc_code),
           .gacc_item     (gacc_item),
           .gacc_addr     (gacc_addr),
           .gacc_busy     (gacc_unit_busy),
@@ -877,7 +847,6 @@ module ldm_core #(
           .opt_item           (opt_item),
           .opt_addr           (opt_addr),
           .opt_client         (opt_client),
-          .opt_count          (opt_count),
           .opt_busy           (opt_busy),
           .opt_ram_sel        (opt_ram_sel)
       );
@@ -930,7 +899,6 @@ module ldm_core #(
       assign sf_ok                                   = 1'b0;
       assign gacc_done                               = 1'b0;
       assign gacc_fail                               = 1'b0;
-      assign gacc_code                               = LDM_ST_OK;
       assign gacc_item                               = 24'd0;
       assign gacc_addr                               = 32'd0;
       assign gacc_unit_busy                          = 1'b0;
@@ -947,7 +915,6 @@ module ldm_core #(
       assign opt_item                                = 24'd0;
       assign opt_addr                                = 32'd0;
       assign opt_client                              = 4'd0;
-      assign opt_count                               = 16'd0;
       assign opt_busy                                = 1'b0;
       assign opt_ram_sel                             = 1'b0;
 
@@ -1250,7 +1217,6 @@ module ldm_core #(
           .topk_fail     (topk_fail),
           .topk_code     (topk_code),
           .topk_item     (topk_item),
-          .topk_addr     (topk_addr),
           .topk_passes   (topk_passes),
           .topk_busy     (topk_busy),
           .topk_ram_sel  (topk_ram_sel)
@@ -1296,10 +1262,6 @@ module ldm_core #(
           .pkt_commit_end   (pkt_commit_end),
           .upq_full         (upq_full),
           .pkt_done         (pkt_done),
-          .pkt_fail         (pkt_fail),
-          .pkt_code         (pkt_code),
-          .pkt_item         (pkt_item),
-          .pkt_addr         (pkt_addr),
           .pkt_busy         (pkt_busy),
           .pkt_ram_sel      (pkt_ram_sel)
       );
@@ -1343,10 +1305,6 @@ module ldm_core #(
           .upq_ack_valid   (wr_ack_valid[LDM_WC_UPQ]),
           .upq_ack_err     (wr_ack_err[LDM_WC_UPQ]),
           .upq_done        (upq_done),
-          .upq_fail        (upq_fail),
-          .upq_code        (upq_code),
-          .upq_item        (upq_item),
-          .upq_addr        (upq_addr),
           .upq_count       (upq_count),
           .upq_busy        (upq_busy)
       );
@@ -1470,22 +1428,13 @@ module ldm_core #(
       assign topk_fail                              = 1'b0;
       assign topk_code                              = LDM_ST_OK;
       assign topk_item                              = 24'd0;
-      assign topk_addr                              = 32'd0;
       assign topk_passes                            = 3'd0;
       assign topk_busy                              = 1'b0;
       assign topk_ram_sel                           = 1'b0;
       assign pkt_done                               = 1'b0;
-      assign pkt_fail                               = 1'b0;
-      assign pkt_code                               = LDM_ST_OK;
-      assign pkt_item                               = 24'd0;
-      assign pkt_addr                               = 32'd0;
       assign pkt_busy                               = 1'b0;
       assign pkt_ram_sel                            = 1'b0;
       assign upq_done                               = 1'b0;
-      assign upq_fail                               = 1'b0;
-      assign upq_code                               = LDM_ST_OK;
-      assign upq_item                               = 24'd0;
-      assign upq_addr                               = 32'd0;
       assign upq_count                              = 16'd0;
       assign upq_busy                               = 1'b0;
 
