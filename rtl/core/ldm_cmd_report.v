@@ -87,7 +87,7 @@ module ldm_cmd_report (
   wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
   wire opt_bus = (opt_code == LDM_ST_READ_ERROR);
   wire dnl_bus = (dnl_code == LDM_ST_READ_ERROR);
-  wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR) || (dfb_code == LDM_ST_WRITE_ERROR);
+  wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR);
 
   wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) || gr_failed ||
       (opt_failed && opt_bus) || (dnl_failed && dnl_bus) || (dfb_failed && dfb_bus) ||
@@ -168,7 +168,6 @@ module ldm_cmd_report (
       cap_item  = dfb_item;
       if (dfb_bus) begin
         cap_bus    = 1'b1;
-        cap_write  = (dfb_code == LDM_ST_WRITE_ERROR);
         cap_client = dfb_client;
         cap_addr   = dfb_addr;
       end
