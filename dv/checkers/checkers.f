@@ -37,5 +37,6 @@ dv/checkers/cover/ldm_idx_dedup_cov.sv
 dv/checkers/cover/ldm_lq_top_cov.sv
 dv/checkers/cover/ldm_pkt_cov.sv
 dv/checkers/cover/ldm_pwr_cov.sv
+dv/checkers/cover/ldm_reset_cov.sv
 dv/checkers/cover/ldm_topk_cov.sv
 dv/checkers/cover/ldm_upq_cov.sv

@@ -43,6 +43,8 @@ dv/checkers/cover/ldm_axi_mst_cov.sv
 dv/checkers/cover/ldm_axis_in_cov.sv
 dv/checkers/cover/ldm_axis_out_cov.sv
 dv/checkers/cover/ldm_bf16_round_cov.sv
+dv/checkers/cover/ldm_cmd_cov.sv
+dv/checkers/cover/ldm_core_cov.sv
 dv/checkers/cover/ldm_fp32_add_cov.sv
 dv/checkers/cover/ldm_fp32_mul_cov.sv
 dv/checkers/cover/ldm_gather_cov.sv
@@ -50,5 +52,9 @@ dv/checkers/cover/ldm_idx_dedup_cov.sv
 dv/checkers/cover/ldm_lb_top_cov.sv
 dv/checkers/cover/ldm_opt_param_f32_cov.sv
 dv/checkers/cover/ldm_opt_rsqrt_f32_cov.sv
+dv/checkers/cover/ldm_pkt_cov.sv
 dv/checkers/cover/ldm_pkt_quant_bf16_cov.sv
+dv/checkers/cover/ldm_pwr_cov.sv
+dv/checkers/cover/ldm_reset_cov.sv
 dv/checkers/cover/ldm_topk_cov.sv
+dv/checkers/cover/ldm_upq_cov.sv

@@ -1,4 +1,4 @@
-// Cover points of the LQ top level: resets alone and in mid-traffic, and accesses right after reset.
+// Reset cover points of the LQ top level, on its APB and AHB ports.
 module ldm_lq_top_cov (
     input wire clk,
     input wire rst_n,
@@ -12,16 +12,6 @@ module ldm_lq_top_cov (
     input wire       QACTIVE
 );
 
-  // A reset counts once software has used the block, which leaves out the
-  // power-on reset from the random initial state.
-  reg used;
-
-  initial used = 1'b0;
-
-  always @(posedge clk) begin
-    if (PSEL && PENABLE && PREADY) used <= 1'b1;
-  end
-
   // AHB data phase outstanding
   reg data_phase;
 
@@ -30,17 +20,16 @@ module ldm_lq_top_cov (
     else if (HREADY) data_phase <= HTRANS[1];
   end
 
-  // These points look at the reset itself, so none of them is disabled by it.
-  c_reset_idle :
-  cover property (@(posedge clk) used && !rst_n && $past(rst_n) && !$past(QACTIVE));
-  c_reset_mid_job :
-  cover property (@(posedge clk) used && !rst_n && $past(rst_n) && $past(QACTIVE));
-  c_reset_mid_burst :
-  cover property (@(posedge clk) used && !rst_n && $past(rst_n) && $past(data_phase));
-  c_reset_first_access :
-  cover property (@(posedge clk) rst_n && !$past(rst_n) && PSEL);
-  c_reset_access_waits :
-  cover property (@(posedge clk) rst_n && !core_rst_n && PSEL && PENABLE && !PREADY);
+  ldm_reset_cov u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .core_rst_n (core_rst_n),
+      .cfg_done   (PSEL && PENABLE && PREADY),
+      .cfg_request(PSEL),
+      .cfg_wait   (PSEL && PENABLE && !PREADY),
+      .bus_open   (data_phase),
+      .qactive    (QACTIVE)
+  );
 
 endmodule
 
