@@ -116,3 +116,21 @@ LDM_TEST(cover_flush_junk_lb, 902) {
   run_backward_update(bench, next, clean, "BACKWARD after FLUSH_END");
   bench.finish();
 }
+
+// BACKWARD AND UPDATE AT DIM 32
+// The mode and repeat tests take dims 8, 16, 40, 64 and 128 on LB, so a table
+// of dim 32 is trained here, once with SGD and once with Adagrad.
+LDM_TEST(cover_dim32_lb, 931) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  busy_system(bench, 16);
+  for (uint32_t n = 0; n < 2; n++) {
+    Table table = train_table(bench, n, 32, 1024, n, 2 * n);
+    fill_train(bench, table);
+    Gather lists = lists_in(n, table, n == 0 ? ldm::kPoolSum : ldm::kPoolWeighted);
+    random_bags(bench, lists, 12, 1, 32, table.rows);
+    write_lists(bench, lists);
+    run_backward_update(bench, table, lists, n == 0 ? "dim 32 SGD" : "dim 32 Adagrad");
+  }
+  bench.finish();
+}
