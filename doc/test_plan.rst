@@ -447,6 +447,11 @@ tests that reach the point, the directed one first. Most points sit in the
 checkers bound to ``ldm_core`` and to the units. The write engine and the
 optimizer are seen only at their ports from ``ldm_core``.
 
+The tables below are those of the LQ build. Every checker of this section is
+also bound in the LB build, where the same points are counted again over the
+LB benches and listed under LB cover points, with the points that cannot
+occur there excluded.
+
 Jobs
 ~~~~
 
@@ -745,7 +750,9 @@ Cover point                          Event                                      
 Reset
 ~~~~~
 
-Bound to ``ldm_lq_top``. These points watch the reset itself, so no reset
+Counted by ``ldm_reset_cov``, which ``ldm_lq_top_cov`` places on the APB and
+AHB ports of ``ldm_lq_top``. The LB top level places the same module on its
+AXI4-Lite and AXI4 ports. These points watch the reset itself, so no reset
 disables them. The power-on reset from the random initial state is left out
 of the first three by requiring an APB access before the reset.
 
@@ -774,7 +781,7 @@ run.
 Excluded point                       Reason
 ==================================== ==============================================================================================
 ``c_status_stream_error``            STREAM_ERROR belongs to the LB gradient stream. The LQ build never writes it, and the LB
-                                     checkers do not bind this point.
+                                     build counts it under LB cover points.
 ``c_status_unsupported``             Every opcode of the specification is implemented in LQ, so the code cannot be written on this
                                      build.
 ``c_wr_barrier_status_wait``         The command processor issues the status block only once the write engine is idle, so this
@@ -789,7 +796,10 @@ These points are counted over the LB benches only: the LB top level
 (``tb_lb``), the 8-byte read engine bench, the LB builds of the selection,
 packetizer and slot benches, and the two binary32 benches. The checkers are
 bound from ``dv/checkers/checkers_lb.f``, and those of the binary32 units
-also from ``dv/checkers/checkers_fp32.f`` for their own benches. A point
+also from ``dv/checkers/checkers_fp32.f`` for their own benches. A checker
+that both builds bind is one module, so a point shared with LQ has the same
+name and event in both, and its LB row below names the LB tests that reach
+it. A point
 bound to a unit counts every instance of it, so the adder points sum the
 pooling, accumulator, optimizer, delta and quantizer lanes.
 
@@ -936,6 +946,199 @@ LB cover point                       Event                                      
 ``c_topk_k_zero``                    as in the LQ build                           ``select_k0`` ``topk:k_zero``
 ``c_topk_k_above_nonzero``           as in the LQ build                           ``select_k_above`` ``topk:k_above_nonzero``
 ==================================== ============================================ ================================================
+
+Core, command processor, packetizer, upload ring and Q-channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers bound to ``ldm_core``, ``ldm_cmd``, ``ldm_pkt``, ``ldm_upq``
+and ``ldm_pwr`` in the LQ build are bound in the LB build as well, so the
+job mix, aborts, bus errors by client, write barriers, status codes, MERGE
+failures, packet limits, the full upload ring and the Q-channel answers are
+counted on LB too. Their events are described under Cover points above. The
+packetizer and upload ring points are also reached in the LB build of the
+packetizer bench.
+
+The LB mode and eviction tests train dims 8, 16, 40, 64 and 128, so
+``cover_dim32_lb`` runs a BACKWARD and an UPDATE of a dim-32 table, once with
+SGD and once with Adagrad, and is checked against the model and SoftFloat
+like the other LB training tests. Four points cannot occur in LB and are
+excluded under LB excluded points.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_job_gather_sum``                 as in the LQ build                           ``gather_sum`` ``q_deny_halted``
+``c_job_gather_mean``                as in the LQ build                           ``gather_mean`` ``abort_gather``
+``c_job_gather_weighted``            as in the LQ build                           ``gather_weighted`` ``gather_align``
+``c_job_backward_sum_sgd``           as in the LQ build                           ``train_modes_sgd_lb`` ``index_error_silent_lb``
+``c_job_backward_mean_sgd``          as in the LQ build                           ``train_modes_sgd_lb`` ``train_start_lb``
+``c_job_backward_weighted_sgd``      as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_eviction_error_lb``
+``c_job_backward_sum_adagrad``       as in the LQ build                           ``train_modes_adagrad_lb`` ``qch_flush_deny``
+``c_job_backward_mean_adagrad``      as in the LQ build                           ``train_modes_adagrad_lb``
+                                                                                  ``train_state_errors_lb``
+``c_job_backward_weighted_adagrad``  as in the LQ build                           ``train_modes_adagrad_lb``
+                                                                                  ``train_repeat_evict``
+``c_job_update_sgd``                 as in the LQ build                           ``train_modes_sgd_lb`` ``unsupported_ops``
+``c_job_update_adagrad``             as in the LQ build                           ``train_modes_adagrad_lb`` ``qch_flush_deny``
+``c_job_select_int8``                as in the LQ build                           ``select_basic`` ``select_invariants``
+``c_job_select_raw``                 as in the LQ build                           ``select_basic`` ``select_payload``
+``c_job_fence_wait``                 as in the LQ build                           ``fence_basic`` ``fence_timeout``
+``c_merge_job``                      as in the LQ build                           ``merge_basic`` ``merge_round``
+``c_dim_gather_8``                   as in the LQ build                           ``gather_sum`` ``irq_w1c``
+``c_dim_gather_16``                  as in the LQ build                           ``ring_prefetch_rewrite`` ``err_status_write``
+``c_dim_gather_32``                  as in the LQ build                           ``select_gating`` ``err_bus_bag_list``
+``c_dim_gather_64``                  as in the LQ build                           ``q_deny_halted`` ``q_deny_irq``
+``c_dim_gather_128``                 as in the LQ build                           ``gather_mean`` ``stream_stall_hold``
+``c_dim_backward_8``                 as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_modes_adagrad_lb``
+``c_dim_backward_16``                as in the LQ build                           ``index_error_silent_lb`` ``unsupported_ops``
+``c_dim_backward_32``                as in the LQ build                           ``cover_dim32_lb``
+``c_dim_backward_64``                as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_modes_adagrad_lb``
+``c_dim_backward_128``               as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_modes_adagrad_lb``
+``c_dim_update_8``                   as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_modes_adagrad_lb``
+``c_dim_update_16``                  as in the LQ build                           ``unsupported_ops`` ``qch_flush_deny``
+``c_dim_update_32``                  as in the LQ build                           ``cover_dim32_lb``
+``c_dim_update_64``                  as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_modes_adagrad_lb``
+``c_dim_update_128``                 as in the LQ build                           ``train_modes_sgd_lb``
+                                                                                  ``train_modes_adagrad_lb``
+``c_dim_select_8``                   as in the LQ build                           ``select_basic`` ``select_cost``
+``c_dim_select_16``                  as in the LQ build                           ``select_equal`` ``unsupported_ops``
+``c_dim_select_32``                  as in the LQ build                           ``select_k_above``
+``c_dim_select_64``                  as in the LQ build                           ``upq_index_wrap``
+``c_dim_select_128``                 as in the LQ build                           ``select_leb_boundary`` ``select_basic``
+``c_abort_gather``                   as in the LQ build                           ``abort_gather`` ``stream_cut_abort``
+``c_abort_backward``                 as in the LQ build                           ``backward_no_bags_lb``
+                                                                                  ``train_exactly_once_lb``
+``c_abort_update``                   as in the LQ build                           ``train_random_lb`` ``update_abort_read_error``
+``c_abort_select``                   as in the LQ build                           ``select_abort``
+``c_abort_fence``                    as in the LQ build                           ``abort_fence`` ``fence_abort``
+``c_merge_abort``                    as in the LQ build                           ``merge_abort``
+``c_rd_err_cmd``                     as in the LQ build                           ``err_bus_descriptor`` ``fence_bus_error``
+``c_rd_err_bag``                     as in the LQ build                           ``err_bus_bag_list`` ``err_read_decerr``
+``c_rd_err_row``                     as in the LQ build                           ``err_bus_row`` ``err_read_decerr``
+``c_rd_err_grad``                    as in the LQ build                           none
+``c_rd_err_orow``                    as in the LQ build                           ``train_state_errors_lb``
+                                                                                  ``train_exactly_once_lb``
+``c_rd_err_ostate``                  as in the LQ build                           ``train_state_errors_lb``
+                                                                                  ``update_state_then_row_error_lb``
+``c_rd_err_cur``                     as in the LQ build                           ``spec_select_word14`` ``select_bus_error``
+``c_rd_err_snap``                    as in the LQ build                           ``select_bus_error`` ``merge_read_errors``
+``c_rd_err_res``                     as in the LQ build                           ``select_bus_error`` ``select_emit_read_error``
+``c_rd_err_dnl``                     as in the LQ build                           ``merge_read_errors``
+``c_wr_err_status``                  as in the LQ build                           ``err_bus_status`` ``err_status_write``
+``c_wr_err_pool``                    as in the LQ build                           none
+``c_wr_err_orow``                    as in the LQ build                           ``train_row_write_error_lb``
+                                                                                  ``train_eviction_error_lb``
+``c_wr_err_ostate``                  as in the LQ build                           ``train_state_errors_lb``
+                                                                                  ``werr_update_row_burst``
+``c_wr_err_res``                     as in the LQ build                           ``select_bus_error`` ``werr_select_requests``
+``c_wr_err_pkt``                     as in the LQ build                           ``select_bus_error`` ``werr_select_requests``
+``c_wr_err_upq``                     as in the LQ build                           ``select_bus_error`` ``werr_select_bursts``
+``c_wr_err_mtab``                    as in the LQ build                           ``merge_write_errors``
+``c_wr_err_msnap``                   as in the LQ build                           ``merge_write_errors`` ``merge_quiesce_idle``
+``c_wr_barrier_status``              as in the LQ build                           ``gather_sum`` ``fence_basic``
+``c_wr_barrier_status_wait``         as in the LQ build                           none
+``c_wr_barrier_publish``             as in the LQ build                           ``select_basic`` ``rounds_short_lb``
+``c_wr_barrier_publish_wait``        as in the LQ build                           ``select_k0`` ``select_k_above``
+``c_merge_fail_check``               as in the LQ build                           ``merge_bad_packet_check`` ``merge_read_errors``
+``c_merge_fail_merge``               as in the LQ build                           ``merge_bad_packet_merge`` ``merge_read_errors``
+``c_merge_bp_magic``                 as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_version``               as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_table``                 as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_format``                as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_round``                 as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_region``                as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_seq``                   as in the LQ build                           ``merge_bad_packet_check`` ``merge_seq_wrap``
+``c_merge_bp_entries``               as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_length``                as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_scale``                 as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_crc``                   as in the LQ build                           ``merge_bad_packet_check``
+``c_merge_bp_delta``                 as in the LQ build                           ``merge_bad_packet_merge``
+``c_merge_bp_payload``               as in the LQ build                           ``merge_bad_packet_merge``
+``c_merge_bp_order``                 as in the LQ build                           ``merge_bad_packet_merge``
+                                                                                  ``merge_quiesce_idle``
+``c_merge_bp_range``                 as in the LQ build                           ``merge_bad_packet_merge``
+``c_job_fence_nowait``               as in the LQ build                           ``fence_bus_error`` ``fence_basic``
+``c_status_ok``                      as in the LQ build                           ``gather_sum`` ``fence_basic``
+``c_status_bad_opcode``              as in the LQ build                           ``err_bad_field`` ``cmd_index_wrap``
+``c_status_bad_field``               as in the LQ build                           ``err_bad_field`` ``select_bad_fields``
+``c_status_bad_table``               as in the LQ build                           ``err_bad_table`` ``select_bad_fields``
+``c_status_index_range``             as in the LQ build                           ``err_index_range`` ``select_bad_fields``
+``c_status_bag_too_long``            as in the LQ build                           ``err_bag_too_long`` ``err_bag_checks``
+``c_status_table_mismatch``          as in the LQ build                           ``train_checks_lb``
+``c_status_read_error``              as in the LQ build                           ``err_bus_row`` ``fence_bus_error``
+``c_status_write_error``             as in the LQ build                           ``train_row_write_error_lb``
+                                                                                  ``train_state_errors_lb``
+``c_status_aborted``                 as in the LQ build                           ``abort_gather`` ``abort_fence``
+``c_status_fence_timeout``           as in the LQ build                           ``fence_timeout`` ``fence_interval``
+``c_status_stream_error``            as in the LQ build                           ``stream_cut_error`` ``cover_flush_junk_lb``
+``c_status_unsupported``             as in the LQ build                           none
+``c_status_bad_packet``              as in the LQ build                           ``merge_bad_packet_check`` ``merge_seq_wrap``
+``c_pkt_int8``                       as in the LQ build                           ``select_basic`` ``pkt:random_int8``
+``c_pkt_raw``                        as in the LQ build                           ``select_payload`` ``pkt:random_raw``
+``c_pkt_payload_64_full``            as in the LQ build                           ``pkt:payload_64`` ``select_k_above``
+``c_pkt_payload_1024_full``          as in the LQ build                           ``select_payload`` ``pkt:payload_1024``
+``c_pkt_leb3_boundary``              as in the LQ build                           ``select_leb_boundary``
+                                                                                  ``pkt:wide_delta_boundary``
+``c_upq_full_wait``                  as in the LQ build                           ``select_ring_full``
+                                                                                  ``pkt:ring_full_late_consumer``
+``c_upq_full_resume``                as in the LQ build                           ``select_ring_full``
+                                                                                  ``pkt:ring_full_late_consumer``
+``c_q_accept``                       as in the LQ build                           ``train_q_slots`` ``q_deny_halted``
+``c_q_deny_job``                     as in the LQ build                           ``q_deny_fence`` ``q_doorbell_race_resume``
+``c_q_deny_doorbell``                as in the LQ build                           ``q_doorbell_race_resume``
+``c_q_deny_bursts``                  as in the LQ build                           ``q_deny_fence`` ``stream_cut_error``
+``c_q_deny_slots``                   as in the LQ build                           ``train_q_slots`` ``q_flush_resume``
+``c_q_deny_halted``                  as in the LQ build                           ``q_deny_halted`` ``q_flush_resume``
+``c_q_deny_irq``                     as in the LQ build                           ``q_deny_irq`` ``q_flush_resume``
+==================================== ============================================ ================================================
+
+Reset
+~~~~~
+
+``ldm_lb_top_cov`` places ``ldm_reset_cov`` on the ports of ``ldm_lb_top``,
+as ``ldm_lq_top_cov`` does on LQ. Software has used the block once an
+AXI4-Lite write response or read data beat has been taken. A burst is
+outstanding from its AW or AR handshake to its B response or last R beat.
+
+==================================== ============================================ ================================================
+LB cover point                       Event                                        Tests
+==================================== ============================================ ================================================
+``c_reset_idle``                     rst_n falls with QACTIVE low, after software ``qch_flush_deny`` ``q_flush_resume``
+                                     has used the block
+``c_reset_mid_job``                  rst_n falls with QACTIVE high, after         ``train_reset_lb`` ``merge_reset``
+                                     software has used the block
+``c_reset_mid_burst``                rst_n falls with an AXI4 burst outstanding   ``merge_reset`` ``reset_traffic``
+``c_reset_first_access``             AWVALID, WVALID or ARVALID of AXI4-Lite is   ``merge_reset`` ``train_reset_lb``
+                                     high in the first cycle after rst_n rises
+``c_reset_access_waits``             an AXI4-Lite access waits with its READY low ``merge_reset`` ``train_reset_lb``
+                                     while the logic is still in reset
+==================================== ============================================ ================================================
+
+LB excluded points
+~~~~~~~~~~~~~~~~~~
+
+A point below is bound in the LB build but cannot occur there. It is
+reported with its count and reason and does not fail the run.
+
+==================================== ==============================================================================================
+LB excluded point                    Reason
+==================================== ==============================================================================================
+``c_rd_err_grad``                    Read client 3 reads pooled gradients from memory, which only LQ does. LB takes its gradients
+                                     from the AXI4-Stream port, and ``ldm_gacc`` ties the client's request off in that build.
+``c_wr_err_pool``                    Write client 1 writes pooled vectors to memory, which only LQ does. LB sends them on the
+                                     AXI4-Stream port, and ``ldm_pool`` ties the client's request off in that build.
+``c_status_unsupported``             Both builds implement every opcode of the specification, so the code cannot be written on LB
+                                     either.
+``c_wr_barrier_status_wait``         LB issues its status blocks from the same command processor as LQ, which waits for the write
+                                     engine to be idle first (see Excluded cover points). No LB test hit the point, and it shows the
+                                     case if that order changes.
+==================================== ==============================================================================================
 
 LB SELECT_PACK
 --------------
