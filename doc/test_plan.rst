@@ -799,9 +799,8 @@ bound from ``dv/checkers/checkers_lb.f``, and those of the binary32 units
 also from ``dv/checkers/checkers_fp32.f`` for their own benches. A checker
 that both builds bind is one module, so a point shared with LQ has the same
 name and event in both, and its LB row below names the LB tests that reach
-it. A point
-bound to a unit counts every instance of it, so the adder points sum the
-pooling, accumulator, optimizer, delta and quantizer lanes.
+it. A point bound to a unit counts every instance of it, so the adder points
+sum the pooling, accumulator, optimizer, delta and quantizer lanes.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -958,10 +957,10 @@ counted on LB too. Their events are described under Cover points above. The
 packetizer and upload ring points are also reached in the LB build of the
 packetizer bench.
 
-The LB mode and eviction tests train dims 8, 16, 40, 64 and 128, so
-``cover_dim32_lb`` runs a BACKWARD and an UPDATE of a dim-32 table, once with
-SGD and once with Adagrad, and is checked against the model and SoftFloat
-like the other LB training tests. Four points cannot occur in LB and are
+No other LB test starts a BACKWARD or an UPDATE on a table of dim 32, so
+``cover_dim32_lb`` runs both on a dim-32 table, once with SGD and once with
+Adagrad, and is checked against the model and SoftFloat like the other LB
+training tests. Four points cannot occur in LB and are
 excluded under LB excluded points.
 
 ==================================== ============================================ ================================================

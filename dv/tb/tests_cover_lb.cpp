@@ -118,8 +118,8 @@ LDM_TEST(cover_flush_junk_lb, 902) {
 }
 
 // BACKWARD AND UPDATE AT DIM 32
-// The mode and repeat tests take dims 8, 16, 40, 64 and 128 on LB, so a table
-// of dim 32 is trained here, once with SGD and once with Adagrad.
+// No other LB test starts BACKWARD or UPDATE on a table of dim 32, so one is
+// trained here, once with SGD and once with Adagrad.
 LDM_TEST(cover_dim32_lb, 931) {
   standard_setup(bench, 4);
   observe_writes(bench);
