@@ -302,43 +302,44 @@ feature that is not built, with its reason.
 
 - The later features of the requirements after the downlink merge
   (norm clipping with noise, secure-aggregation masking, INT4 rows and
-  quotient-remainder tables) are not built.
+  quotient-remainder tables) are not built. SELECT_PACK refuses the CLIP and
+  NOISE control bits with BAD_FIELD, as it refuses every reserved bit.
 - Each MERGE pass reads the first ``min(PKT_STRIDE, 1,048)`` bytes of every
   slot, padding included, so that its requests never wait for a packet's
   LENGTH. A slot stride much larger than the packets costs bus beats.
-- LB MERGE on tables of small dimension: each row part of the snapshot is
-  one read request, and at dim 8 a request is two beats, so the eight
-  reorder slots hold only about 16 snapshot words in flight. Behind 40
-  cycles of read latency that is below the write-bound rate. `make
-  merge-cost` uses dim 8 only for regions below 128 elements and dim 128
-  above, under the selection cost's 4 cycles of latency.
+- A MERGE of a table whose rows are padded (STRIDE above 2 x dim) still
+  makes one request per row part, so at dim 8 a request is two LB beats and
+  the eight reorder slots hold only about 16 snapshot words. Behind 40 cycles
+  of read latency such a merge is below the bus rate. `make merge-cost`
+  reports padded tables of dim 8 as rows of their own.
 - In the merge pass the failures of the decoder, of the snapshot reads and
   of the two write clients are reported in the order in which they reach the
-  command processor. Each MERGE error test injects one failure, so two
-  failures of different units in one job are not tested. The model cannot
+  command processor. Two failing writes of one MERGE are tested
+  (`merge_two_write_errors`, `merge_packed_error_limits`), but a decoder
+  failure and a bus error in one job are not. The model cannot
   tell in which pass an abort took effect, so after an abort it does not
   check that the table region and SNAP_OUT are untouched, which the
   specification promises for an abort in the check pass. An abort that
   arrives after both MERGE units have reported success completes the job
   with OK.
-- The MERGE cover points are bound in the LQ build only, because the LB
-  build has no cover module on the core. The decoder's unit bench does not
-  feed the coverage step, which takes the decoder's coverage from the
-  top-level tests.
-- `make merge-cost` leaves out a region of 2^20 elements with every element
-  named by a raw value, because that point alone takes about 3.1 million
-  cycles. The LB rounds check their MERGE jobs against the model only; the
-  SoftFloat merge check takes the dumps of the MERGE tests.
-- The delta unit's own report of a failed table write (row and address) does
-  not reach the ports, because the status takes the write engine's burst
-  capture. A checker assertion watches it (mutant M60).
+- The decoder's unit bench does not feed the coverage step, which takes the
+  decoder's coverage from the top-level tests. The LB build excludes four
+  plan points with their reasons (`doc/test_plan.rst`), and the 16 lines of
+  the CRC-32 unit's constant function count as missed in both builds,
+  because the exclusion list cannot name a line range.
+- The LB rounds check their MERGE jobs against the model only; the SoftFloat
+  merge check takes the dumps of the MERGE tests.
 - `duplicates` pairs the LB merge check's dump reader with the selection
   check's, the merge datapath's table and SNAP_OUT write blocks with each
   other, and setup blocks inside `tests_merge_errors.cpp` and the decoder
   bench.
-- `ldm_dfb.v` has about 900 lines, above the 600 lines of logic at which a
-  module is split, because the MERGE report and the shared snapshot client
-  sit beside the delta pass. The merge datapath itself is a submodule.
+- Seven modules have more than 600 lines that are neither blank nor
+  comments, port lists included: `ldm_dfb.v` (786, with the MERGE report and
+  the shared snapshot client beside the delta pass), `ldm_opt.v` (706),
+  `ldm_cmd.v` (682), `ldm_wr.v` (671, with the row of a failing MERGE burst
+  added), `ldm_idx_dedup.v` (619), `ldm_gacc.v` (615) and `ldm_dfb_merge.v`
+  (601). The requirements split a module past about 600 lines of logic,
+  and these were not split.
 - Eight formal tasks stay bounded (`formal/README.rst`). The read engine's
   per-client beat count is proved only to depth 13 and its response words to
   depth 15, on both bus widths, at 3 slots and bursts of up to 4 beats: depth
@@ -400,9 +401,14 @@ feature that is not built, with its reason.
   closed (the flush points were moved to the top's clock for this reason).
 - `update_abort_read_error` accepts ABORTED with any prefix of at most the
   rows below the failing one written back, because the ports do not show
-  when a row starts. The write-error tests inject one failing burst a job,
-  so the choice between failing requests answered out of order on AXI4 is
-  not tested, nor is a fault on an LB bus word that two requests share, and
+  when a row starts. Two failing write requests answered out of order on
+  AXI4 are tested in UPDATE, BACKWARD (a row and its state word), SELECT_PACK
+  and MERGE, but on LQ the second request of SELECT_PACK, of MERGE and of two
+  evicted rows never reaches the bus after the first error, so the report
+  between two requests is checked on LB only there. The engine lets one
+  eviction write-back finish before the next, so two failing victims are
+  never in flight together. A fault on an LB bus word that two requests
+  share is not tested, and
   `train_state_errors_lb` takes its expected ERR_COUNT from the register for
   the first round, where the specification allows 1 or 2.
 - The deduplication window is smaller than 256 rows for rows of more than 32
