@@ -105,38 +105,6 @@ cost-lq: $(TOP_BIN)
 	    END { printf "LQ SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
 	  exit $$status
 
-# MERGE cost sweep of one build, N from 1 to 2^20, each point in a process of
-# its own, JOBS at a time, the two largest first. test-top and test-lb run the
-# small points.
-MERGE_COST_POINTS := 1048576:100:int8:1024 1048576:one:raw:1024 100000:100:int8:1024 100000:50:raw:64 \
-                     100000:1:int8:256 30000:100:int8:256 30000:1:int8:64 20000:100:raw:256 \
-                     10000:one:int8:1024 10000:1:raw:1024 10000:50:int8:1024 10000:100:raw:256 \
-                     8192:100:int8:1024 8192:one:raw:1024 3000:100:raw:1024 1000:1:raw:1024 \
-                     1000:50:int8:256 1000:100:int8:64 1000:one:raw:1024 300:1:int8:1024 \
-                     100:100:raw:64 100:one:int8:1024 100:50:int8:64 10:100:int8:64 10:50:raw:64 \
-                     1:one:int8:64 1:one:raw:1024
-merge_cost_sweep = \
-  rm -rf $(2) && mkdir -p $(2); \
-  printf '%s\n' $(MERGE_COST_POINTS) | xargs -P $(JOBS) -I{} sh -c \
-    'LDM_MERGE_POINTS=full LDM_MERGE_POINT={} $(1) +test=merge_cost > $(2)/point_{}.log 2>&1'; \
-  status=0; \
-  for point in $(MERGE_COST_POINTS); do \
-    log=$(2)/point_$$point.log; \
-    grep -h '^$(3) MERGE cost: N' $$log || { echo "$(3) MERGE cost: point $$point not measured (see $$log)"; status=1; }; \
-    grep -q '^PASS merge_cost' $$log || { echo "$(3) MERGE cost: point $$point failed (see $$log)"; status=1; }; \
-  done; \
-  cat $(2)/point_*.log | awk '/^$(3) MERGE cost: N/ { n++; r = $$(NF-1); if (r > worst) worst = r } \
-    END { printf "$(3) MERGE cost: %d points, worst ratio %.3f (target: at most 1.0)\n", n, worst }'; \
-  exit $$status
-
-merge-cost-lq: $(TOP_BIN)
-	@$(call merge_cost_sweep,$(TOP_BIN),$(TOP_DIR)/logs/merge_cost_lq,LQ)
-
-# Both builds one after the other, so that JOBS bounds the processes
-merge-cost:
-	@status=0; $(MAKE) --no-print-directory merge-cost-lq || status=1; \
-	  $(MAKE) --no-print-directory merge-cost-lb || status=1; exit $$status
-
 # The seeded round regression, 200 rounds of rounds_short (LDM_ROUNDS sets the count)
 ROUNDS ?= 200
 rounds: $(TOP_BIN)
@@ -248,8 +216,78 @@ cost-lb: $(LB_BIN)
 	    END { printf "LB SELECT_PACK cost: %d points, worst ratio %.3f (target: at most 1.0, at most 4 passes)\n", n, worst }'; \
 	  exit $$status
 
+# MERGE cost sweep, N from 1 to 2^20, every base point at dims 8, 16, 64 and
+# 128, and padded rows of dim 8 (8s24 is dim 8 with a stride of 24 bytes).
+# A table of dim 8 holds at most 65,536 x 8 = 2^19 elements, so dim 8 runs
+# 2^19 where the base list has 2^20. Each point runs in a process of its own,
+# JOBS at a time, the largest N first, and the target applies to the
+# selection cost's memory. LB also runs each point at the 40 cycles of read
+# latency of bw-lb, whose ratio is reported and not a target. The LQ bandwidth
+# run has the same zero-wait memory as the selection cost. test-top and
+# test-lb run nine small points.
+MERGE_COST_DIMS := 8 16 64 128
+MERGE_COST_BASE := 1048576:100:raw:1024 1048576:100:int8:1024 1048576:one:raw:1024 \
+                   100000:100:int8:1024 100000:50:raw:64 100000:1:int8:256 30000:100:int8:256 30000:1:int8:64 \
+                   20000:100:raw:256 10000:one:int8:1024 10000:1:raw:1024 10000:50:int8:1024 10000:100:raw:256 \
+                   8192:100:int8:1024 8192:one:raw:1024 3000:100:raw:1024 1000:1:raw:1024 \
+                   1000:50:int8:256 1000:100:int8:64 1000:one:raw:1024 300:1:int8:1024 \
+                   100:100:raw:64 100:one:int8:1024 100:50:int8:64 10:100:int8:64 10:50:raw:64 \
+                   1:one:int8:64 1:one:raw:1024
+MERGE_COST_PADDED := 8s24:100000:100:int8:1024 8s18:10000:100:int8:1024 8s24:10000:100:raw:256 \
+                     8s24:1000:50:int8:256
+merge_cost_point = $(if $(filter 8,$(1)),$(patsubst 8:1048576:%,8:524288:%,8:$(2)),$(1):$(2))
+MERGE_COST_POINTS := $(foreach base,$(MERGE_COST_BASE),$(foreach dim,$(MERGE_COST_DIMS),$(call merge_cost_point,$(dim),$(base)))) \
+                     $(MERGE_COST_PADDED)
+MERGE_COST_LQ_LOGS := $(TOP_DIR)/logs/merge_cost_lq
+MERGE_COST_LB_LOGS := $(LB_DIR)/logs/merge_cost_lb
+
+# Runs the points of the builds given ($(1) is lq, lb or both), the largest N
+# of either build first
+merge_cost_run = \
+  for build in $(1); do \
+    case $$build in lq) rm -rf $(MERGE_COST_LQ_LOGS); mkdir -p $(MERGE_COST_LQ_LOGS) ;; \
+                    lb) rm -rf $(MERGE_COST_LB_LOGS); mkdir -p $(MERGE_COST_LB_LOGS) ;; esac; \
+    for point in $(MERGE_COST_POINTS); do echo "$$build:$$point"; done; \
+  done | sort -s -t: -k3,3nr | xargs -P $(JOBS) -I{} sh -c \
+    'build=$${1%%:*}; point=$${1\#*:}; \
+     case $$build in lq) binary=$(TOP_BIN); logs=$(MERGE_COST_LQ_LOGS) ;; \
+                     *) binary=$(LB_BIN); logs=$(MERGE_COST_LB_LOGS) ;; esac; \
+     LDM_MERGE_POINT=$$point $$binary +test=merge_cost > $$logs/point_$$point.log 2>&1' _ {}
+
+# One line per point and the worst ratio of each column. $(1) is the build
+# name, $(2) its logs and $(3) the second column's name. Sets status.
+merge_cost_report = \
+  for point in $(MERGE_COST_POINTS); do \
+    log=$(2)/point_$$point.log; \
+    grep -h '^$(1) MERGE cost: dim' $$log || { echo "$(1) MERGE cost: point $$point not measured (see $$log)"; status=1; }; \
+    grep -q '^PASS merge_cost' $$log || { echo "$(1) MERGE cost: point $$point failed (see $$log)"; status=1; }; \
+  done; \
+  for point in $(MERGE_COST_POINTS); do cat $(2)/point_$$point.log; done 2>/dev/null | \
+    awk -v second='$(3)' '/^$(1) MERGE cost: dim/ { \
+      n++; label = $$0; sub(/^$(1) MERGE cost: /, "", label); sub(/:.*/, "", label); \
+      rest = $$0; k = 0; \
+      while (match(rest, /ratio [0-9.]+/)) { k++; r[k] = substr(rest, RSTART + 6, RLENGTH - 6) + 0; rest = substr(rest, RSTART + RLENGTH) }; \
+      if (r[1] > worst1) { worst1 = r[1]; at1 = label }; \
+      if (r[2] > worst2) { worst2 = r[2]; at2 = label }; \
+      if (r[2] > 1.0) { over++; list[over] = label " ratio " r[2] } } \
+    END { printf "$(1) MERGE cost: %d points, worst ratio %.3f at %s (target: at most 1.0)\n", n, worst1, at1; \
+          printf "$(1) MERGE cost: worst ratio %.3f at %s, %s (reported, not a target)\n", worst2, second, at2; \
+          for (i = 1; i <= over; i++) printf "$(1) MERGE cost: above 1.0 at %s: %s\n", second, list[i]; \
+          if (over == 0) printf "$(1) MERGE cost: no point above 1.0 at %s\n", second }'
+
+merge-cost-lq: $(TOP_BIN)
+	@$(call merge_cost_run,lq); status=0; \
+	  $(call merge_cost_report,LQ,$(MERGE_COST_LQ_LOGS),the zero-wait memory of bw-lq); exit $$status
+
 merge-cost-lb: $(LB_BIN)
-	@$(call merge_cost_sweep,$(LB_BIN),$(LB_DIR)/logs/merge_cost_lb,LB)
+	@$(call merge_cost_run,lb); status=0; \
+	  $(call merge_cost_report,LB,$(MERGE_COST_LB_LOGS),latency 40); exit $$status
+
+# Both builds in one pool, so that JOBS bounds the processes
+merge-cost: $(TOP_BIN) $(LB_BIN)
+	@$(call merge_cost_run,lq lb); status=0; \
+	  $(call merge_cost_report,LQ,$(MERGE_COST_LQ_LOGS),the zero-wait memory of bw-lq); \
+	  $(call merge_cost_report,LB,$(MERGE_COST_LB_LOGS),latency 40); exit $$status
 
 # The seeded LB round regression, 200 rounds of rounds_short_lb (LDM_ROUNDS
 # sets the count), with the NumPy check of every SELECT_PACK
