@@ -1123,25 +1123,39 @@ answers reads after 4 cycles and takes every beat without a gap. The beats
 are the bus words that the two passes need:
 
 - each pass reads ``min(PKT_STRIDE, 1,048)`` bytes of every slot,
-- the part of each row that lies in the region is read once from the
-  snapshot and written once to the table and once to SNAP_OUT, each request
-  counted as the bus words it covers at its own address.
+- the region is read once from the snapshot and written once to the table
+  and once to SNAP_OUT in the requests of the merge pass, each request
+  counted as the bus words it covers at its own address. Packed rows
+  (STRIDE equal to ``2 * dim``) are cut into requests of 128 elements from
+  the region's first element, and padded rows give one request per row part.
 
 LQ counts 32-bit data phases on its one bus, and LB adds the 8-byte beats of
-the read and the write channel. The region starts at element 0 of a table of
-dim 8 (N below 128) or 128, and the slot stride is 24 plus the payload limit,
-rounded up to 8, as in an upload ring. Every point must end with OK, COUNT
-equal to the entries sent, the images equal to the model's, and the region of
-the table and of SNAP_OUT equal to the snapshot plus each entry's dequantized
-value, with every unnamed element copied bit for bit.
+the read and the write channel. The region starts at element 0, and the slot
+stride is 24 plus the payload limit, rounded up to 8, as in an upload ring.
+Every point must end with OK, COUNT equal to the entries sent, the images
+equal to the model's, and the region of the table and of SNAP_OUT equal to
+the snapshot plus each entry's dequantized value, with every unnamed element
+copied bit for bit.
 
-``make merge-cost`` runs 27 points on each build, each in a process of its
-own, and fails on any ratio above 1. N runs from 1 to 2^20 with a single
-entry, 1%, 50% or 100% of the elements named, INT8 or raw values and payload
-limits of 64 to 1,024 bytes. At 2^20 we run an entry for every element with
-INT8 values and a single raw entry, because a full raw update of that size
-would take the sweep far past ten minutes. ``make test-top`` and
-``make test-lb`` run eight of the points, up to N = 30,000.
+Each point is also measured with the memory of the bandwidth tests, and its
+ratio is reported next to the target's. In LB that is 40 cycles of read
+latency, and the job is run a second time for it. A ratio above 1 there is
+listed but does not fail the run, because the target names the selection
+cost's memory. The LQ bandwidth test uses the same zero-wait memory as the
+selection cost, so one run gives both LQ columns.
+
+``make merge-cost`` runs 116 points on each build, each in a process of its
+own, and fails on a point that is not measured, that fails a check, or whose
+target ratio is above 1. The base list has 28 combinations of N from 1 to
+2^20, a single entry or 1%, 50% or 100% of the elements named, INT8 or raw
+values and payload limits of 64 to 1,024 bytes, and each runs at dims 8, 16,
+64 and 128. A table holds at most 65,536 rows, so dim 8 runs 2^19 elements
+where the base list has 2^20. Four more points use dim 8 with padded rows
+(strides of 18 and 24 bytes) at 1,000 to 100,000 elements. Both builds share
+one pool of JOBS processes, the largest N first, and the target prints one
+line per point and the worst ratio of each column and build. ``make test-top``
+and ``make test-lb`` run nine of the points, up to N = 30,000, with every dim
+and one padded table among them.
 
 Every round of ``make rounds``, ``make rounds-lb`` and their short versions
 queues a MERGE of a server update of the round's region after its
