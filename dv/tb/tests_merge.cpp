@@ -301,6 +301,15 @@ uint16_t finite_scale(Bench& bench) {
   return static_cast<uint16_t>(sign | ((1 + bench.rng() % 30) << 10) | (bench.rng() & 0x3FF));
 }
 
+MergeJob merge_job(uint32_t table, uint32_t first, uint32_t count, uint32_t round) {
+  MergeJob job;
+  job.table = table;
+  job.first = first;
+  job.count = count;
+  job.round = round;
+  return job;
+}
+
 DownlinkJob downlink_of(const MergeJob& job) {
   DownlinkJob header;
   header.table = job.table;
@@ -319,11 +328,7 @@ LDM_TEST_BOTH(merge_basic, 801, 821) {
   if (!Bench::lb()) bench.ahb.set_waits(20, 2);
   MergeTable table = merge_table(bench, 2, 16, 40);
 
-  MergeJob job;
-  job.table = 2;
-  job.first = 5;
-  job.count = 500;
-  job.round = 0x00020001;
+  MergeJob job = merge_job(2, 5, 500, 0x00020001);
   for (int raw = 0; raw < 2; raw++) {
     std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), 0.3, raw != 0, 64);
     run_merge(bench, table, job, packets, raw ? "raw values" : "INT8 values");
@@ -555,6 +560,25 @@ LDM_TEST_BOTH(merge_payloads, 806, 826) {
   bench.finish();
 }
 
+namespace {
+
+// Elements of a region whose acc differs from its residual-in. In LB a -0
+// residual comes back as +0, and an infinite or NaN element gives a NaN
+// difference with itself, so neither counts.
+uint32_t acc_moved(const Inputs& in, uint32_t k) {
+  const bool lb = Bench::lb();
+  Expected expected = expect_from(in, k);
+  uint32_t moved = 0;
+  for (size_t i = 0; i < in.cur.size(); i++) {
+    bool special = lb && ((in.cur[i] >> 7) & 0xFF) == 0xFF;
+    bool same = expected.acc[i] == in.res[i] || (lb && in.res[i] == 0x80000000u && expected.acc[i] == 0);
+    if (!same && !special) moved++;
+  }
+  return moved;
+}
+
+}  // namespace
+
 // A ROUND WITH MERGE
 // GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE of one region, then software
 // points SNAP at SNAP_OUT and swaps the residual arrays, and the next round's
@@ -662,15 +686,7 @@ LDM_TEST_BOTH(merge_round, 807, 827) {
   std::swap(select.res_in, select.res_out);
   select.round++;
   Inputs in = inputs();
-  Expected expected = expect_from(in, select.k);
-  // In LB a -0 residual comes back as +0, and an infinite or NaN element
-  // gives a NaN difference with itself.
-  uint32_t moved = 0;
-  for (uint32_t i = 0; i < select.count; i++) {
-    bool special = lb && ((in.cur[i] >> 7) & 0xFF) == 0xFF;
-    bool same = expected.acc[i] == in.res[i] || (lb && in.res[i] == 0x80000000u && expected.acc[i] == 0);
-    if (!same && !special) moved++;
-  }
+  uint32_t moved = acc_moved(in, select.k);
   bench.check(moved == 0, "%u elements of the next round's acc differ from their residual", moved);
   run_and_check(bench, consumer, shape, select, in);
   compare_images(bench, "next SELECT_PACK");
@@ -690,7 +706,6 @@ uint32_t next_residual(Bench& bench) {
 // SNAP_OUT as software does after the MERGE. The table then equals the
 // snapshot, so every acc must equal its residual. SNAP is set back after.
 void next_select(Bench& bench, Consumer& consumer, const MergeTable& table, const MergeJob& job, const char* what) {
-  const bool lb = Bench::lb();
   SelectTable shape = table.shape;
   shape.snap = job.snap_out ? job.snap_out : table.snap_out;
   const uint32_t snap_word = kTdescBase + shape.number * ldm::kDescBytes + 16;
@@ -712,15 +727,7 @@ void next_select(Bench& bench, Consumer& consumer, const MergeTable& table, cons
     in.res.push_back(res);
   }
 
-  // In LB a -0 residual comes back as +0, and an infinite or NaN element
-  // gives a NaN difference with itself.
-  Expected expected = expect_from(in, select.k);
-  uint32_t moved = 0;
-  for (uint32_t i = 0; i < select.count; i++) {
-    bool special = lb && ((in.cur[i] >> 7) & 0xFF) == 0xFF;
-    bool same = expected.acc[i] == in.res[i] || (lb && in.res[i] == 0x80000000u && expected.acc[i] == 0);
-    if (!same && !special) moved++;
-  }
+  uint32_t moved = acc_moved(in, select.k);
   bench.check(moved == 0, "%s: %u elements of the next round's acc differ from their residual", what, moved);
   run_and_check(bench, consumer, shape, select, in);
   char label[96];
@@ -748,6 +755,26 @@ std::vector<PackedRegion> packed_regions(uint32_t dim, uint32_t elements) {
           {elements - 3 * 128 - 5, 3 * 128 + 5, "to the table's end, last request of 5"}};
 }
 
+// Upload ring, observed writes, and a busy LB system or LQ wait states
+void region_setup(Bench& bench, UploadRing& ring) {
+  select_setup(bench, ring);
+  observe_writes(bench);
+  if (Bench::lb())
+    busy_system(bench, 16);
+  else
+    bench.ahb.set_waits(20, 2);
+}
+
+// A random update of the region merged into the table, then with next set
+// the next round's SELECT_PACK
+void merge_region(Bench& bench, Consumer& consumer, const MergeTable& table, const PackedRegion& region,
+                  uint32_t round, double density, bool raw, uint32_t payload_limit, bool next, const char* what) {
+  MergeJob job = merge_job(table.shape.number, region.first, region.count, round);
+  std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), density, raw, payload_limit);
+  run_merge(bench, table, job, packets, what);
+  if (next) next_select(bench, consumer, table, job, what);
+}
+
 }  // namespace
 
 // PACKED REGIONS
@@ -758,13 +785,8 @@ std::vector<PackedRegion> packed_regions(uint32_t dim, uint32_t elements) {
 // round's SELECT_PACK with SNAP at SNAP_OUT.
 LDM_TEST_BOTH(merge_packed_regions, 808, 828) {
   UploadRing ring;
-  select_setup(bench, ring);
-  observe_writes(bench);
+  region_setup(bench, ring);
   Consumer consumer{ring};
-  if (Bench::lb())
-    busy_system(bench, 16);
-  else
-    bench.ahb.set_waits(20, 2);
 
   struct Shape {
     uint32_t dim;
@@ -777,18 +799,13 @@ LDM_TEST_BOTH(merge_packed_regions, 808, 828) {
     MergeTable table = merge_table(bench, number, s.dim, s.rows, 2 * s.dim, s.offset);
     uint32_t region = 0;
     for (const PackedRegion& r : packed_regions(s.dim, s.dim * s.rows)) {
-      MergeJob job;
-      job.table = number;
-      job.first = r.first;
-      job.count = r.count;
-      job.round = 0x900 + 16 * number + region;
-      bool raw = (number + region) % 2;
-      std::vector<DownlinkPacket> packets =
-          ldm::random_downlink(bench.rng, downlink_of(job), 0.1 + 0.1 * (bench.rng() % 5), raw, 64 + bench.rng() % 400);
+      // The payload limit is drawn ahead of the density.
+      uint32_t payload_limit = 64 + bench.rng() % 400;
+      double density = 0.1 + 0.1 * (bench.rng() % 5);
       char what[96];
       std::snprintf(what, sizeof what, "dim %u packed, %s", s.dim, r.name);
-      run_merge(bench, table, job, packets, what);
-      next_select(bench, consumer, table, job, what);
+      merge_region(bench, consumer, table, r, 0x900 + 16 * number + region, density, (number + region) % 2,
+                   payload_limit, true, what);
       region++;
     }
     number++;
@@ -802,13 +819,8 @@ LDM_TEST_BOTH(merge_packed_regions, 808, 828) {
 // whole rows, at strides of 20 and 18 bytes.
 LDM_TEST_BOTH(merge_padded_rows, 809, 829) {
   UploadRing ring;
-  select_setup(bench, ring);
-  observe_writes(bench);
+  region_setup(bench, ring);
   Consumer consumer{ring};
-  if (Bench::lb())
-    busy_system(bench, 16);
-  else
-    bench.ahb.set_waits(20, 2);
 
   const uint32_t strides[] = {20, 18};
   uint32_t number = 0;
@@ -819,17 +831,9 @@ LDM_TEST_BOTH(merge_padded_rows, 809, 829) {
                                     {16, 8 * 40, "40 whole rows"}};
     uint32_t region = 0;
     for (const PackedRegion& r : regions) {
-      MergeJob job;
-      job.table = number;
-      job.first = r.first;
-      job.count = r.count;
-      job.round = 0xA00 + 16 * number + region;
-      bool raw = region % 2;
-      std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), 0.3, raw, 256);
       char what[96];
       std::snprintf(what, sizeof what, "dim 8 stride %u, %s", stride, r.name);
-      run_merge(bench, table, job, packets, what);
-      if (region == 0) next_select(bench, consumer, table, job, what);
+      merge_region(bench, consumer, table, r, 0xA00 + 16 * number + region, 0.3, region % 2, 256, region == 0, what);
       region++;
     }
     number++;
@@ -849,11 +853,7 @@ LDM_TEST_BOTH(merge_packed_latency, 810, 830) {
   else
     bench.ahb.set_waits(30, 3);
   MergeTable table = merge_table(bench, 6, 8, 600, 16, 2);
-  MergeJob job;
-  job.table = 6;
-  job.first = 3;
-  job.count = 4500;
-  job.round = 0xB00;
+  MergeJob job = merge_job(6, 3, 4500, 0xB00);
   for (int raw = 0; raw < 2; raw++) {
     std::vector<DownlinkPacket> packets = ldm::random_downlink(bench.rng, downlink_of(job), 0.6, raw != 0, 1024);
     uint64_t start = bench.cycle();

@@ -74,6 +74,7 @@ struct Merge {
   }
   uint32_t first_row() const { return first / table.dim; }
   uint32_t last_row() const { return (first + count - 1) / table.dim; }
+  uint32_t middle_row() const { return (first_row() + last_row()) / 2; }
 
   // The region's part of row r: its first element, that element's region
   // index and the element count
@@ -83,6 +84,22 @@ struct Merge {
     *element = low - row * table.dim;
     *index = low - first;
     *elements = high - low;
+  }
+
+  // The write or read request of the region's part of row r in an array laid
+  // out as the table
+  uint32_t row_request(uint32_t array, uint32_t row, uint32_t* bytes) const {
+    uint32_t element = 0;
+    uint32_t index = 0;
+    uint32_t elements = 0;
+    row_part(row, &element, &index, &elements);
+    *bytes = 2 * elements;
+    return array + row * table.stride + 2 * element;
+  }
+  std::vector<ldm::WriteBurst> row_bursts(uint32_t array, uint32_t row) const {
+    uint32_t bytes = 0;
+    uint32_t request = row_request(array, row, &bytes);
+    return ldm::write_bursts(request, bytes, Bench::lb());
   }
 };
 
@@ -276,6 +293,15 @@ void unwatch(Bench& bench) {
   bench.write_hook = nullptr;
 }
 
+// Standard bench with memory wait states and a standard MERGE under watch
+Merge watched_merge(Bench& bench, Traffic& traffic, uint32_t count, double density, uint32_t payload_limit) {
+  standard_setup(bench, 4);
+  memory_waits(bench, 15, 3);
+  Merge merge = standard_merge(bench, count, density, payload_limit);
+  watch(bench, traffic, merge);
+  return merge;
+}
+
 bool in_region(const Merge& merge, uint32_t array, uint32_t addr) {
   if (addr < array) return false;
   uint32_t row = (addr - array) / merge.table.stride;
@@ -318,6 +344,15 @@ uint32_t start_merge(Bench& bench, Traffic& traffic, const Merge& merge) {
 }
 
 uint64_t budget(const Merge& merge) { return 400000 + 64ull * merge.packets() + 16ull * merge.count; }
+
+// Runs the descriptor once and waits for its status block. Returns its ring
+// index.
+uint32_t run_merge(Bench& bench, Traffic& traffic, const Merge& merge) {
+  size_t before = bench.status_count();
+  uint32_t index = start_merge(bench, traffic, merge);
+  bench.wait_jobs(before + 1, budget(merge));
+  return index;
+}
 
 void expect_status(Bench& bench, uint32_t code, uint32_t item, uint32_t count, uint32_t word14, const char* what) {
   const Bench::StatusWrite& block = bench.status_writes().back();
@@ -381,15 +416,59 @@ void rerun(Bench& bench, Traffic& traffic, const Merge& merge, const char* what)
   char label[160];
   std::snprintf(label, sizeof label, "%s, rerun", what);
   clear_and_resume(bench);
-  size_t before = bench.status_count();
-  uint32_t index = start_merge(bench, traffic, merge);
-  bench.wait_jobs(before + 1, budget(merge));
+  uint32_t index = run_merge(bench, traffic, merge);
   expect_merged(bench, merge, label);
   expect_writes(bench, traffic, merge, status_address(bench, index), true, label);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
 
   // A failed rerun halts the ring, which would stop every case after it.
   if (last_code(bench) != ldm::kOk) clear_and_resume(bench);
+}
+
+// FAILED RUNS
+// READ_ERROR at the given ITEM, with ERR_TAG naming the client and ITEM and
+// ERR_ADDR the failing request
+void expect_read_error(Bench& bench, uint32_t index, uint32_t client, uint32_t item, uint32_t request,
+                       const char* what) {
+  expect_status(bench, ldm::kReadError, item, 0, 0, what);
+  expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (client << 24) | item, request, what);
+}
+
+// WRITE_ERROR in the ERR registers and in the status block at the given row
+void expect_merge_write_error(Bench& bench, uint32_t client, uint32_t row, uint32_t err_addr, uint32_t err_count,
+                              const char* what) {
+  expect_write_error(bench, client, row, err_addr, err_count, what);
+  expect_status(bench, ldm::kWriteError, row, 0, 0, what);
+}
+
+// The halt after the failure, no byte written outside the status block and,
+// with region set, the region, and images that agree
+void expect_failed_merge(Bench& bench, const Traffic& traffic, const Merge& merge, uint32_t index, uint32_t code,
+                         bool region, const char* what) {
+  expect_failure(bench, code, what);
+  expect_writes(bench, traffic, merge, status_address(bench, index), region, what);
+  compare_images(bench, what);
+}
+
+// A run that a read error armed before it fails, then the rerun
+void read_error_case(Bench& bench, Traffic& traffic, const Merge& merge, uint32_t client, uint32_t item,
+                     uint32_t request, bool region, const char* what) {
+  uint32_t index = run_merge(bench, traffic, merge);
+  expect_read_error(bench, index, client, item, request, what);
+  expect_failed_merge(bench, traffic, merge, index, ldm::kReadError, region, what);
+  rerun(bench, traffic, merge, what);
+}
+
+// A run that one write error armed before it fails, reported as a MERGE
+// WRITE_ERROR in ERR_CODE too, then the rerun
+void write_error_case(Bench& bench, Traffic& traffic, const Merge& merge, uint32_t client, uint32_t row,
+                      uint32_t err_addr, const char* what) {
+  uint32_t index = run_merge(bench, traffic, merge);
+  expect_merge_write_error(bench, client, row, err_addr, 1, what);
+  bench.check((bench.reg_read(ldm::kRegErrCode) & 0xFFF) == ((kMergeOp << 8) | ldm::kWriteError),
+              "%s: ERR_CODE does not name a MERGE WRITE_ERROR", what);
+  expect_failed_merge(bench, traffic, merge, index, ldm::kWriteError, true, what);
+  rerun(bench, traffic, merge, what);
 }
 
 // Waits until the trigger holds or the job has written its status block.
@@ -466,14 +545,10 @@ void bad_packet_run(Bench& bench, Traffic& traffic, Merge& merge, uint32_t p, co
               check_pass ? "check" : "merge");
 
   // Failing run
-  size_t before = bench.status_count();
-  uint32_t index = start_merge(bench, traffic, merge);
-  bench.wait_jobs(before + 1, budget(merge));
+  uint32_t index = run_merge(bench, traffic, merge);
   expect_status(bench, kBadPacket, p, 0, reason, what);
   expect_error_registers(bench, index, kBadPacket, p, 0, what);
-  expect_failure(bench, kBadPacket, what);
-  expect_writes(bench, traffic, merge, status_address(bench, index), !check_pass, what);
-  compare_images(bench, what);
+  expect_failed_merge(bench, traffic, merge, index, kBadPacket, !check_pass, what);
 
   merge.bytes[p] = good;
   store_packet(bench, merge, p);
@@ -497,11 +572,9 @@ void bad_packet_case(Bench& bench, Traffic& traffic, Merge& merge, const FaultCa
 uint32_t requests_hit(const Merge& merge, uint32_t array, uint32_t row, uint32_t fault) {
   uint32_t hits = 0;
   for (uint32_t r = std::max(row, merge.first_row() + 1) - 1; r <= std::min(row + 1, merge.last_row()); r++) {
-    uint32_t element = 0;
-    uint32_t index = 0;
-    uint32_t elements = 0;
-    merge.row_part(r, &element, &index, &elements);
-    if (failing_burst_address(array + r * merge.table.stride + 2 * element, 2 * elements, fault, 2) != 0) hits++;
+    uint32_t bytes = 0;
+    uint32_t request = merge.row_request(array, r, &bytes);
+    if (failing_burst_address(request, bytes, fault, 2) != 0) hits++;
   }
   return hits;
 }
@@ -540,11 +613,8 @@ Merge one_entry_packets(Bench& bench, uint32_t count) {
 // nothing but its status block, and the same descriptor with the packet
 // restored then merges exactly.
 LDM_TEST_BOTH(merge_bad_packet_check, 1701, 1711) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 1200, 0.25, 200);
   Traffic traffic;
-  watch(bench, traffic, merge);
+  Merge merge = watched_merge(bench, traffic, 1200, 0.25, 200);
   bench.check(merge.packets() >= 4, "%u packets, the test needs four", merge.packets());
 
   for (const FaultCase& fault : kCheckFaults)
@@ -563,11 +633,8 @@ LDM_TEST_BOTH(merge_bad_packet_check, 1701, 1711) {
 // are undefined after each, nothing else is written, and the rerun of the
 // repaired update is exact.
 LDM_TEST_BOTH(merge_bad_packet_merge, 1702, 1712) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 1200, 0.25, 200);
   Traffic traffic;
-  watch(bench, traffic, merge);
+  Merge merge = watched_merge(bench, traffic, 1200, 0.25, 200);
   bench.check(merge.packets() >= 4, "%u packets, the test needs four", merge.packets());
 
   for (const FaultCase& fault : kMergeFaults)
@@ -631,11 +698,8 @@ LDM_TEST_BOTH(merge_seq_wrap, 1703, 1713) {
 // partial row and on a whole row in the middle. Each failure is followed by
 // the same descriptor, clean.
 LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 2000, 0.3, 480);
   Traffic traffic;
-  watch(bench, traffic, merge);
+  Merge merge = watched_merge(bench, traffic, 2000, 0.3, 480);
   uint32_t packets = merge.packets();
   bench.check(packets >= 3, "%u packets, the test needs three", packets);
   uint32_t middle = packets / 2;
@@ -651,15 +715,7 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
     uint32_t request = merge.slot(c.packet) + (c.byte / kSlotRequest) * kSlotRequest;
     std::snprintf(what, sizeof what, "check pass read of slot %u at byte %u", c.packet, c.byte);
     bench.inject_read_error(fault, 2);
-    size_t before = bench.status_count();
-    uint32_t index = start_merge(bench, traffic, merge);
-    bench.wait_jobs(before + 1, budget(merge));
-    expect_status(bench, ldm::kReadError, c.packet, 0, 0, what);
-    expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kDnlClient << 24) | c.packet, request, what);
-    expect_failure(bench, ldm::kReadError, what);
-    expect_writes(bench, traffic, merge, status_address(bench, index), false, what);
-    compare_images(bench, what);
-    rerun(bench, traffic, merge, what);
+    read_error_case(bench, traffic, merge, kDnlClient, c.packet, request, false, what);
   }
 
   // Merge pass
@@ -681,17 +737,13 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
       bench.model.faults.push_back(armed);
     }
     bench.wait_jobs(before + 1, budget(merge));
-    expect_status(bench, ldm::kReadError, middle, 0, 0, what);
-    expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kDnlClient << 24) | middle,
-                           merge.slot(middle) + kSlotRequest, what);
-    expect_failure(bench, ldm::kReadError, what);
-    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-    compare_images(bench, what);
+    expect_read_error(bench, index, kDnlClient, middle, merge.slot(middle) + kSlotRequest, what);
+    expect_failed_merge(bench, traffic, merge, index, ldm::kReadError, true, what);
     rerun(bench, traffic, merge, what);
   }
 
   // Snapshot rows
-  for (uint32_t row : {merge.first_row(), (merge.first_row() + merge.last_row()) / 2}) {
+  for (uint32_t row : {merge.first_row(), merge.middle_row()}) {
     uint32_t element = 0;
     uint32_t item = 0;
     uint32_t elements = 0;
@@ -699,15 +751,7 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
     uint32_t request = merge.table.snap + row * merge.table.stride + 2 * element;
     bench.inject_read_error((request + elements) & ~1u, 2);
     std::snprintf(what, sizeof what, "snapshot read of row %u", row);
-    size_t before = bench.status_count();
-    uint32_t index = start_merge(bench, traffic, merge);
-    bench.wait_jobs(before + 1, budget(merge));
-    expect_status(bench, ldm::kReadError, item, 0, 0, what);
-    expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kSnapClient << 24) | item, request, what);
-    expect_failure(bench, ldm::kReadError, what);
-    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-    compare_images(bench, what);
-    rerun(bench, traffic, merge, what);
+    read_error_case(bench, traffic, merge, kSnapClient, item, request, true, what);
   }
   unwatch(bench);
   bench.finish();
@@ -719,12 +763,9 @@ LDM_TEST_BOTH(merge_read_errors, 1704, 1714) {
 // last burst. ITEM is the row, ERR_ADDR the first byte of the failing burst.
 // In LB the SNAP_OUT write answers DECERR and the others SLVERR.
 LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 2000, 0.3, 480);
   Traffic traffic;
-  watch(bench, traffic, merge);
-  uint32_t middle_row = (merge.first_row() + merge.last_row()) / 2;
+  Merge merge = watched_merge(bench, traffic, 2000, 0.3, 480);
+  uint32_t middle_row = merge.middle_row();
 
   struct WriteCase {
     uint32_t client;
@@ -734,13 +775,9 @@ LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
   for (const WriteCase& c : {WriteCase{kTableWriteClient, middle_row, false},
                              WriteCase{kTableWriteClient, merge.first_row(), false},
                              WriteCase{kSnapOutWriteClient, middle_row + 3, true}}) {
-    uint32_t element = 0;
-    uint32_t item = 0;
-    uint32_t elements = 0;
-    merge.row_part(c.row, &element, &item, &elements);
     uint32_t array = c.client == kTableWriteClient ? merge.table.base : merge.snap_out;
-    uint32_t request = array + c.row * merge.table.stride + 2 * element;
-    uint32_t bytes = 2 * elements;
+    uint32_t bytes = 0;
+    uint32_t request = merge.row_request(array, c.row, &bytes);
     std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, bytes, Bench::lb());
     size_t burst = c.row == merge.first_row() ? 0 : c.last_burst ? bursts.size() - 1 : bursts.size() / 2;
     uint32_t fault = burst_middle(bursts[burst]);
@@ -753,17 +790,7 @@ LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
                   c.client == kTableWriteClient ? "table" : "SNAP_OUT", c.row, burst, bursts.size());
 
     bench.inject_write_error(fault, 2, c.client == kSnapOutWriteClient ? axi::kDecerr : axi::kSlverr);
-    size_t before = bench.status_count();
-    uint32_t index = start_merge(bench, traffic, merge);
-    bench.wait_jobs(before + 1, budget(merge));
-    expect_write_error(bench, c.client, c.row, err_addr, 1, what);
-    expect_status(bench, ldm::kWriteError, c.row, 0, 0, what);
-    bench.check((bench.reg_read(ldm::kRegErrCode) & 0xFFF) == ((kMergeOp << 8) | ldm::kWriteError),
-                "%s: ERR_CODE does not name a MERGE WRITE_ERROR", what);
-    expect_failure(bench, ldm::kWriteError, what);
-    expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-    compare_images(bench, what);
-    rerun(bench, traffic, merge, what);
+    write_error_case(bench, traffic, merge, c.client, c.row, err_addr, what);
   }
   unwatch(bench);
   bench.finish();
@@ -777,107 +804,37 @@ LDM_TEST_BOTH(merge_write_errors, 1705, 1715) {
 // ITEM name the write answered first, and ERR_COUNT counts the two requests
 // when both reached the bus. The rerun must merge exactly.
 LDM_TEST_BOTH(merge_two_write_errors, 1709, 1719) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 2000, 0.3, 480);
   Traffic traffic;
-  watch(bench, traffic, merge);
-  uint32_t middle_row = (merge.first_row() + merge.last_row()) / 2;
+  Merge merge = watched_merge(bench, traffic, 2000, 0.3, 480);
+  uint32_t middle_row = merge.middle_row();
 
   // Failing bursts
-  struct Member {
-    uint32_t client;
-    uint32_t row;
-    ldm::WriteBurst burst;
-  };
-  Member pair[2];
+  PairMember pair[2];
   for (int i = 0; i < 2; i++) {
     uint32_t client = i == 0 ? kTableWriteClient : kSnapOutWriteClient;
     uint32_t row = middle_row + static_cast<uint32_t>(i);
-    uint32_t element = 0;
-    uint32_t item = 0;
-    uint32_t elements = 0;
-    merge.row_part(row, &element, &item, &elements);
     uint32_t array = i == 0 ? merge.table.base : merge.snap_out;
-    uint32_t request = array + row * merge.table.stride + 2 * element;
-    std::vector<ldm::WriteBurst> bursts = ldm::write_bursts(request, 2 * elements, Bench::lb());
+    std::vector<ldm::WriteBurst> bursts = merge.row_bursts(array, row);
     size_t burst = bursts.size() / 2;
     uint32_t fault = burst_middle(bursts[burst]);
     bench.check(requests_hit(merge, array, row, fault) == 1, "row %u: the fault fails more than one request", row);
     bench.inject_write_error(fault, 2);
-    pair[i] = {client, row, bursts[burst]};
+    pair[i] = {i == 0 ? "table burst" : "SNAP_OUT burst", bursts[burst], client, row, bursts[burst].first};
   }
-  auto member_of = [&](uint32_t addr) {
-    for (int i = 0; i < 2; i++)
-      if (addr >= pair[i].burst.word && addr < pair[i].burst.word_end) return i;
-    return -1;
-  };
-  if (Bench::lb())
-    bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
-                                      pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
-
-  // Issue order, beside the traffic watch
-  std::vector<int> issued;
-  auto issue = [&](uint32_t addr, uint32_t span) {
-    for (uint32_t at = addr; at < addr + span; at += 4) {
-      int member = member_of(at);
-      if (member < 0) continue;
-      if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
-      return;
-    }
-  };
-  auto traffic_request = bench.request_hook;
-  auto traffic_address = bench.address_hook;
-  bench.request_hook = [&](const axi::Request& request) {
-    traffic_request(request);
-    if (request.write) issue(request.addr, 8u * (request.len + 1u));
-  };
-  bench.address_hook = [&](const ahb::Address& address) {
-    traffic_address(address);
-    if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
-  };
-
-  size_t errors_before = bench.write_errors.size();
-  size_t before = bench.status_count();
-  uint32_t index = start_merge(bench, traffic, merge);
-  bench.wait_jobs(before + 1, budget(merge));
-  bench.request_hook = traffic_request;
-  bench.address_hook = traffic_address;
-  bool released_by_other = Bench::lb() && bench.axi.hold_released_in_order();
-  if (Bench::lb()) bench.axi.clear_holds();
-
-  // Response order
-  std::vector<int> answered;
-  for (size_t i = errors_before; i < bench.write_errors.size(); i++) {
-    int member = member_of(bench.write_errors[i].addr);
-    if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
-      answered.push_back(member);
-  }
-  const char* names[] = {"table", "SNAP_OUT"};
   char what[128];
   std::snprintf(what, sizeof what, "table row %u and SNAP_OUT row %u", pair[0].row, pair[1].row);
-  bench.check(answered.size() == issued.size() && !answered.empty(), "%s: %zu failing bursts issued, %zu answered",
-              what, issued.size(), answered.size());
-  if (Bench::lb()) {
-    bench.check(issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
-    if (issued.size() == 2 && answered.size() == 2)
-      bench.check(answered[0] == issued[1] && released_by_other,
-                  "%s: the memory did not answer the later-issued %s burst first", what, names[issued[1]]);
-  } else if (!issued.empty() && !answered.empty()) {
-    bench.check(answered[0] == issued[0], "%s: the AHB answered the %s burst first, issued second", what,
-                names[answered[0]]);
+
+  PairWatch watch(bench, pair);
+  uint32_t index = run_merge(bench, traffic, merge);
+  bool answered = watch.finish(what);
+  if (Bench::lb())
+    bench.check(watch.issued.size() == 2, "%s: %zu of the two failing bursts issued", what, watch.issued.size());
+  if (answered) {
+    const PairMember& first = watch.first();
+    expect_merge_write_error(bench, first.client, first.row, first.err_addr,
+                             static_cast<uint32_t>(watch.answered.size()), what);
   }
-  if (!answered.empty()) {
-    bench.note("%s: %s issued first, %s answered first, %zu issued", what, names[issued.empty() ? 0 : issued[0]],
-               names[answered[0]], issued.size());
-    const Member& first = pair[answered[0]];
-    expect_write_error(bench, first.client, first.row, first.burst.first, static_cast<uint32_t>(answered.size()),
-                       what);
-    expect_status(bench, ldm::kWriteError, first.row, 0, 0, what);
-  }
-  expect_failure(bench, ldm::kWriteError, what);
-  expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-  compare_images(bench, what);
+  expect_failed_merge(bench, traffic, merge, index, ldm::kWriteError, true, what);
   rerun(bench, traffic, merge, what);
   unwatch(bench);
   bench.finish();
@@ -890,11 +847,8 @@ LDM_TEST_BOTH(merge_two_write_errors, 1709, 1719) {
 // registers zero. An abort in the check pass leaves every byte but the status
 // block untouched. The reads that still went out after the abort are printed.
 LDM_TEST_BOTH(merge_abort, 1706, 1716) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 3000, 0.3, 480);
   Traffic traffic;
-  watch(bench, traffic, merge);
+  Merge merge = watched_merge(bench, traffic, 3000, 0.3, 480);
   bench.check(merge.packets() >= 4, "%u packets, the test needs four", merge.packets());
 
   enum Trigger { kSlotRead, kSnapshotRead, kTableWrite };
@@ -929,15 +883,10 @@ LDM_TEST_BOTH(merge_abort, 1706, 1716) {
 
     expect_status(bench, ldm::kAborted, 0, 0, 0, what);
     expect_error_registers(bench, index, ldm::kAborted, 0, 0, what);
-    expect_failure(bench, ldm::kAborted, what);
-    if (c.trigger == kSlotRead) {
+    expect_failed_merge(bench, traffic, merge, index, ldm::kAborted, c.trigger != kSlotRead, what);
+    if (c.trigger == kSlotRead)
       bench.check(traffic.first_snapshot_read == 0 && traffic.reads(merge.pkt_base) == 1,
                   "%s: the merge pass started, the abort did not land in the check pass", what);
-      expect_writes(bench, traffic, merge, status_address(bench, index), false, what);
-    } else {
-      expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-    }
-    compare_images(bench, what);
     rerun(bench, traffic, merge, what);
   }
   unwatch(bench);
@@ -951,11 +900,8 @@ LDM_TEST_BOTH(merge_abort, 1706, 1716) {
 // the ring up again and runs the same descriptor, which must merge exactly
 // whatever the lost job left in the table and SNAP_OUT.
 LDM_TEST_BOTH(merge_reset, 1707, 1717) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 3000, 0.3, 480);
   Traffic traffic;
-  watch(bench, traffic, merge);
+  Merge merge = watched_merge(bench, traffic, 3000, 0.3, 480);
   for (int stage = 0; stage < 2; stage++) {
     const char* what = stage == 0 ? "reset in the check pass" : "reset in the merge pass";
     size_t before = bench.status_count();
@@ -970,9 +916,7 @@ LDM_TEST_BOTH(merge_reset, 1707, 1717) {
     bench.tick(2);
     standard_setup(bench, 4);
 
-    before = bench.status_count();
-    uint32_t index = start_merge(bench, traffic, merge);
-    bench.wait_jobs(before + 1, budget(merge));
+    uint32_t index = run_merge(bench, traffic, merge);
     expect_merged(bench, merge, what);
     expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
     bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
@@ -1006,11 +950,8 @@ void expect_idle_after(Bench& bench, uint64_t rise, const char* what) {
 }  // namespace
 
 LDM_TEST_BOTH(merge_quiesce_idle, 1708, 1718) {
-  standard_setup(bench, 4);
-  memory_waits(bench, 15, 3);
-  Merge merge = standard_merge(bench, 3000, 0.3, 480);
   Traffic traffic;
-  watch(bench, traffic, merge);
+  Merge merge = watched_merge(bench, traffic, 3000, 0.3, 480);
 
   // During the passes
   size_t before = bench.status_count();
@@ -1159,17 +1100,7 @@ LDM_TEST_BOTH(merge_packed_errors, 1709, 1719) {
                     burst, bursts.size(), row);
 
       bench.inject_write_error(fault, 2, c.client == kSnapOutWriteClient ? axi::kDecerr : axi::kSlverr);
-      size_t before = bench.status_count();
-      uint32_t index = start_merge(bench, traffic, merge);
-      bench.wait_jobs(before + 1, budget(merge));
-      expect_write_error(bench, c.client, row, err_addr, 1, what);
-      expect_status(bench, ldm::kWriteError, row, 0, 0, what);
-      bench.check((bench.reg_read(ldm::kRegErrCode) & 0xFFF) == ((kMergeOp << 8) | ldm::kWriteError),
-                  "%s: ERR_CODE does not name a MERGE WRITE_ERROR", what);
-      expect_failure(bench, ldm::kWriteError, what);
-      expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-      compare_images(bench, what);
-      rerun(bench, traffic, merge, what);
+      write_error_case(bench, traffic, merge, c.client, row, err_addr, what);
     }
 
     // Snapshot read in a later row of request 4
@@ -1184,15 +1115,7 @@ LDM_TEST_BOTH(merge_packed_errors, 1709, 1719) {
       bench.check((merge.first + element) / s.dim != (merge.first + first) / s.dim,
                   "%s: the fault lies in the request's first row", what);
       bench.inject_read_error(fault, 2);
-      size_t before = bench.status_count();
-      uint32_t index = start_merge(bench, traffic, merge);
-      bench.wait_jobs(before + 1, budget(merge));
-      expect_status(bench, ldm::kReadError, first, 0, 0, what);
-      expect_error_registers(bench, index, ldm::kReadError, 0x80000000u | (kSnapClient << 24) | first, request, what);
-      expect_failure(bench, ldm::kReadError, what);
-      expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-      compare_images(bench, what);
-      rerun(bench, traffic, merge, what);
+      read_error_case(bench, traffic, merge, kSnapClient, first, request, true, what);
     }
     unwatch(bench);
   }
@@ -1236,9 +1159,7 @@ void packed_fault_run(Bench& bench, Traffic& traffic, const Merge& merge, const 
     rows.push_back(row);
     addrs.push_back(burst.first);
   }
-  size_t before = bench.status_count();
-  uint32_t index = start_merge(bench, traffic, merge);
-  bench.wait_jobs(before + 1, budget(merge));
+  uint32_t index = run_merge(bench, traffic, merge);
 
   // The first fault in bus order, or any of them where the order is free
   size_t pick = 0;
@@ -1254,11 +1175,8 @@ void packed_fault_run(Bench& bench, Traffic& traffic, const Merge& merge, const 
     bench.check(seen == 1 || seen == 2, "%s: ERR_COUNT %u, expected 1 or 2", what, seen);
     want_count = seen;
   }
-  expect_write_error(bench, faults[pick].client, rows[pick], addrs[pick], want_count, what);
-  expect_status(bench, ldm::kWriteError, rows[pick], 0, 0, what);
-  expect_failure(bench, ldm::kWriteError, what);
-  expect_writes(bench, traffic, merge, status_address(bench, index), true, what);
-  compare_images(bench, what);
+  expect_merge_write_error(bench, faults[pick].client, rows[pick], addrs[pick], want_count, what);
+  expect_failed_merge(bench, traffic, merge, index, ldm::kWriteError, true, what);
   rerun(bench, traffic, merge, what);
 }
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 #include "select_region.h"
@@ -71,6 +72,38 @@ void clean_update(Bench& bench, const Table& table, const char* what) {
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
 }
 
+// Standard bench with every write observed and a filled table of
+// 128-element rows
+Table filled_table(Bench& bench, uint32_t number, uint32_t rows, uint32_t optimizer, uint32_t base_offset,
+                   uint32_t stride) {
+  standard_setup(bench, 4);
+  observe_writes(bench);
+  memory_waits(bench, 20, 3);
+  Table table = train_table(bench, number, 128, rows, optimizer, base_offset, stride);
+  fill_train(bench, table);
+  return table;
+}
+
+// Eight even rows from 16 x round, given slots by one BACKWARD that must pass
+std::vector<uint32_t> even_rows(Bench& bench, const Table& table, uint32_t round) {
+  std::vector<uint32_t> bag;
+  for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
+  backward_rows(bench, table, round, {bag});
+  bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+  return bag;
+}
+
+// The report and state of the failed job and the images, then a clean
+// UPDATE. A failed LB BACKWARD first drops the rest of its gradient stream.
+void expect_row_write_error(Bench& bench, const Table& table, uint32_t client, uint32_t row, uint32_t err_addr,
+                            uint32_t err_count, bool backward, const char* what) {
+  expect_write_error(bench, client, row, err_addr, err_count, what);
+  expect_failure(bench, ldm::kWriteError, what);
+  compare_images(bench, what);
+  if (backward && Bench::lb()) drop_gradients(bench);
+  clean_update(bench, table, what);
+}
+
 }  // namespace
 
 // OPTIMIZER ROW AND STATE WORD IN UPDATE
@@ -80,17 +113,9 @@ void clean_update(Bench& bench, const Table& table, const char* what) {
 // hold slots, because the AXI4 memory fails a whole beat and the beat of a
 // state word also holds the word of its odd neighbour.
 LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  memory_waits(bench, 20, 3);
-  Table table = train_table(bench, 1, 128, 64, 1, 6, 2 * 128 + 8);
-  fill_train(bench, table);
+  Table table = filled_table(bench, 1, 64, 1, 6, 2 * 128 + 8);
   for (uint32_t round = 0; round < 3; round++) {
-    std::vector<uint32_t> bag;
-    for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
-    backward_rows(bench, table, round, {bag});
-    bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
-
+    std::vector<uint32_t> bag = even_rows(bench, table, round);
     uint32_t row = bag[2 + round];
     uint32_t bytes = 2 * table.dim;
     size_t bursts = burst_count(table.row_address(row), bytes);
@@ -110,10 +135,7 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
     }
     write_update(bench, bench.producer(), table.number, bench.rng());
     run_jobs(bench, 1);
-    expect_write_error(bench, client, row, err_addr, 1, what);
-    expect_failure(bench, ldm::kWriteError, what);
-    compare_images(bench, what);
-    clean_update(bench, table, what);
+    expect_row_write_error(bench, table, client, row, err_addr, 1, false, what);
   }
   bench.finish();
 }
@@ -130,21 +152,6 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
 // both failing bursts were issued, which the row unit ensures in the first
 // two cases.
 namespace {
-
-struct PairMember {
-  const char* name;
-  ldm::WriteBurst burst;
-  uint32_t client;
-  uint32_t row;
-  uint32_t err_addr;
-};
-
-// Which member of the pair a write address falls in, or -1
-int pair_member(const PairMember* pair, uint32_t addr) {
-  for (int i = 0; i < 2; i++)
-    if (addr >= pair[i].burst.word && addr < pair[i].burst.word_end) return i;
-  return -1;
-}
 
 enum class Burst { kFirst, kMiddle, kLast };
 
@@ -164,19 +171,30 @@ PairMember state_member(const Table& table, uint32_t row, Bench& bench) {
           table.state_address(row)};
 }
 
+// Runs the job with the pair watched, and checks the report of the burst
+// answered first and, with both_issued set, that both bursts were issued
+void pair_case(Bench& bench, const Table& table, const PairMember* pair, const char* noun, bool both_issued,
+               bool backward, const std::function<void()>& run) {
+  char what[160];
+  std::snprintf(what, sizeof what, "%s %u %s and %s %u %s", noun, pair[0].row, pair[0].name, noun, pair[1].row,
+                pair[1].name);
+  PairWatch watch(bench, pair);
+  run();
+  if (!watch.finish(what)) return;
+  bench.check(!both_issued || watch.issued.size() == 2, "%s: %zu of the two failing bursts issued", what,
+              watch.issued.size());
+
+  const PairMember& first = watch.first();
+  expect_row_write_error(bench, table, first.client, first.row, first.err_addr,
+                         static_cast<uint32_t>(watch.answered.size()), backward, what);
+}
+
 }  // namespace
 
 LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  memory_waits(bench, 20, 3);
-  Table table = train_table(bench, 1, 128, 64, 1, 6, 2 * 128 + 8);
-  fill_train(bench, table);
+  Table table = filled_table(bench, 1, 64, 1, 6, 2 * 128 + 8);
   for (uint32_t round = 0; round < 3; round++) {
-    std::vector<uint32_t> bag;
-    for (uint32_t r = 0; r < 8; r++) bag.push_back(16 * round + 2 * r);
-    backward_rows(bench, table, round, {bag});
-    bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+    std::vector<uint32_t> bag = even_rows(bench, table, round);
 
     // Failing bursts
     PairMember pair[2];
@@ -187,65 +205,10 @@ LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
       pair[0] = row_member(table, bag[2], Burst::kLast, bench);
       pair[1] = row_member(table, bag[4], Burst::kFirst, bench);
     }
-    if (Bench::lb())
-      bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
-                                        pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
-
-    // Issue order of the two
-    std::vector<int> issued;
-    auto issue = [&](uint32_t addr, uint32_t span) {
-      for (uint32_t at = addr; at < addr + span; at += 4) {
-        int member = pair_member(pair, at);
-        if (member < 0) continue;
-        if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
-        return;
-      }
-    };
-    bench.request_hook = [&](const axi::Request& request) {
-      if (request.write) issue(request.addr, 8u * (request.len + 1u));
-    };
-    bench.address_hook = [&](const ahb::Address& address) {
-      if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
-    };
-
-    size_t errors_before = bench.write_errors.size();
-    write_update(bench, bench.producer(), table.number, bench.rng());
-    run_jobs(bench, 1);
-    bench.request_hook = nullptr;
-    bench.address_hook = nullptr;
-    bool released_by_other = Bench::lb() && bench.axi.hold_released_in_order();
-    if (Bench::lb()) bench.axi.clear_holds();
-
-    // Response order
-    std::vector<int> answered;
-    for (size_t i = errors_before; i < bench.write_errors.size(); i++) {
-      int member = pair_member(pair, bench.write_errors[i].addr);
-      if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
-        answered.push_back(member);
-    }
-    char what[160];
-    std::snprintf(what, sizeof what, "row %u %s and row %u %s", pair[0].row, pair[0].name, pair[1].row,
-                  pair[1].name);
-    bench.check(round == 2 || issued.size() == 2, "%s: %zu of the two failing bursts issued", what, issued.size());
-    bench.check(answered.size() == issued.size(), "%s: %zu failing bursts issued, %zu error responses seen", what,
-                issued.size(), answered.size());
-    if (issued.empty() || answered.empty()) continue;
-    if (issued.size() == 2 && answered.size() == 2) {
-      if (Bench::lb())
-        bench.check(answered[0] == issued[1] && released_by_other,
-                    "%s: the memory did not answer the later-issued %s first", what, pair[issued[1]].name);
-      else
-        bench.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
-                    pair[answered[0]].name);
-    }
-    bench.note("%s: %s issued first, %s answered first, %zu issued", what, pair[issued[0]].name,
-               pair[answered[0]].name, issued.size());
-
-    const PairMember& first = pair[answered[0]];
-    expect_write_error(bench, first.client, first.row, first.err_addr, static_cast<uint32_t>(answered.size()), what);
-    expect_failure(bench, ldm::kWriteError, what);
-    compare_images(bench, what);
-    clean_update(bench, table, what);
+    pair_case(bench, table, pair, "row", round < 2, false, [&] {
+      write_update(bench, bench.producer(), table.number, bench.rng());
+      run_jobs(bench, 1);
+    });
   }
   bench.finish();
 }
@@ -254,11 +217,7 @@ LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
 // Five rows of one set at 128 elements: the fifth evicts the first, whose
 // write-back fails on its middle burst. BACKWARD then reports the victim.
 LDM_TEST_BOTH(werr_evict_row_burst, 952, 962) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  memory_waits(bench, 20, 3);
-  Table table = train_table(bench, 2, 128, 256, 0, 2, 2 * 128 + 4);
-  fill_train(bench, table);
+  Table table = filled_table(bench, 2, 256, 0, 2, 2 * 128 + 4);
   for (uint32_t round = 0; round < 2; round++) {
     std::vector<uint32_t> set = rows_in_set(table, 3 + 5 * round, 5);
     uint32_t victim = set[0];
@@ -269,11 +228,7 @@ LDM_TEST_BOTH(werr_evict_row_burst, 952, 962) {
     char what[96];
     std::snprintf(what, sizeof what, "victim row %u, burst %zu of %zu", victim, target.burst, bursts);
     backward_rows(bench, table, round, {{set[0], set[1], set[2], set[3]}, {set[4]}});
-    expect_write_error(bench, 2, victim, expected_address(target), 1, what);
-    expect_failure(bench, ldm::kWriteError, what);
-    compare_images(bench, what);
-    if (Bench::lb()) drop_gradients(bench);
-    clean_update(bench, table, what);
+    expect_row_write_error(bench, table, 2, victim, expected_address(target), 1, true, what);
   }
   bench.finish();
 }
@@ -426,11 +381,27 @@ void select_request_cases(Bench& bench, const UploadRing& ring, Consumer& consum
   }
 }
 
-SelectJob select_job(Bench& bench, const SelectTable& table) {
+// Observed writes, 15/3 memory waits and table 0 of 16-element rows
+SelectTable select_bench(Bench& bench, UploadRing& ring) {
+  select_setup(bench, ring);
+  observe_writes(bench);
+  memory_waits(bench, 15, 3);
+  SelectTable table = select_table(0, 16, 128);
+  write_select_table(bench, table);
+  return table;
+}
+
+// N = k = 2,048 in packets of up to 1,024 bytes
+SelectJob every_element_job() {
   SelectJob job;
   job.count = 2048;
   job.k = 2048;
   job.payload = 1024;
+  return job;
+}
+
+SelectJob select_job(Bench& bench, const SelectTable& table) {
+  SelectJob job = every_element_job();
   fill_select(bench, table, job);
   return job;
 }
@@ -442,11 +413,7 @@ SelectJob select_job(Bench& bench, const SelectTable& table) {
 // and a status block follow, which are single bursts.
 LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
   UploadRing ring;
-  select_setup(bench, ring);
-  observe_writes(bench);
-  memory_waits(bench, 15, 3);
-  SelectTable table = select_table(0, 16, 128);
-  write_select_table(bench, table);
+  SelectTable table = select_bench(bench, ring);
   SelectJob job = select_job(bench, table);
   Consumer consumer(ring);
   select_request_cases(bench, ring, consumer, job, false);
@@ -492,11 +459,7 @@ LDM_TEST_BOTH(werr_select_bursts, 953, 963) {
 LDM_TEST_BOTH(werr_select_requests, 955, 965) {
   UploadRing ring;
   if (!Bench::lb()) ring.base = kUploadBase + 992;
-  select_setup(bench, ring);
-  observe_writes(bench);
-  memory_waits(bench, 15, 3);
-  SelectTable table = select_table(0, 16, 128);
-  write_select_table(bench, table);
+  SelectTable table = select_bench(bench, ring);
   SelectJob job = select_job(bench, table);
   job.res_out = kResOutBase + 0x10000 + (Bench::lb() ? 4092 : 4088);
   Consumer consumer(ring);
@@ -515,74 +478,6 @@ LDM_TEST_BOTH(werr_select_requests, 955, 965) {
 // report must name the request answered first, and ERR_COUNT counts every
 // failing request that met its error on the bus.
 namespace {
-
-// Issue and answer order of the two failing bursts of a pair
-class PairWatch {
- public:
-  PairWatch(Bench& bench, const PairMember* pair) : bench_(bench), pair_(pair) {
-    if (Bench::lb())
-      bench.axi.reverse_write_responses(pair[0].burst.word, pair[0].burst.word_end - pair[0].burst.word,
-                                        pair[1].burst.word, pair[1].burst.word_end - pair[1].burst.word, 4000);
-    bench.request_hook = [this](const axi::Request& request) {
-      if (request.write) issue(request.addr, 8u * (request.len + 1u));
-    };
-    bench.address_hook = [this](const ahb::Address& address) {
-      if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) issue(address.addr, 4);
-    };
-    errors_before_ = bench.write_errors.size();
-  }
-
-  // Ends the watch after the job. Returns false when no failing burst was
-  // answered.
-  bool finish(const char* what) {
-    bench_.request_hook = nullptr;
-    bench_.address_hook = nullptr;
-    released_ = Bench::lb() && bench_.axi.hold_released_in_order();
-    if (Bench::lb()) bench_.axi.clear_holds();
-    for (size_t i = errors_before_; i < bench_.write_errors.size(); i++) {
-      int member = pair_member(pair_, bench_.write_errors[i].addr);
-      if (member >= 0 && std::find(answered.begin(), answered.end(), member) == answered.end())
-        answered.push_back(member);
-    }
-    bench_.check(answered.size() == issued.size(), "%s: %zu failing bursts issued, %zu error responses seen", what,
-                 issued.size(), answered.size());
-    if (issued.size() == 2 && answered.size() == 2) {
-      if (Bench::lb())
-        bench_.check(answered[0] == issued[1] && released_, "%s: the memory did not answer the later-issued %s first",
-                     what, pair_[issued[1]].name);
-      else
-        bench_.check(answered[0] == issued[0], "%s: the AHB answered the %s first, issued second", what,
-                     pair_[answered[0]].name);
-    }
-    if (issued.empty() || answered.empty()) {
-      bench_.fail("%s: no failing burst answered", what);
-      return false;
-    }
-    bench_.note("%s: %s issued first, %s answered first, %zu issued", what, pair_[issued[0]].name,
-                pair_[answered[0]].name, issued.size());
-    return true;
-  }
-
-  const PairMember& first() const { return pair_[answered[0]]; }
-
-  std::vector<int> issued;
-  std::vector<int> answered;
-
- private:
-  void issue(uint32_t addr, uint32_t span) {
-    for (uint32_t at = addr; at < addr + span; at += 4) {
-      int member = pair_member(pair_, at);
-      if (member < 0) continue;
-      if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
-      return;
-    }
-  }
-
-  Bench& bench_;
-  const PairMember* pair_;
-  size_t errors_before_ = 0;
-  bool released_ = false;
-};
 
 // A failing burst in the middle of a write request of a SELECT_PACK
 PairMember request_member(const char* name, uint32_t client, uint32_t request, uint32_t bytes, size_t burst,
@@ -604,11 +499,7 @@ PairMember request_member(const char* name, uint32_t client, uint32_t request, u
 // write-back go out before the first is acknowledged, and it need not, so
 // one or two failing requests may be issued in that case.
 LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
-  standard_setup(bench, 4);
-  observe_writes(bench);
-  memory_waits(bench, 20, 3);
-  Table table = train_table(bench, 2, 128, 1024, 1, 6, 2 * 128 + 8);
-  fill_train(bench, table);
+  Table table = filled_table(bench, 2, 1024, 1, 6, 2 * 128 + 8);
   for (uint32_t round = 0; round < 2; round++) {
     std::vector<uint32_t> low = rows_in_set(table, 3 + 5 * round, 5);
     std::vector<uint32_t> high = rows_in_set(table, 9 + 5 * round, 5);
@@ -623,22 +514,8 @@ LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
       pair[1] = row_member(table, high[0], Burst::kFirst, bench);
       bags = {{low[0], low[1], low[2], low[3], high[0], high[1], high[2], high[3]}, {low[4], high[4]}};
     }
-    char what[160];
-    std::snprintf(what, sizeof what, "victim %u %s and victim %u %s", pair[0].row, pair[0].name, pair[1].row,
-                  pair[1].name);
-    PairWatch watch(bench, pair);
-    backward_rows(bench, table, round, bags);
-    if (!watch.finish(what)) continue;
-    bench.check(round == 1 || watch.issued.size() == 2, "%s: %zu of the two failing bursts issued", what,
-                watch.issued.size());
-
-    const PairMember& first = watch.first();
-    expect_write_error(bench, first.client, first.row, first.err_addr,
-                       static_cast<uint32_t>(watch.answered.size()), what);
-    expect_failure(bench, ldm::kWriteError, what);
-    compare_images(bench, what);
-    if (Bench::lb()) drop_gradients(bench);
-    clean_update(bench, table, what);
+    pair_case(bench, table, pair, "victim", round == 0, true,
+              [&] { backward_rows(bench, table, round, bags); });
   }
   bench.finish();
 }
@@ -650,15 +527,8 @@ LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
 // the failed run must come back unchanged under its SEQ.
 LDM_TEST_BOTH(werr_select_two_requests, 959, 969) {
   UploadRing ring;
-  select_setup(bench, ring);
-  observe_writes(bench);
-  memory_waits(bench, 15, 3);
-  SelectTable table = select_table(0, 16, 128);
-  write_select_table(bench, table);
-  SelectJob job;
-  job.count = 2048;
-  job.k = 2048;
-  job.payload = 1024;
+  SelectTable table = select_bench(bench, ring);
+  SelectJob job = every_element_job();
   select_region::Inputs in =
       select_region::fill_region(bench, table, job, select_region::random_values(bench, select_region::Spread::kWide));
   select_region::Expected expected = select_region::expect_from(in, job.k);
