@@ -250,7 +250,9 @@ IRQ              [7]      set IRQ_STATUS.DONE when the job completes without err
 POOL             [9:8]    0 sum, 1 mean, 2 weighted sum (GATHER, BACKWARD)
 FMT              [10]     SELECT_PACK value format, 0 INT8, 1 raw 16-bit
 WAIT             [11]     FENCE waits on a memory word
-reserved         [31:12]  zero
+CLIP             [12]     SELECT_PACK clips each row's norm (section Clipping and noise)
+NOISE            [13]     SELECT_PACK adds noise to what it sends (section Clipping and noise)
+reserved         [31:14]  zero
 ================ ======== ====================================================
 
 GATHER and BACKWARD:
@@ -328,7 +330,9 @@ COUNT and LOOKUP zero. A failing control word skips the table descriptor read.
 POOL 3 is BAD_FIELD for every opcode. A job that this build does not
 implement passes the control word's checks, has its table descriptor read and
 then gets UNSUPPORTED. Bits the check lists of the jobs below do not name are
-ignored.
+ignored. CLIP and NOISE are reserved bits for every job but SELECT_PACK, and
+SELECT_PACK checks one field of CLIP after the table descriptor (section
+Clipping and noise).
 
 A bus error on the descriptor or table descriptor read fails the job with
 READ_ERROR (client 0, ITEM, COUNT and LOOKUP zero) ahead of any check code, and
@@ -359,6 +363,7 @@ Number Read client                           Number  Write client
 7      snapshot rows
 8      residuals                             7       merged table rows
 9      downlink packets                      8       SNAP_OUT rows
+10     noise blocks
 ====== ===================================== ======= ============================
 
 A bus error sets ERR_TAG.BUS, sets ERR_TAG.WRITE for a write client and
@@ -1062,9 +1067,14 @@ Word Name           Meaning
 6    RES_OUT        residual-out array, 4-byte aligned
 7    ROUND          round number, copied into every packet
 8    PAYLOAD        [10:0] payload limit in bytes, 64 to 1,024
+9    CLIP_NORM      clip norm C, used with CLIP
+10   NOISE_BLOCK    noise block address, 8-byte aligned, used with NOISE
+11   GRID           noise grid exponent G, used with NOISE
 ==== ============== ==========================================================
 
-The control word's FMT chooses INT8 (0) or raw 16-bit values (1).
+The control word's FMT chooses INT8 (0) or raw 16-bit values (1). Its CLIP
+and NOISE bits are the options of section Clipping and noise, and with both
+clear words 9 to 11 are ignored.
 
 Region
 ~~~~~~
@@ -1220,6 +1230,191 @@ abort                                       ABORTED        0     0x00
 
 For a read, i is the region index of the first element that the failing
 request carries. A failed write reports as given in Write bursts.
+
+Clipping and noise
+~~~~~~~~~~~~~~~~~~
+
+SELECT_PACK has two options for rounds with differential privacy. CLIP
+bounds the L2 norm of every row's share of the upload, and NOISE adds an
+integer noise sample on a grid to every element before selection. The engine
+does not yet accept the two bits and refuses them with BAD_FIELD, as it
+refuses every reserved control bit. The rest of this section gives the
+behaviour that the options have.
+
+With both bits clear SELECT_PACK is unchanged, bit for bit. The options
+change three values of region element i:
+
+- a_i is the value that the delta pass writes to residual-out. With CLIP
+  clear it is acc_i. With CLIP set each row of the region is scaled so that
+  its norm is at most C: a_i is acc_i when the row's sum of squares is at
+  most C^2, and otherwise acc_i times the row's factor f_r, rounded toward
+  zero, with f_r below C divided by the row's norm.
+- y_i is the value that is keyed, selected, quantized and sent. With NOISE
+  clear it is a_i. With NOISE set it is ``(round-half-even(a_i / 2^G) + z_i)
+  * 2^G``, where z_i is the element's noise sample below.
+- The corrected residual of a sent element is
+  ``a_i + z_i * 2^G - deq(sent_i)``, with z_i zero when NOISE is clear, and
+  an element not sent keeps a_i in residual-out. The part ``acc_i - a_i``
+  that clipping removes is dropped.
+
+The exact arithmetic of f_r, a_i, y_i and the corrected residual, in both
+builds and for NaN and infinite elements, is in Loudi-EMB arithmetic,
+section Clipping and noise. In LQ the residual invariant of section Error
+feedback invariant there becomes, for a job with either option,
+``a_i + z_i * 2^G = deq(sent_i) + residual-out_i`` for a sent element and
+``residual-out_i = a_i`` for every other element, exactly.
+
+Option words
+^^^^^^^^^^^^
+
+==== =========== ============================== ==============================
+Word Name        LQ                             LB
+==== =========== ============================== ==============================
+9    CLIP_NORM   C, unsigned, in units of acc's C, binary32, positive and
+                 least significant bit          finite (subnormals allowed)
+10   NOISE_BLOCK noise block address, 8-byte    the same
+                 aligned
+11   GRID        G, unsigned, 0 to 24           G, two's complement, -126 to
+                                                127
+==== =========== ============================== ==============================
+
+The noise grid is 2^G, in acc's least significant bits in LQ. In LB every
+non-zero multiple of 2^G up to the largest finite value is a normal binary32
+number, because G is at least -126. Word 9 is used
+only with CLIP, and words 10 and 11 only with NOISE.
+
+Noise block
+^^^^^^^^^^^
+
+The noise block holds the job's AES-128 key, a nonce and an alias table of
+the noise magnitude, 1,048 bytes in all.
+
+======== ===== ===============================================================
+Offset   Bytes Field
+======== ===== ===============================================================
+0        16    KEY, key byte k at offset k (FIPS-197 byte order)
+16       8     NONCE
+24 + 8e  8     alias table entry e, e = 0 to 127
+======== ===== ===============================================================
+
+Entry e is read as the little-endian 64-bit word W_e. Its threshold is
+``T_e = W_e[47:0]``, its alias ``A_e = W_e[54:48]``, and ``W_e[63:55]`` is
+ignored.
+
+Noise samples
+^^^^^^^^^^^^^
+
+The sample of an element depends only on KEY, NONCE, the control word's
+TABLE and the element's flat index (section Region). The elements of flat
+index 2j and 2j + 1 share the counter block of pair j, 16 bytes in FIPS-197
+input order:
+
+======== =======================================================
+Bytes    Content
+======== =======================================================
+0 to 7   NONCE bytes 0 to 7
+8        TABLE
+9 to 11  zero
+12 to 15 j as a 32-bit big-endian number
+======== =======================================================
+
+The output block is ``O = AES-128(KEY, counter block)``. Bytes 0 to 7 of O
+give the sample of flat index 2j and bytes 8 to 15 that of 2j + 1. Each
+eight-byte half is read as a 64-bit big-endian number H, its first byte most
+significant, and gives:
+
+- entry ``e = H[63:57]``, sign ``s = H[56]`` and ``u = H[47:0]``, with
+  ``H[55:48]`` unused,
+- ``|z| = e`` when ``u < T_e`` and ``|z| = A_e`` otherwise,
+- ``z = -|z|`` when s is 1 and ``z = |z|`` otherwise, so z is 0 whatever s
+  when ``|z|`` is 0.
+
+So ``P(|z| = v)`` is the sum over the 128 entries of ``T_e / 2^48`` where
+``e = v`` and of ``1 - T_e / 2^48`` where ``A_e = v``, divided by 128, and
+for v above zero z is v and -v with equal probability. Software computes the
+table from its distribution of ``|z|`` (for the discrete Gaussian of standard deviation sigma,
+``P(|z| = 0)`` is the Gaussian's mass at 0 and ``P(|z| = v)`` twice its mass
+at v). An entry that keeps all its own mass has ``A_e = e``. For the sigma to
+be 6 to 12 grid steps, software chooses G with 2^G between sigma / 12 and sigma / 6.
+
+For example, with KEY bytes 0x00 to 0x0F, NONCE bytes 0xA0 to 0xA7, TABLE 2
+and j = 0x105, the counter block is ``a0a1a2a3a4a5a6a7 02000000 00000105``
+and O is ``dbdb323251693d2c a70e0431dee4e32b``. Flat index 522 gets e = 109,
+s = 1 and u = 0x323251693D2C, and flat index 523 gets e = 83, s = 1 and
+u = 0x0431DEE4E32B. With ``T_109 = 0x400000000000`` and ``A_109 = 4``, u is not
+below the threshold, so z is -4 for flat index 522.
+
+A rerun of the job therefore draws the same samples, two regions or two
+tables under one key draw independent ones, and software must never use one
+key and nonce for two rounds. The engine does not check this.
+
+Passes and selection
+^^^^^^^^^^^^^^^^^^^^
+
+With NOISE set the engine reads the noise block once, after the job's checks
+have passed and before the delta pass issues its first read, in requests of
+256 bytes from the block's start, the last one holding the remaining 24
+bytes. The block is read whenever NOISE is set, also with k zero. The delta
+pass starts once every one of these reads has returned.
+
+The delta pass writes a_i to residual-out and keys the first histogram pass
+with y_i. Every later histogram pass and the emit pass read a_i back from
+residual-out and form y_i again with the same z_i. Section Selection applies
+to the keys of y in place of acc, so exactly ``min(k, nz)`` elements are
+sent, with nz the number of non-zero keys of y, and the tie rule and the
+pass count are unchanged. The packets carry y_i quantized as in section
+Packets, and the emit pass rewrites the residual-out word of every sent
+element with its corrected residual. Status word 14 counts the elements whose
+acc was a NaN. Such an element has a NaN a_i and y_i, its key is zero, and
+it is never sent.
+
+Checks
+^^^^^^
+
+The options add these checks, each failing with BAD_FIELD and ITEM zero:
+
+- with CLIP, a C of zero in LQ, or a C that is not positive and finite in LB,
+- NOISE without CLIP,
+- with NOISE, a noise block address that is not 8-byte aligned,
+- with NOISE, a G outside the range of the table above,
+- with NOISE, ``C + 128 * 2^G`` above the largest magnitude that the job's
+  value format sends without clamping, computed exactly: ``127 * 2^15`` for
+  INT8 (both builds), 32,767 for LQ raw values and ``(2 - 2^-7) * 2^127``,
+  the largest finite bfloat16, for LB raw values,
+- with NOISE in LB, ``C / 2^G`` of 2^23 or more,
+- with CLIP, a FIRST or an N that is not a multiple of the table's dim.
+
+The first six are checked with the job's own words, ahead of the table
+descriptor. The last needs dim, so it is checked after the table descriptor
+has passed and before the region's end (INDEX_RANGE). A region of whole rows
+is required because a row cut between two regions would be clipped in each
+and could upload up to ``sqrt(2) * C``. The bound on ``C + 128 * 2^G`` keeps
+every ``|y_i|`` within what the format sends, since ``|a_i| <= C`` and
+``|z_i| <= 127``, so the noise is never clamped into the residual.
+
+Failures
+^^^^^^^^
+
+The options add one failure to the table of section SELECT_PACK results and
+failures:
+
+=========================================== ============== ===== ===============
+Failure                                     Code           ITEM  ERR_TAG[31:24]
+=========================================== ============== ===== ===============
+bus error reading the noise block           READ_ERROR     b     0x8A
+=========================================== ============== ===== ===============
+
+Here b is the byte offset within the block of the failing request (0, 256,
+512, 768 or 1,024), and ERR_ADDR is the request's start address. No read of
+the delta pass has been issued then, so this failure is reported before any
+other except an abort that came first.
+
+Everything else about failures, aborts and resets is as for SELECT_PACK
+without the options. Residual-in is never written, the residual-out array
+and the ring slots past UPQ_PROD are undefined after a failure, and the
+noise block is only read. A failed, aborted or reset job run again from its
+descriptor draws the same samples and sends the same packets with the same
+sequence numbers.
 
 MERGE
 -----
