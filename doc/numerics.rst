@@ -325,7 +325,210 @@ In LQ, for every element of the region, the residual-in word plus
 for an element not sent) plus the residual-out word, exactly. The one
 exception is an element whose acc saturated, which needs a residual-in within
 2^16 of the int32 limits. In LB the same relation holds up to the rounding of
-``add`` and ``sub``.
+``add`` and ``sub``. A job with CLIP or NOISE keeps the form given in section
+Quantization and the corrected residual.
+
+Clipping and noise (SELECT_PACK)
+--------------------------------
+
+The CLIP and NOISE options of SELECT_PACK (Loudi-EMB interface specification,
+section Clipping and noise) replace acc by two values. The delta pass writes
+a_i to residual-out, and y_i is keyed, selected and quantized. With CLIP clear
+a_i is acc_i, and with NOISE clear y_i is a_i. CLIP works on whole rows. The
+elements of one row are ``acc[e]`` for e = 0 to dim - 1, and C is descriptor
+word 9.
+
+Scale factor
+~~~~~~~~~~~~
+
+Both builds use the optimizer's inverse square root (section Inverse square
+root) on a 16-bit mq with ``mq[15:14]`` not zero. ``Newton(mq)`` below is the
+y1 that steps 2 and 3 there give, the seed ``Y[mq[15:10]]`` followed by one
+Newton step.
+
+The factor is formed from a positive integer ``P``, the product of C's
+significand and y1, by keeping its 16 leading bits and biasing them down:
+
+- t is the bit length of P,
+- ``Mraw = P >> (t - 16)``, or ``P << (16 - t)`` when t is below 16, so
+  Mraw lies between 2^15 and 2^16 - 1,
+- ``M = Mraw - (Mraw >> 10)``.
+
+M is between ``(1 - 2^-10) * Mraw`` and ``(1 - 2^-10 + 2^-15) * Mraw``. The
+bias is needed because the table and Newton step are not exact. Over every
+mq, ``Newton(mq) * sqrt(mq) / 2^23`` lies between 0.99961 and 1.00002, and
+it stays below 1.00003 with ``sqrt(mq + 1)``, which covers the bits of S
+that mq drops. The method's relative error stays below 2^-11,
+which the bias of at least ``2^-10 - 2^-15`` exceeds, so
+``(1 + 2^-11) * (1 + 2^-15) * (1 - 2^-10 + 2^-15)`` is below 1 and the
+factor never reaches C divided by the norm. With S the sum of squares that
+the factor is computed from, every clipped row has
+
+   0.99861 C <= f_r * sqrt(S) <= 0.99910 C.
+
+The lower bound comes from the smallest ratio above, the largest bias and
+the truncation of P to Mraw, and is checked by evaluating every mq.
+
+LQ clipping
+~~~~~~~~~~~
+
+The sum of squares of a row is exact::
+
+   S = acc[0]^2 + acc[1]^2 + ... + acc[dim-1]^2       70 bits, unsigned
+
+Its order does not matter. When ``S <= C^2`` (exact, C^2 has 64 bits) the row
+is not clipped and ``a[e] = acc[e]``. Otherwise:
+
+1. Normalize. With L the bit length of S (2 to 70), ``q = floor((L - 15) / 2)``
+   (-7 to 27) and ``mq = S >> 2q``, a left shift by ``-2q`` when q is
+   negative. So mq has 16 bits and ``mq[15:14]`` is not zero. For S below
+   2^32 this is the normalization of section Inverse square root.
+2. ``y1 = Newton(mq)``, so that ``1 / sqrt(S)`` is approximately
+   ``y1 * 2^(-23 - q)``.
+3. ``P = C * y1`` (48 bits), M and t as in section Scale factor, and
+   ``sh = 39 + q - t``, which lies between 15 and 51. The factor is
+   ``f_r = M * 2^-sh``.
+4. Every element is scaled toward zero::
+
+      a[e] = sign(acc[e]) * ((|acc[e]| * M) >> sh)
+
+   The product has at most 48 bits, and a shift of 48 or more gives zero.
+
+LB clipping
+~~~~~~~~~~~
+
+The sum of squares is kept in a wide format W: zero, or ``m * 2^E`` with a
+24-bit significand m in [1, 2) and an exponent E wider than binary32's. A
+non-zero sum of squares of finite binary32 values lies between 2^-298 and
+2^264, so a 10-bit two's complement E holds it. Every W result is rounded
+upward: ``up(x)`` is the smallest W value at or above the exact non-negative
+x. Rounding upward makes the computed S an upper bound of the exact sum.
+
+A NaN element is left out of the sum and keeps its acc (the canonical NaN).
+In a row with no infinite element:
+
+- Each square ``sq[e] = up(acc[e]^2)`` is formed from the exact 48-bit
+  product of significands. A zero of either sign gives 0.
+- Six partial sums start at 0. Partial j (j = 0 to 5) adds the squares of the
+  elements ``e = j, j + 6, j + 12, ...`` in ascending order as
+  ``Pj = up(Pj + sq[e])``.
+- ``S = up(up(up(P0 + P1) + up(P2 + P3)) + up(P4 + P5))``, the first two
+  pairs added first.
+
+The six partials match two lanes, one per element of a delta-pass beat, each
+keeping three interleaved sums for a three-stage adder, so a row of any dim
+from 8 to 128 is summed at two elements per cycle.
+
+When ``S <= C^2``, compared exactly, the row is not clipped and ``a[e] =
+acc[e]`` with its bits kept. Otherwise:
+
+1. Normalize. S is ``m * 2^E`` with m in [1, 2). When E is odd, m is doubled
+   and E lowered by one. ``mq = floor(m * 2^14)``.
+2. ``y1 = Newton(mq)``, so that ``1 / sqrt(S)`` is approximately
+   ``y1 * 2^-16 * 2^(-E/2)``.
+3. C is ``c * 2^Ec`` with the integer c in [2^23, 2^24), a subnormal C
+   normalized first. ``P = c * y1`` (39 or 40 bits), M and t as in section
+   Scale factor, and ``f_r = M * 2^(t - 32 + Ec - E/2)``.
+4. ``a[e] = rz(acc[e] * f_r)``, where ``rz`` rounds the exact product once
+   toward zero to binary32, subnormal results included. The result keeps
+   acc's sign, so a zero acc or a product below 2^-149 gives a zero of that
+   sign.
+
+A row that holds an infinity is always clipped, as the limit of clipping the
+row while its infinite elements grow. Each element is replaced by ``x[e]``:
++1 or -1 for an infinity of that sign, a zero of acc's sign for a finite
+element, and a NaN stays. S is the number of infinite elements, exact in W,
+and steps 1 to 3 above give f_r. Then ``a[e] = rz(x[e] * f_r)``, so each
+infinity becomes f_r rounded toward zero with its sign and every finite
+element a signed zero.
+
+Bounds
+~~~~~~
+
+The exact L2 norm of a's row never exceeds C. An unclipped row has an exact
+sum of squares of at most C^2 (in LB because S is rounded upward), and a
+clipped row has ``|a[e]| <= |acc[e]| * f_r`` and ``f_r * sqrt(S) < C``. A row
+with m infinities has norm at most ``sqrt(m) * f_r < C``.
+
+A clipped row falls short of C by at most the factor's bias and the
+rounding of its elements:
+
+- LQ: ``norm(a) > 0.99861 C - sqrt(dim)``, because each element loses less
+  than one least significant bit.
+- LB: S exceeds the exact sum of squares by less than a factor
+  ``(1 + 2^-23)^25 < 1 + 2^-18``, since no term passes through more than 25
+  roundings at dim 128, and each element loses less than ``2^-23`` of its
+  magnitude or, below the normal range, less than 2^-149. So
+  ``norm(a) > 0.99860 C - sqrt(dim) * 2^-149`` for a row without an infinity.
+
+Grid and noise
+~~~~~~~~~~~~~~
+
+With NOISE set, ``z[i]`` is the element's sample (Loudi-EMB interface
+specification, section Noise samples) and 2^G the grid. For a NaN a_i, y_i is
+the canonical NaN and its key is zero. Otherwise::
+
+   n[i] = round-half-even(a[i] / 2^G)
+   y[i] = (n[i] + z[i]) * 2^G
+
+- LQ: n is a_i shifted right by G with halves to even, exact. The checks keep
+  ``|y| <= C + 127.5 * 2^G`` within 23 bits.
+- LB: ``a / 2^G`` is rounded exactly, and ``|n| <= 2^23`` because
+  ``C / 2^G < 2^23``. y is exact in binary32, because ``|n + z| < 2^24``
+  and G is at least -126. y is +0 when ``n + z`` is 0.
+
+The key of y_i is that of section Delta and key with y_i in place of acc.
+
+Quantization and the corrected residual
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packets quantize y_i as section Quantization quantizes acc. The checks
+keep every ``|y_i|`` at most ``127 * 2^15`` for INT8, so the scale exponent is
+never limited to 15 and no value is clamped. They keep it at most 32,767 for
+LQ raw values, so sat16 does not act, and below the largest finite bfloat16
+for LB raw values, so bf16 never overflows. The quantization remainder ``rq``
+of a sent element is the residual of that section computed from y_i: ``y -
+val * 2^x`` for INT8 and ``y - sat16(y)`` (LQ) or ``sub(y, f32(bf16(y)))``
+(LB) for raw values. It is exact in both builds.
+
+With ``g = n * 2^G`` the grid value, the corrected residual written for a
+sent element is:
+
+- LQ: ``(a - g) + rq``, exact in int32. It equals
+  ``a + z * 2^G - deq(sent)``, so ``a + z * 2^G = deq(sent) + residual-out``.
+- LB: ``add(sub(a, g), rq)``. ``sub(a, g)`` is exact, because ``|a - g|`` is
+  at most ``2^(G-1)`` and a multiple of a's unit in the last place, or a
+  itself when n is zero. So the only rounding is that of the final add, to
+  nearest even, and the result is ``a + z * 2^G - deq(sent)`` rounded once.
+
+Without NOISE, g is a and rq is the residual of section Quantization, so
+the corrected residual is that residual with a in place of acc. An element
+not sent keeps a_i in residual-out in every case.
+
+Examples
+~~~~~~~~
+
+LQ, dim 8, C = 100, G = 2, k = 1, INT8. The row holds acc = [300, 400, 0,
+...], so S = 250,000 is above C^2 = 10,000. L is 18, q is 1, mq is 62,500
+and ``mq[15:10]`` is 61, so y0 = 33,427 and y1 = 33,553. P = 3,355,300
+has t = 22, so Mraw = 52,426, M = 52,375 and sh = 18, and f_r is
+``52,375 / 2^18 = 0.19979``. The clipped row is a = [59, 79, 0, ...], with
+norm 98.6. The truncation of 59.94 and 79.92 costs more than the factor's
+bias, as the review case with this row found. n = [15, 20] (14.75 and 19.75
+rounded). With samples z = [-4, 1], y = [44, 84], and element 1 is sent
+alone with scale 2^0 and value 84. Its corrected residual is
+``(79 - 80) + 0 = -1``, which is ``79 + 1 * 4 - 84``, and element 0 keeps 59.
+
+LB, dim 8, C = 1.0 (0x3F800000), G = -8, k = 1, raw values. The row holds
+acc = [3.0, 4.0, 0, ...]. P0 = 9 and P1 = 16, so S = 25, which is
+``1.5625 * 2^4``, and mq = 25,600, y1 = 52,420. C is ``2^23 * 2^-23``, so
+P = 439,730,831,360 with t = 39, Mraw = 52,420, M = 52,369 and
+``f_r = 52,369 * 2^-18 = 0.199772``. The clipped row is a = [0x3F196CC0,
+0x3F4C9100, 0, ...] (0.599316 and 0.799088), with norm 0.99886. n = [153,
+205]. With samples z = [2, -3], y = [0x3F1B0000, 0x3F4A0000] (155/256 and
+202/256), and element 1 is sent as the bfloat16 0x3F4A with rq = 0. Its
+corrected residual is ``sub(a, 205/256)``, 0xBADE0000 (-0.00169373), and
+element 0 keeps 0x3F196CC0.
 
 Downlink merge (MERGE)
 ----------------------
