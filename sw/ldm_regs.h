@@ -124,6 +124,7 @@
 #define LDM_RC_SNAP     7u  /* snapshot rows */
 #define LDM_RC_RES      8u  /* residuals */
 #define LDM_RC_DNL      9u  /* downlink packets */
+#define LDM_RC_NOISE    10u /* SELECT_PACK noise block */
 
 #define LDM_WC_CMD      0u  /* status blocks */
 #define LDM_WC_POOL     1u  /* pooled vectors (LQ) */
@@ -155,7 +156,9 @@
 #define LDM_CTRL_POOL_MASK      (0x3u << 8)
 #define LDM_CTRL_FMT_RAW        (1u << 10)
 #define LDM_CTRL_WAIT           (1u << 11)
-#define LDM_CTRL_RESERVED_MASK  0xFFFFF000u
+#define LDM_CTRL_CLIP           (1u << 12)  /* SELECT_PACK, refused with BAD_FIELD until built */
+#define LDM_CTRL_NOISE          (1u << 13)  /* SELECT_PACK, refused with BAD_FIELD until built */
+#define LDM_CTRL_RESERVED_MASK  0xFFFFC000u
 
 /* GATHER and BACKWARD words */
 #define LDM_JD_BAGS     2   /* [15:0] bag count B */
@@ -188,6 +191,42 @@
 #define LDM_SP_PAYLOAD_MIN  64u
 #define LDM_SP_PAYLOAD_MAX  1024u
 #define LDM_SP_SLOT_EXTRA   24u     /* UPQ_SLOT must hold header, payload and CRC */
+
+/* SELECT_PACK option words (CLIP and NOISE) */
+#define LDM_JD_SP_CLIP_NORM     9   /* C: LQ unsigned, LB binary32 */
+#define LDM_JD_SP_NOISE_BLOCK   10  /* noise block, 8-byte aligned */
+#define LDM_JD_SP_GRID          11  /* G: LQ 0 to 24, LB -126 to 127 */
+
+#define LDM_SP_GRID_MAX_LQ      24
+#define LDM_SP_GRID_MIN_LB      (-126)
+#define LDM_SP_GRID_MAX_LB      127
+#define LDM_SP_NOISE_MAG        128u        /* C + 128 * 2^G must stay sendable */
+#define LDM_SP_INT8_MAX_MAG     4161536u    /* 127 * 2^15 */
+#define LDM_SP_RAW_MAX_LQ       32767u
+#define LDM_SP_RAW_MAX_LB       0x7F7Fu     /* largest finite bfloat16 */
+#define LDM_SP_GRID_SPAN_LB     23          /* LB: C / 2^G below 2^23 */
+
+/* Noise block */
+#define LDM_NB_BYTES        1048u
+#define LDM_NB_ALIGN        8u
+#define LDM_NB_KEY          0u
+#define LDM_NB_KEY_BYTES    16u
+#define LDM_NB_NONCE        16u
+#define LDM_NB_NONCE_BYTES  8u
+#define LDM_NB_ALIAS        24u     /* entry e at 24 + 8 * e */
+#define LDM_NB_ENTRIES      128u
+#define LDM_NB_ENTRY_BYTES  8u
+#define LDM_NB_THRESH_MASK  0x0000FFFFFFFFFFFFull   /* T_e = W_e[47:0] */
+#define LDM_NB_ALIAS_SHIFT  48
+#define LDM_NB_ALIAS_MASK   (0x7Full << 48)         /* A_e = W_e[54:48] */
+
+/* Counter block bytes and sample fields of a big-endian output half H */
+#define LDM_CB_NONCE        0   /* bytes 0 to 7 */
+#define LDM_CB_TABLE        8
+#define LDM_CB_PAIR         12  /* bytes 12 to 15, pair number j, big-endian */
+#define LDM_NS_ENTRY_SHIFT  57  /* e = H[63:57] */
+#define LDM_NS_SIGN_SHIFT   56  /* s = H[56] */
+#define LDM_NS_U_MASK       0x0000FFFFFFFFFFFFull   /* u = H[47:0] */
 
 /* SELECT_PACK status word 14 */
 #define LDM_SP_NAN_MASK     0x001FFFFFu

@@ -60,6 +60,9 @@ localparam integer LDM_RC_SNAP   = 7;  // snapshot rows
 localparam integer LDM_RC_RES    = 8;  // residuals
 localparam integer LDM_RC_DNL    = 9;  // downlink packets
 localparam integer LDM_NRC       = 10;
+// The noise block client is not connected yet, so LDM_NRC does not count it.
+localparam integer LDM_RC_NOISE  = 10;  // SELECT_PACK noise block
+localparam [7:0]   LDM_ERR_TAG_NOISE = 8'h8A;  // ERR_TAG[31:24] of a noise block read error
 
 // WRITE CLIENTS
 localparam integer LDM_WC_CMD    = 0;  // status words

@@ -29,6 +29,49 @@ localparam integer LDM_JD_SP_RES_IN  = 5;
 localparam integer LDM_JD_SP_RES_OUT = 6;
 localparam integer LDM_JD_SP_ROUND   = 7;
 localparam integer LDM_JD_SP_PAYLOAD = 8;  // [10:0] payload bytes, 64 to 1024
+localparam integer LDM_JD_SP_CLIP_NORM   = 9;   // C, with CLIP
+localparam integer LDM_JD_SP_NOISE_BLOCK = 10;  // noise block, 8-byte aligned, with NOISE
+localparam integer LDM_JD_SP_GRID        = 11;  // G, with NOISE
+
+// SELECT_PACK OPTION LIMITS
+localparam integer LDM_SP_GRID_MAX_LQ  = 24;
+localparam integer LDM_SP_GRID_MIN_LB  = -126;
+localparam integer LDM_SP_GRID_MAX_LB  = 127;
+localparam integer LDM_SP_NOISE_MAG    = 128;      // C + 128 * 2^G is checked
+localparam [31:0]  LDM_SP_INT8_MAX_MAG = 32'd4161536;  // 127 * 2^15
+localparam [31:0]  LDM_SP_RAW_MAX_LQ   = 32'd32767;
+localparam [15:0]  LDM_SP_RAW_MAX_LB   = 16'h7F7F;  // largest finite bfloat16
+localparam integer LDM_SP_GRID_SPAN_LB = 23;       // C / 2^G below 2^23
+
+// NOISE BLOCK (byte offsets)
+localparam integer LDM_NB_BYTES       = 1048;
+localparam integer LDM_NB_ALIGN       = 8;
+localparam integer LDM_NB_KEY         = 0;
+localparam integer LDM_NB_KEY_BYTES   = 16;
+localparam integer LDM_NB_NONCE       = 16;
+localparam integer LDM_NB_NONCE_BYTES = 8;
+localparam integer LDM_NB_ALIAS       = 24;   // entry e at 24 + 8e
+localparam integer LDM_NB_ENTRIES     = 128;
+localparam integer LDM_NB_ENTRY_BYTES = 8;
+localparam integer LDM_NB_REQ_BYTES   = 256;  // read requests from the block start
+
+// ALIAS ENTRY W_e, LITTLE-ENDIAN
+localparam integer LDM_NB_THRESH_LSB = 0;
+localparam integer LDM_NB_THRESH_W   = 48;
+localparam integer LDM_NB_ALIAS_LSB  = 48;
+localparam integer LDM_NB_ALIAS_W    = 7;
+
+// COUNTER BLOCK, FIPS-197 BYTE NUMBERS
+localparam integer LDM_CB_NONCE    = 0;   // bytes 0 to 7
+localparam integer LDM_CB_TABLE    = 8;
+localparam integer LDM_CB_PAIR     = 12;  // bytes 12 to 15, big-endian pair number j
+
+// SAMPLE HALF H, BIG-ENDIAN
+localparam integer LDM_NS_ENTRY_LSB = 57;
+localparam integer LDM_NS_ENTRY_W   = 7;
+localparam integer LDM_NS_SIGN      = 56;
+localparam integer LDM_NS_U_LSB     = 0;
+localparam integer LDM_NS_U_W       = 48;
 
 // MERGE
 localparam integer LDM_JD_MG_FIRST    = 2;  // [22:0] first flat element
@@ -56,6 +99,10 @@ localparam integer LDM_CTRL_POOL_LSB  = 8;
 localparam integer LDM_CTRL_POOL_W    = 2;
 localparam integer LDM_CTRL_FMT       = 10;  // SELECT_PACK: 0 INT8, 1 raw 16-bit
 localparam integer LDM_CTRL_WAIT      = 11;  // FENCE: wait on a memory word
+localparam integer LDM_CTRL_CLIP      = 12;  // SELECT_PACK row clipping
+localparam integer LDM_CTRL_NOISE     = 13;  // SELECT_PACK noise
+// CLIP and NOISE stay out of the mask, so the check refuses them until the
+// clipping and noise path is built.
 localparam [31:0]  LDM_CTRL_USED_MASK = 32'h0000_0FFF;
 
 // STATUS WORD FIELDS
