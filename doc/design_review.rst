@@ -593,3 +593,74 @@ SELECT_PACK sees only new local changes and the residual.
        The test suites cross at packet 256, and ``make index-wrap`` runs the
        full crossing of 65,536 packets. The decoder's unit bench
        (``seq_wrap``) decodes 65,539 one-entry packets in every run.
+
+Review of the clipping and noise plan
+-------------------------------------
+
+The plan for the CLIP and NOISE options of SELECT_PACK was reviewed on paper,
+before any design work, by a reviewer who had no part in it, against the
+rest of the architecture and the SELECT_PACK specification. The options are
+not built yet, and no test of these rows exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - N1
+     - At dim 96, regions of 2^20 elements from FIRST = 0 and 2^20 cut row
+       10,922 into 64 and 32 elements. With every acc of the row at C/4,
+       each part was scaled to norm C alone, so the row uploaded
+       ``sqrt(2) * C``, and a row cut into p parts up to ``sqrt(p) * C``.
+     - high
+     - CLIP needs FIRST and N to be multiples of dim and gives BAD_FIELD
+       otherwise, so every clipped part is a whole row (Loudi-EMB interface
+       specification, section Clipping and noise).
+     - Not yet written. Planned: the field check at both ends of a region,
+       and clipped regions of whole rows at dims 8, 96 and 128 with each
+       row's norm checked exactly against the model.
+   * - N2
+     - y had no bound. LQ with G = 24, a = 0 and z = 129 gave
+       ``y = 129 * 2^24``, beyond the int32 keys, entries and corrections,
+       and from G = 22 every INT8 value clamped at ``127 * 2^15``, which left
+       ``z * 2^G`` in the residual. In LB without CLIP, a = 4096 at G = -20
+       put n at 2^32, where ``n + z`` rounds back to n and the element went
+       out without noise, and G = -126 overflowed ``a / 2^G``.
+     - medium
+     - NOISE needs CLIP, ``C + 128 * 2^G`` must not exceed the largest
+       magnitude that the job's format sends unclamped, and in LB
+       ``C / 2^G`` must be below 2^23, so y always fits and is never
+       clamped.
+     - Not yet written. Planned: the field checks at these limits, and jobs
+       at the largest legal G and C of each format with the residual
+       identity checked exactly.
+   * - N3
+     - With a noise block of 2,072 bytes, LQ N = 1 and k = 1 has 14 pass
+       beats and an allowance of 515 cycles, and the block alone took about
+       518 AHB cycles. Counting the block among the passes' beats would
+       have reworded the selection cost target.
+     - medium
+     - The alias table has 128 entries (``|z|`` up to 127, a sigma up to
+       about 12 grid steps), so the block is 1,048 bytes or about 262 LQ
+       cycles, and the target is met as worded, with the block's beats
+       reported in a column of their own.
+     - Not yet written. Planned: the cost sweeps of both builds
+       (``make cost-lq``, ``make cost-lb``) with CLIP and NOISE, N from 1 to
+       2^20 and dims 8 to 128.
+   * - N4
+     - LQ with C = 100 and a row part [300, 400, 0, ...] gave
+       a = [59, 79, 0, ...]. Element 1 was sent as 79 and element 0 kept 59,
+       so old residual + delta = sent + new residual failed by ``acc - a``.
+       Clipping removes that part by design, and noise adds ``z * 2^G`` to
+       what is sent.
+     - low
+     - Jobs without the options keep the requirements' invariant. Jobs with
+       either option satisfy ``a + z * 2^G = deq(sent) + residual-out``
+       exactly in LQ (Loudi-EMB arithmetic, section Clipping and noise,
+       whose LQ example reproduces a = [59, 79, 0, ...]).
+     - Not yet written. Planned: the invariant check of every SELECT_PACK in
+       the rounds, in the form that fits its options.
