@@ -695,6 +695,102 @@ element on each, which makes the decoder set its rate. At one entry a cycle
 both builds meet the target with about 10% to spare, and the decoder must
 not fall below that rate.
 
+Clipping and noise (planned)
+----------------------------
+
+The CLIP and NOISE options of SELECT_PACK are specified but not yet built,
+and the engine refuses both bits. This section is the plan that the RTL will
+follow. Three units are added: ``ldm_clip`` inside ``ldm_dfb`` on the delta
+pass path, ``ldm_noise`` at the element input of ``ldm_topk``, and
+``ldm_aes`` inside ``ldm_noise``. With both options clear, elements pass
+``ldm_clip`` and ``ldm_noise`` unchanged and with no added latency, so
+SELECT_PACK keeps its cycles.
+
+Row clipping
+~~~~~~~~~~~~
+
+``ldm_clip`` takes acc from the lanes at the delta pass rate, one element a
+cycle in LQ and two in LB, and sends a to the residual-out writer and the
+first histogram pass. Each element is written into a row FIFO while the
+row's sum of squares is taken. When the row's last element is in, the sum
+goes through the comparison with C^2, the normalization, one more instance
+of ``ldm_opt_rsqrt``, the product ``C * y1`` and the bias, and the row's
+factor joins a small factor FIFO. The row then leaves the row FIFO through
+the scaling multiplier, which takes the factor at the row's first element.
+An unclipped row leaves with its factor marked as one, unchanged.
+
+- LQ squares each acc with four 16 x 16 pieces and adds it to a 70-bit sum,
+  one element a cycle. The scaling takes ``|acc| * M`` as two 16 x 16
+  pieces, shifts and restores the sign.
+- LB squares the two significands of a beat and adds them into six partial
+  sums in the wide format, on two three-stage adders with upward rounding
+  and a 10-bit exponent. These cannot be the shared binary32 adders, which
+  round to nearest and overflow. Three more adders reduce the partials as
+  the optimizer's sum of squares does. A row flag records an infinity, and
+  NaN elements add nothing. The scaling multiplies each 24-bit significand
+  by M and rounds the 40-bit product toward zero, subnormals included.
+
+The row FIFO must hold the row being summed and every row behind it until
+its factor is ready, so that the delta pass never waits. With L cycles from
+a row's last element to its factor (about 20 in LQ and 40 in LB) and r
+elements a cycle, it holds ``dim + r * L`` elements at least, 148 in LQ and
+208 in LB at dim 128 and fewer at small dims. The FIFO is 256 elements in
+both builds (256 x 32 bits in LQ, 128 x 64 in LB, behind the RAM wrapper),
+and the factor FIFO holds 16 rows, enough for dim 8 at r times L elements.
+The rsqrt latency is thus hidden between rows. The delta pass ends about one
+row and L cycles later than without CLIP, which the fixed part of the
+selection cost allowance absorbs.
+
+Noise unit
+~~~~~~~~~~
+
+``ldm_noise`` sits on the element input of ``ldm_topk``, so every pass goes
+through it: the delta pass's feed from ``ldm_dfb`` and the residual-out reads
+of the later histogram passes and of the emit pass. It takes one element a
+cycle in LQ and two in LB, the rate of residual words on each bus.
+
+- At job start the noise block client (read client 10) reads the block into
+  the key register, the nonce register and the alias table. The key is the
+  first 16 bytes, so ``ldm_aes`` expands it while the table loads.
+- The alias table is 128 x 64 bits behind the RAM wrapper, one copy for each
+  sample taken per cycle, so one copy in LQ and two in LB. The load writes
+  every copy.
+- A pair counter starts at ``FIRST >> 1`` for each pass and sends counter
+  blocks to ``ldm_aes`` ahead of the elements. A sample FIFO of 32 samples
+  covers the AES latency, and the first blocks of the next pass are issued
+  during the boundary search, so no pass waits for the pipeline to fill. The
+  unused half of a block at an odd region start or end is dropped. ``flush`` clears
+  the pipeline when a pass is cut short.
+- Each sample reads ``W_e`` from its table copy, compares u with ``T_e`` and
+  forms z. The element's a is put on the grid, z is added, and y and its key
+  go to ``ldm_topk``, a few cycles behind the input.
+- A selected entry carries a and z (8 bits) into the packet buffer, which
+  grows by 8 bits an entry. The packetizer forms n, y and the grid value
+  again from them and G, so the value, the scale and the correction use the
+  same y.
+
+``ldm_noise`` and ``ldm_aes`` share a clock gate of their own, which opens
+only in a SELECT_PACK with NOISE set. They keep nothing on chip between jobs,
+so the quiescence rules and the idle target are unchanged.
+
+AES-128 unit
+~~~~~~~~~~~~
+
+``ldm_aes`` is AES-128 encryption only. The ten round keys are expanded one
+a cycle after ``key_load`` and held in flops. Each round is one register
+stage (SubBytes from S-box tables, ShiftRows, MixColumns and the round key).
+
+- LB (``BLOCK_CYCLES = 1``): ten round stages in a row, one block accepted
+  every cycle.
+- LQ (``BLOCK_CYCLES = 2``): five round stages, and each block passes them
+  twice, for rounds 1 to 5 and then 6 to 10. A block returns to the first
+  stage five cycles after it entered, so new blocks are taken on alternate
+  cycles and the returning ones in between, which halves the S-boxes.
+
+A held output stalls the whole pipeline, so nothing is dropped and blocks
+leave in acceptance order. The masking feature will take its keystream from
+the same module.
+
 LB bus adapters
 ---------------
 
