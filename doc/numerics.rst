@@ -356,9 +356,9 @@ significand and y1, by keeping its 16 leading bits and biasing them down:
 
 M is between ``(1 - 2^-10) * Mraw`` and ``(1 - 2^-10 + 2^-15) * Mraw``. The
 bias is needed because the table and Newton step are not exact. Over every
-mq, ``Newton(mq) * sqrt(mq) / 2^23`` lies between 0.99961 and 1.00002, and
-it stays below 1.00003 with ``sqrt(mq + 1)``, which covers the bits of S
-that mq drops. The method's relative error stays below 2^-11,
+mq, ``Newton(mq) * sqrt(mq) / 2^23`` lies between 0.99961 and 1.00003, and
+the upper bound holds with ``sqrt(mq + 1)`` as well, which covers the bits
+of S that mq drops. The method's relative error stays below 2^-11,
 which the bias of at least ``2^-10 - 2^-15`` exceeds, so
 ``(1 + 2^-11) * (1 + 2^-15) * (1 - 2^-10 + 2^-15)`` is below 1 and the
 factor never reaches C divided by the norm. With S the sum of squares that
@@ -427,7 +427,7 @@ acc[e]`` with its bits kept. Otherwise:
 2. ``y1 = Newton(mq)``, so that ``1 / sqrt(S)`` is approximately
    ``y1 * 2^-16 * 2^(-E/2)``.
 3. C is ``c * 2^Ec`` with the integer c in [2^23, 2^24), a subnormal C
-   normalized first. ``P = c * y1`` (39 or 40 bits), M and t as in section
+   normalized first. ``P = c * y1`` (38 to 40 bits), M and t as in section
    Scale factor, and ``f_r = M * 2^(t - 32 + Ec - E/2)``.
 4. ``a[e] = rz(acc[e] * f_r)``, where ``rz`` rounds the exact product once
    toward zero to binary32, subnormal results included. The result keeps
