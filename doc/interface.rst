@@ -1280,8 +1280,8 @@ Word Name        LQ                             LB
 
 The noise grid is 2^G, in acc's least significant bits in LQ. In LB every
 non-zero multiple of 2^G up to the largest finite value is a normal binary32
-number, because G is at least -126. Word 9 is used
-only with CLIP, and words 10 and 11 only with NOISE.
+number, because G is at least -126. Word 9 is used only with CLIP, and words
+10 and 11 only with NOISE.
 
 Noise block
 ^^^^^^^^^^^
@@ -1332,9 +1332,9 @@ significant, and gives:
 So ``P(|z| = v)`` is the sum over the 128 entries of ``T_e / 2^48`` where
 ``e = v`` and of ``1 - T_e / 2^48`` where ``A_e = v``, divided by 128, and
 for v above zero z is v and -v with equal probability. Software computes the
-table from its distribution of ``|z|`` (for the discrete Gaussian of standard deviation sigma,
-``P(|z| = 0)`` is the Gaussian's mass at 0 and ``P(|z| = v)`` twice its mass
-at v). An entry that keeps all its own mass has ``A_e = e``. For the sigma to
+table from its distribution of ``|z|``. For the discrete Gaussian of standard
+deviation sigma, ``P(|z| = 0)`` is the Gaussian's mass at 0 and
+``P(|z| = v)`` twice its mass at v. An entry that keeps all its own mass has ``A_e = e``. For the sigma to
 be 6 to 12 grid steps, software chooses G with 2^G between sigma / 12 and sigma / 6.
 
 For example, with KEY bytes 0x00 to 0x0F, NONCE bytes 0xA0 to 0xA7, TABLE 2
@@ -1352,10 +1352,10 @@ Passes and selection
 ^^^^^^^^^^^^^^^^^^^^
 
 With NOISE set the engine reads the noise block once, after the job's checks
-have passed and before the delta pass issues its first read, in requests of
-256 bytes from the block's start, the last one holding the remaining 24
-bytes. The block is read whenever NOISE is set, also with k zero. The delta
-pass starts once every one of these reads has returned.
+have passed, in requests of 256 bytes from the block's start, the last one
+holding the remaining 24 bytes. The block is read whenever NOISE is set, also
+with k zero, and the delta pass issues its first read only once every one of
+these reads has returned.
 
 The delta pass writes a_i to residual-out and keys the first histogram pass
 with y_i. Every later histogram pass and the emit pass read a_i back from
