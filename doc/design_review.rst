@@ -664,3 +664,18 @@ not built yet, and no test of these rows exists.
        whose LQ example reproduces a = [59, 79, 0, ...]).
      - Not yet written. Planned: the invariant check of every SELECT_PACK in
        the rounds, in the form that fits its options.
+   * - N5
+     - Found while the options were specified. LQ, G = 0, a packet whose
+       largest y is ``127 * 2^5`` (INT8 scale 2^5), and an entry with a = 0
+       and z = 3, so y = 3. It is sent as value 0, and its corrected
+       residual is 3, which is z. The plan's statement that the noise never
+       reaches the residual holds only for clamping, not for the rounding
+       of a sent value.
+     - low
+     - No change. The residual keeps a sent element's quantization error,
+       and with NOISE that error is taken from y, so it can hold part of
+       the element's noise, which the next round clips and noises again.
+       The specification says only that the noise is never clamped into
+       the residual, and the residual identity of N4 holds exactly.
+     - Not yet written. Planned: the LQ residual identity with noise checked
+       per element, which covers an element sent as zero.
