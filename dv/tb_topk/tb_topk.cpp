@@ -792,7 +792,19 @@ void test_write_error_res_out(Bench& bench) {
     bench.fail("the element's residual-out was never written");
     return;
   }
-  check_failure(bench, got, ldm::select::kWriteError, 4, (failed_record.addr - f.res_out) / 4, failed_record.addr);
+  // A failed write is reported by the write engine's capture, so the delta
+  // unit only stops and reports done without a failure of its own.
+  if (got.timed_out) return;
+  if (got.dfb.count != 1 || got.topk.count != 1) bench.fail("each unit must report done once after a failed write");
+  if (got.dfb.fail) {
+    char text[160];
+    std::snprintf(text, sizeof text, "dfb reports code 0x%02x item %u for a failed write at 0x%08x, expected no report",
+                  got.dfb.code, got.dfb.item, failed_record.addr);
+    bench.fail(text);
+  }
+  uint32_t ends = 0;
+  for (const Selected& s : got.selected) ends += s.end;
+  if (ends > 1) bench.fail("se_end sent more than once");
   bench.rout.clear();
   if (bench.ok()) run_and_check(bench, random_job(bench, 200, 200));
 }
