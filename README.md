@@ -59,9 +59,11 @@ as 4.0 (see Releases below).
   reservation rule, realignment, and a hazard check against every write not
   yet acknowledged.
 - One write engine: bursts (cut at four beats on AHB), byte strobes, hazard
-  table, barriers, row write-backs issued as one unit, and first-error
-  capture that names the failing burst (its first byte and that byte's row,
-  bag or element).
+  table, barriers, row write-backs issued as one unit, and an error capture
+  that names the failing burst whose error response came first (its first
+  byte and that byte's row, bag or element). The units themselves report
+  only read errors, so every failed write reaches the status through this
+  one capture.
 - AHB-Lite master that keeps the next address phase in the current data
   phase across bursts, clients and directions. AXI4 master with a register
   slice on every channel, read data accepted in any order and interleaved
@@ -90,7 +92,9 @@ as 4.0 (see Releases below).
   CRC-32 at a bus word a cycle) before anything is written, then read again
   and decoded at one entry a cycle, dequantized (any finite FP16 scale for
   INT8, raw values) and added to the snapshot, and the new values are written
-  to the table and to a second snapshot array in row bursts. The job changes
+  to the table and to a second snapshot array. Rows packed without padding
+  are read and written in runs of 128 elements across row boundaries, so
+  small rows keep the bus busy, and padded rows in row parts. The job changes
   none of its inputs, so a failed, aborted or reset MERGE is cured by a
   rerun. A bad packet ends the job with BAD_PACKET, its number and one of 15
   reason codes.
