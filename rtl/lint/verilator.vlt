@@ -34,6 +34,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_pool_lane_bf16.v" -match "*'rst
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_opt_*_bf16.v" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_opt_*_f32.v" -match "*'rst_n'*"
 
+// The AES pipeline linted alone takes the reset at its own port in the same way
+lint_off -rule SYNCASYNCNET -file "*rtl/core/ldm_aes.v" -match "*'rst_n'*"
+
 // The LQ build writes pooled vectors to memory and leaves the core's stream port open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'vec_*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lq/ldm_lq_top.v" -match "*'clk_vec'*"
