@@ -39,7 +39,7 @@ PNR_TABLE := syn/pnr/units.txt
 all: lint elab test
 
 help:
-	@echo "make lint     Verilator -Wall and slang on the LQ and LB builds and the binary32 units, with checkers"
+	@echo "make lint     Verilator -Wall and slang on the LQ and LB builds, the binary32 units and the AES pipeline, with checkers"
 	@echo "make elab     design-rule elaboration of both builds (latches, loops, drivers)"
 	@echo "make test     unit and top-level tests"
 	@echo "make pydeps   Python packages of the tests, under $(BUILD)/pydeps"
@@ -47,6 +47,7 @@ help:
 	@echo "make synth    synthesis of $(LQ_TOP) with timing report (not in CI)"
 	@echo "make synth-lb synthesis of $(LB_TOP) with timing report (not in CI)"
 	@echo "make synth-fp32  synthesis of each binary32 unit, the LB pooling lane and optimizer units alone (not in CI)"
+	@echo "make synth-aes  synthesis of the AES pipeline alone at BLOCK_CYCLES 2 (LQ) and 1 (LB) (not in CI)"
 	@echo "make gls      rounds test and start from X on the synthesized netlist (not in CI)"
 	@echo "make gls-lb   the same on the synthesized LB netlist (not in CI)"
 	@echo "make power-lb idle and gather-heavy power of the synthesized LB netlist, and their ratio (not in CI)"
@@ -72,7 +73,7 @@ include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # LINT
-lint: lint-verilator lint-slang lint-fp32
+lint: lint-verilator lint-slang lint-fp32 lint-aes
 
 lint-verilator: $(VERILATOR_WAIVERS)
 	$(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module $(LQ_TOP) \
@@ -85,6 +86,20 @@ lint-slang: $(SLANG_WAIVERS)
 	  -f $(SLANG_WAIVERS) -f $(LQ_RTL_F) -f $(CHECKERS_F)
 	$(SLANG) --top $(LB_TOP) -I $(INCLUDE) -Wextra -Werror \
 	  -f $(SLANG_WAIVERS) -f $(LB_RTL_F) -f $(LB_CHECKERS_F)
+
+# The AES pipeline is not instantiated yet, so the builds above skip it. It
+# is linted alone with its checker at each build's BLOCK_CYCLES.
+AES_RTL_F := rtl/ldm_aes.f
+
+.PHONY: lint-aes
+lint-aes: $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
+	@for cycles in 1 2; do \
+	  echo "lint ldm_aes BLOCK_CYCLES=$$cycles"; \
+	  $(VERILATOR) --lint-only -Wall -I$(INCLUDE) --top-module ldm_aes -GBLOCK_CYCLES=$$cycles \
+	    $(VERILATOR_WAIVERS) -f $(AES_RTL_F) dv/checkers/ldm_aes_chk.sv || exit 1; \
+	  $(SLANG) --top ldm_aes -G BLOCK_CYCLES=$$cycles -I $(INCLUDE) -Wextra -Werror -q \
+	    -f $(SLANG_WAIVERS) -f $(AES_RTL_F) dv/checkers/ldm_aes_chk.sv || exit 1; \
+	done
 
 # LAYOUT UNIT TABLE
 # Each row of the unit table must give its unit exactly the parameters that the

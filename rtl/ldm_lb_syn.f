@@ -18,6 +18,10 @@ rtl/wrap/sg13g2/ldm_macro_2p_64x32.v
 
 // CORE
 rtl/core/ldm_bf16_round.v
+rtl/core/ldm_aes.v
+rtl/core/ldm_aes_key.v
+rtl/core/ldm_aes_round.v
+rtl/core/ldm_aes_sbox.v
 rtl/core/ldm_cmd.v
 rtl/core/ldm_cmd_check.v
 rtl/core/ldm_cmd_fence.v

@@ -1,5 +1,6 @@
 // Bound assertion checkers for the LQ build
 dv/checkers/ldm_ahb_mst_chk.sv
+dv/checkers/ldm_aes_chk.sv
 dv/checkers/ldm_apb_slv_chk.sv
 dv/checkers/ldm_cmd_chk.sv
 dv/checkers/ldm_crc32_chk.sv

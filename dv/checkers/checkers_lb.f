@@ -1,4 +1,5 @@
 // Bound assertion checkers for the LB build
+dv/checkers/ldm_aes_chk.sv
 dv/checkers/ldm_axi_mst_chk.sv
 dv/checkers/ldm_axil_slv_chk.sv
 dv/checkers/ldm_axis_in_chk.sv
