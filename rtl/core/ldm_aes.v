@@ -103,18 +103,33 @@ module ldm_aes #(
         assign upstream_valid = stage_valid[stage-1];
       end
 
+      // Each stage keeps its own copy of the phase, because one register would
+      // drive the input mux and key select of every stage, over 600 loads in LQ.
+      reg [PHASE_W-1:0] local_phase;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          local_phase <= {PHASE_W{1'b0}};
+        end else if (flush) begin
+          local_phase <= {PHASE_W{1'b0}};
+        end else if (advance) begin
+          local_phase <= (local_phase == PHASE_LAST) ? {PHASE_W{1'b0}} : local_phase + 1'b1;
+        end
+      end
+
+      wire local_load = (local_phase == {PHASE_W{1'b0}});
       wire [BLOCK_W-1:0] own_data = stage_data[stage*BLOCK_W+:BLOCK_W];
-      wire [BLOCK_W-1:0] round_in = phase_load ? upstream_data : own_data;
+      wire [BLOCK_W-1:0] round_in = local_load ? upstream_data : own_data;
 
       // Round stage * BLOCK_CYCLES + phase + 1 of the block
       wire [BLOCK_W-1:0] round_key;
       if (BLOCK_CYCLES == 1) begin : g_fixed_key
         assign round_key = round_keys[(stage+1)*BLOCK_W+:BLOCK_W];
       end else begin : g_phase_key
-        assign round_key = round_keys[(stage*BLOCK_CYCLES+phase+1)*BLOCK_W+:BLOCK_W];
+        assign round_key = round_keys[(stage*BLOCK_CYCLES+local_phase+1)*BLOCK_W+:BLOCK_W];
       end
 
-      wire last_round = (stage == STAGES - 1) && (phase == PHASE_LAST);
+      wire last_round = (stage == STAGES - 1) && (local_phase == PHASE_LAST);
       wire [BLOCK_W-1:0] round_out;
 
       ldm_aes_round u_round (
@@ -138,8 +153,8 @@ module ldm_aes #(
       // Datapath
       // The block is written only when one is there, so an empty stage keeps
       // its bits still.
-      wire load_block = advance && phase_load && upstream_valid;
-      wire step_block = advance && !phase_load && stage_valid[stage];
+      wire load_block = advance && local_load && upstream_valid;
+      wire step_block = advance && !local_load && stage_valid[stage];
 
       always @(posedge clk) begin
         if (load_block || step_block) begin
