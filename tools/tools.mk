@@ -86,6 +86,33 @@ synth-fp32:
 	  case $$slack in -*) status=1;; esac; \
 	done; exit $$status
 
+# SYNTHESIS OF THE AES PIPELINE
+# The pipeline alone at the slow corner, once at each build's BLOCK_CYCLES
+# (2 in LQ, 1 in LB). The target fails on a missing report or a negative
+# worst slack.
+AES_SYNTH_DIR  := $(BUILD)/synth_aes
+AES_SYNTH_LIST := rtl/ldm_aes.f
+AES_SYNTH_RUNS := lq:2 lb:1
+
+.PHONY: synth-aes
+synth-aes:
+	@test -n "$(PDK_ROOT)" || { echo "synth-aes: PDK_ROOT is not set"; exit 1; }
+	@for run in $(AES_SYNTH_RUNS); do \
+	  build=$${run%%:*}; cycles=$${run##*:}; \
+	  mkdir -p $(AES_SYNTH_DIR)/$$build; \
+	  SYNTH_PARAMS="BLOCK_CYCLES=$$cycles" JOBS=$(JOBS) tools/synth.sh $(AES_SYNTH_DIR)/$$build ldm_aes \
+	    $(AES_SYNTH_LIST) syn/ldm_aes.sdc $(SG13G2) || exit 1; \
+	done
+	@status=0; for run in $(AES_SYNTH_RUNS); do \
+	  build=$${run%%:*}; cycles=$${run##*:}; \
+	  report=$(AES_SYNTH_DIR)/$$build/results.rpt; \
+	  slack=$$(sed -n 's/^worst slack //p' $$report 2>/dev/null); \
+	  cells=$$(sed -n 's/^cells //p' $$report 2>/dev/null); \
+	  if [ -z "$$slack" ]; then echo "ldm_aes $$build: no worst slack in $$report"; status=1; continue; fi; \
+	  echo "ldm_aes $$build (BLOCK_CYCLES=$$cycles): worst slack $$slack ns, $$cells cells"; \
+	  case $$slack in -*) status=1;; esac; \
+	done; exit $$status
+
 # The netlist of make synth, rebuilt when a source of the synthesis list changes
 SYNTH_NETLIST := $(SYNTH_DIR)/$(LQ_TOP).v
 SYNTH_SOURCES := $(filter %.v %.vh,$(shell cat $(LQ_SYN_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
