@@ -20,7 +20,7 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.args
 
 # TEST FRAGMENTS
-TEST_FRAGMENTS := dv/tb/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk dv/tb_fp32/tests.mk dv/tb_optf32/tests.mk dv/tb_dnl/tests.mk
+TEST_FRAGMENTS := dv/tb/tests.mk dv/tb_gather/tests.mk dv/tb_topk/tests.mk dv/tb_pkt/tests.mk dv/tb_slot/tests.mk dv/tb_fp32/tests.mk dv/tb_optf32/tests.mk dv/tb_dnl/tests.mk dv/tb_aes/tests.mk
 
 # PROTOCOL MODELS
 MODELS := ldm_rob ldm_rob_wide ldm_rob_oldrule ldm_slot ldm_slot_lb
@@ -126,7 +126,7 @@ $(PYDEPS_STAMP): dv/requirements.txt
 include dv/gls/gls.mk
 
 test: test-fragments
-	$(MAKE) --no-print-directory test-merge-model test-top test-gather test-topk test-topk-lb test-pkt test-pkt-lb test-dnl test-dnl-lb test-slot test-fp32 test-optf32 test-lb
+	$(MAKE) --no-print-directory test-merge-model test-aes-model test-top test-gather test-topk test-topk-lb test-pkt test-pkt-lb test-dnl test-dnl-lb test-slot test-fp32 test-optf32 test-lb
 
 test-fragments:
 	@missing=0; for f in $(TEST_FRAGMENTS); do \
