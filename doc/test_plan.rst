@@ -38,6 +38,9 @@ Bench          Make target          Scope
                                     binary32 arithmetic
 ``tb_dnl``     ``make test-dnl``    downlink decoder of both builds with random and
                                     corrupted packets, against the model's decoder
+``tb_aes``     ``make test-aes``    AES-128 keystream unit at one block every two
+                                    cycles (LQ) and every cycle (LB), against the
+                                    model's AES-128 and typed-in known answers
 ============== ==================== ===============================================
 
 The selection and packetizer benches also build for LB (``make
@@ -1451,6 +1454,76 @@ its own, so the rest of each round keeps the stimulus it had before. Each table 
 one that the MERGE wrote, at a random 2-byte offset. The MERGE is checked as
 in ``merge_cost``, and the inputs of the round's SELECT_PACK are taken from
 the model before the MERGE rewrites the region.
+
+AES-128 keystream unit
+----------------------
+
+The model's AES-128 (``dv/model/ldm_aes.cpp``) is written from FIPS-197 and
+has a self-test of its own (``make test-aes-model``, no simulator). It checks
+the round keys of FIPS-197 Appendix A.1, the cipher examples of Appendix B
+and Appendix C.1 and the four CTR-AES128 output blocks of NIST SP 800-38A
+Appendix F.5.1, all typed in, and 16,000 blocks under 2,000 random keys
+against OpenSSL's libcrypto (EVP aes-128-ecb). The same program checks the
+noise counter block, the noise block fields, and the sample of each half of
+an output block, with u one below, equal to and one above the threshold and
+with s set on a zero magnitude.
+
+``tb_aes`` drives ``ldm_aes`` alone from C++ and builds it twice, with
+BLOCK_CYCLES 2 on the LQ file list and 1 on the LB list. Test names end in
+``_lq`` or ``_lb``, and ``make test-aes`` runs both builds with one
+known-issues list (``dv/tb_aes/known_issues.txt``). Every expected block
+comes from the model, and the tags of every test are checked in acceptance
+order. In every cycle the bench also checks that:
+
+- in_ready is low while key_ready is low, and key_ready falls in the cycle
+  after key_load and only then
+- a held output keeps out_valid, out_block and out_tag until out_ready
+- busy is high exactly while a key expansion runs or a block is in flight
+  or held
+- nothing comes out that was not accepted, and nothing comes out in the
+  cycle after a flush
+- in_ready, out_valid, key_ready and busy are low in every cycle of a reset
+
+The unit's bound checker (``dv/checkers/ldm_aes_chk.sv``) is compiled in when
+the file exists, and the testbench top carries the channel assertions.
+
+=============================== ==============================================
+Feature                         Tests
+=============================== ==============================================
+Known answers                   ``fips197_kat`` (Appendix B and C.1, with a
+                                key change between), ``sp800_38a_ctr``
+                                (F.5.1 at full rate, then with random timing)
+Counter blocks of random keys   ``random_keys`` (8,000 blocks under eight
+against the model               keys, pair indices up to 2^32 - 2)
+Full rate                       ``full_rate`` (2,000 blocks with in_valid and
+                                out_ready high: each accepted and delivered
+                                BLOCK_CYCLES after the one before, at one
+                                latency)
+Backpressure and input gaps     ``backpressure`` (six mixes of in_valid and
+                                out_ready, and ten stretches of out_ready low
+                                that fill the pipeline)
+Key change between streams      ``key_change`` (twelve keys, one loaded twice,
+                                from the first cycle after the last output)
+Flush in mid-stream             ``flush_mid_stream`` (40 flushes with a held
+                                output or a running stream, two in a row, one
+                                with nothing in flight)
+Reset in mid-stream             ``reset_mid_stream`` (twelve resets of one to
+                                five cycles, then key_load and a block in the
+                                first cycle after reset)
+Access in the first cycle after ``first_cycle_after_reset`` (the Appendix C.1
+reset                           block offered with key_load)
+Tags in order                   ``tags_in_order`` (every tag value twice, with
+                                a flush between)
+busy after the last block       ``busy_after_last`` (a block held for 200
+                                cycles, then short bursts)
+=============================== ==============================================
+
+The contract leaves three cases open, and the bench keeps out of them: a
+block offered or an output taken in the cycle of a flush, a block offered in
+the cycle of key_load with round keys present, and a key that changes on its
+port during the expansion. The bench holds the key until the next key_load.
+The latency is not part of the contract, so only its constancy at full rate
+is checked. ``tb_aes`` is not yet part of ``make coverage``.
 
 Gaps
 ----

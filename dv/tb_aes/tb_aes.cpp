@@ -392,12 +392,13 @@ void test_sp800_38a(Bench& bench) {
 
 // RANDOM KEYS
 // Counter blocks of random nonces, tables and pair indices under eight keys,
-// the first half at full rate and the rest with random timing.
+// the first half at full rate and the rest with random timing. The last key
+// takes j up to 2^32 - 2.
 void test_random_keys(Bench& bench) {
   for (int n = 0; n < 8; n++) {
     bench.load_key(bench.random_block(), bench.draw(0, 3));
     if (n >= 4) random_timing(bench);
-    uint32_t first = bench.draw(0, 1) ? bench.draw(0, 1u << 22) : 0xFFFFFFFFu - 1000;
+    uint32_t first = n == 7 ? 0xFFFFFFFFu - 1000 : bench.draw(0, 1u << 22);
     bench.queue_counters(random_nonce(bench), bench.draw(0, 7), first, 1000);
     bench.drain();
   }
