@@ -59,7 +59,6 @@ def main():
     for a in range(256):
         lines.append(f"      8'h{a:02x}: out_byte = 8'h{table[a]:02x};")
     lines += [
-        "      default: out_byte = 8'h00;",
         "    endcase",
         "  end",
         "",
