@@ -69,6 +69,12 @@ module ldm_aes_chk #(
     end
   end
 
+  // PARAMETERS
+  // The stages split the ten rounds evenly, so BLOCK_CYCLES must divide ten.
+  initial begin
+    a_block_cycles_divide_rounds : assert (10 % BLOCK_CYCLES == 0);
+  end
+
   // KNOWN VALUES
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
