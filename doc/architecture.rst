@@ -776,20 +776,40 @@ so the quiescence rules and the idle target are unchanged.
 AES-128 unit
 ~~~~~~~~~~~~
 
-``ldm_aes`` is AES-128 encryption only. The ten round keys are expanded one
-a cycle after ``key_load`` and held in flops. Each round is one register
-stage (SubBytes from S-box tables, ShiftRows, MixColumns and the round key).
+``ldm_aes`` is built and has its own unit bench, and nothing instantiates it
+yet. It is AES-128 encryption only. The key is taken in the cycle of
+``key_load``, and the ten round keys are expanded one a cycle into an
+eleven-slot register file that shifts down, so the newest key is always in
+the top slot and the expansion needs no mux over the file. ``key_ready``
+rises 11 cycles after the ``key_load`` cycle. Each pipeline stage holds one
+round circuit (SubBytes from a constant S-box table, ShiftRows, MixColumns
+and the round key), and the last round skips MixColumns.
 
-- LB (``BLOCK_CYCLES = 1``): ten round stages in a row, one block accepted
-  every cycle.
-- LQ (``BLOCK_CYCLES = 2``): five round stages, and each block passes them
-  twice, for rounds 1 to 5 and then 6 to 10. A block returns to the first
-  stage five cycles after it entered, so new blocks are taken on alternate
-  cycles and the returning ones in between, which halves the S-boxes.
+- LB (``BLOCK_CYCLES = 1``): ten stages in a row, one block accepted every
+  cycle, 164 S-boxes with the key expansion.
+- LQ (``BLOCK_CYCLES = 2``): five stages, each applying two rounds to its
+  block on two cycles, with the round key chosen by a phase counter of which
+  every stage keeps its own copy to avoid one flop driving 600 loads. A
+  block is accepted every second cycle, with 84 S-boxes.
 
-A held output stalls the whole pipeline, so nothing is dropped and blocks
-leave in acceptance order. The masking feature will take its keystream from
-the same module.
+The latency is 10 cycles in both builds and is not part of the contract.
+Blocks move in lockstep, so they leave in acceptance order, and a held
+output stalls the whole pipeline, so nothing is dropped. The stall makes
+``in_ready`` depend on ``out_ready`` in the same cycle, so the caller must
+not derive ``out_ready`` from ``in_ready``.
+
+The contract at the edges:
+
+- ``in_ready`` is low while ``key_ready`` is low and in the cycle of a
+  ``key_load`` or a ``flush``, so every block is encrypted under complete
+  round keys.
+- ``key_load`` is allowed only with no block in flight or held. A
+  ``key_load`` during an expansion restarts it.
+- ``flush`` drops every block in flight and the held output at the end of
+  its cycle. A block taken on the output in the flush cycle itself is
+  delivered. The round keys and an expansion in progress are kept.
+
+The masking feature will take its keystream from the same module.
 
 LB bus adapters
 ---------------
