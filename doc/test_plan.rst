@@ -1475,8 +1475,8 @@ known-issues list (``dv/tb_aes/known_issues.txt``). Every expected block
 comes from the model, and the tags of every test are checked in acceptance
 order. In every cycle the bench also checks that:
 
-- in_ready is low while key_ready is low, and key_ready falls in the cycle
-  after key_load and only then
+- in_ready is low while key_ready is low and in every key_load or flush
+  cycle, and key_ready falls in the cycle after key_load and only then
 - a held output keeps out_valid, out_block and out_tag until out_ready
 - busy is high exactly while a key expansion runs or a block is in flight
   or held
@@ -1516,14 +1516,42 @@ Tags in order                   ``tags_in_order`` (every tag value twice, with
                                 a flush between)
 busy after the last block       ``busy_after_last`` (a block held for 200
                                 cycles, then short bursts)
+Block offered with key_load     ``key_load_refuses_block`` (40 blocks offered
+                                in key_load cycles, with round keys present
+                                zero to three cycles after the last output
+                                and during an expansion, each accepted later
+                                under the new key)
+Block offered with flush        ``flush_refuses_block`` (40 flushes in
+                                running streams, each with a block offered in
+                                its cycle that is accepted after it)
+Key taken in the key_load cycle ``key_port_after_load`` (a random key on the
+                                port in every other cycle, with the Appendix
+                                C.1 block, 2,400 counter blocks and four
+                                restarted expansions)
+key_load during an expansion    ``key_load_restart`` (a second key_load 1 to
+                                L cycles after the first, twice, with blocks
+                                offered throughout: key_ready L cycles after
+                                the second load and the second key's stream)
+Flush during an expansion       ``flush_during_expansion`` (a flush 1 to L - 1
+                                cycles after key_load, once two in a row:
+                                key_ready L cycles after the load and the
+                                stream right)
+Output taken in the flush cycle ``flush_takes_output`` (40 flushes with
+                                out_ready high and out_valid high, 20 or more
+                                with further blocks in flight: that block
+                                delivered and nothing else accepted before)
 =============================== ==============================================
 
-The contract leaves three cases open, and the bench keeps out of them: a
-block offered or an output taken in the cycle of a flush, a block offered in
-the cycle of key_load with round keys present, and a key that changes on its
-port during the expansion. The bench holds the key until the next key_load.
-The latency is not part of the contract, so only its constancy at full rate
-is checked. ``tb_aes`` is not yet part of ``make coverage``.
+L is the length of a fresh expansion from the key_load cycle to the first
+cycle of key_ready, which each of those tests measures first. The contract
+does not fix it, so the bench only requires a restarted or flushed expansion
+to take the same time. A restart that gave key_ready early with mixed round
+keys would also show in the stream.
+
+Outside the tests above, the bench offers no block and holds out_ready low
+in a flush cycle, offers a block with key_load only before the first round
+keys, and holds the key on its port until the next key_load. The latency is
+not part of the contract, so only its constancy at full rate is checked. ``tb_aes`` is not yet part of ``make coverage``.
 
 Gaps
 ----

@@ -86,6 +86,21 @@ class Bench : public tb::UnitBench<Vtb_aes> {
   uint64_t accepted = 0;
   uint64_t delivered = 0;
   uint64_t stall_cycles = 0;  // cycles with out_valid held by out_ready low
+  uint64_t refused_at_load = 0;   // blocks offered in a key_load cycle
+  uint64_t refused_at_flush = 0;  // blocks offered in a flush cycle
+  uint64_t flush_deliveries = 0;  // outputs taken in a flush cycle
+  uint64_t key_load_cycle = 0;
+  uint64_t key_ready_cycle = 0;
+
+  // ONE-CYCLE OVERRIDES
+  // Each holds for the next step only. offer_next offers the waiting block
+  // even in a key_load or flush cycle, and take_next raises out_ready even in
+  // a flush cycle.
+  bool offer_next = false;
+  bool take_next = false;
+
+  // A random key on the port in every cycle but that of key_load
+  bool scramble_key = false;
 
   uint32_t draw(uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); }
 
@@ -138,6 +153,7 @@ class Bench : public tb::UnitBench<Vtb_aes> {
     sim_.edge(false);
 
     bool offer = !flush && !source.empty() && (offering_ || (!paused_ && percent(in_percent)));
+    if (offer_next) offer = !source.empty();
     dut_->in_valid = offer;
     if (offer) {
       to_port(source.front().input, dut_->in_block);
@@ -147,8 +163,11 @@ class Bench : public tb::UnitBench<Vtb_aes> {
       dut_->in_tag = static_cast<uint8_t>(rng());
     }
     dut_->out_ready = !flush && percent(out_percent);
+    if (take_next) dut_->out_ready = 1;
+    offer_next = false;
+    take_next = false;
     dut_->key_load = key_load;
-    to_port(key_, dut_->key);
+    to_port(scramble_key && !key_load ? random_block() : key_, dut_->key);
     dut_->flush = flush;
     dut_->eval();
 
@@ -164,7 +183,8 @@ class Bench : public tb::UnitBench<Vtb_aes> {
   // and waits for key_ready. The key is held on its port until the next load.
   // Without round keys a waiting block is offered beside key_load, since
   // in_ready must stay low.
-  void load_key(const aes::Key& key, uint32_t gap = 0) {
+  // With offer set, the waiting block is offered in the key_load cycle.
+  void load_key(const aes::Key& key, uint32_t gap = 0, bool offer = false) {
     paused_ = keys_valid_;
     uint64_t start = cycle_;
     while (paused_ && (!flight.empty() || offering_)) {
@@ -172,11 +192,21 @@ class Bench : public tb::UnitBench<Vtb_aes> {
       step();
     }
     for (uint32_t n = 0; n < gap; n++) step();
+    start_key(key, offer);
+    paused_ = false;
+    wait_key();
+  }
+
+  // One key_load cycle, whatever the key state, with no block in flight
+  void start_key(const aes::Key& key, bool offer = false) {
     key_ = key;
     keys_ = aes::expand(key);
+    offer_next = offer;
     step(true);
-    paused_ = false;
-    start = cycle_;
+  }
+
+  void wait_key() {
+    uint64_t start = cycle_;
     while (!keys_valid_) {
       if (cycle_ - start > kKeyLimit) throw tb::Stop("key_ready not high " + std::to_string(kKeyLimit) + " cycles after key_load");
       step();
@@ -224,6 +254,7 @@ class Bench : public tb::UnitBench<Vtb_aes> {
 
   bool keys_valid() const { return keys_valid_; }
   bool dut_busy() const { return dut_->busy; }
+  bool dut_out_valid() const { return dut_->out_valid; }
   const aes::RoundKeys& keys() const { return keys_; }
   aes::Block last_output() const { return last_output_; }
 
@@ -252,11 +283,16 @@ class Bench : public tb::UnitBench<Vtb_aes> {
     if (expanding_ && key_ready) {
       expanding_ = false;
       keys_valid_ = true;
+      key_ready_cycle = cycle_;
     }
     if (!expanding_ && keys_valid_ && !key_ready) fail("key_ready fell without key_load" + at());
     if (!keys_valid_ && !expanding_ && key_ready) fail("key_ready high with no key loaded" + at());
     if (!key_ready && in_ready) fail("in_ready high while key_ready is low" + at());
     if (key_load && !flight.empty()) fail("bench loaded a key with blocks in flight" + at());
+    if (key_load && in_ready) fail("in_ready high in a key_load cycle" + at());
+    if (flush && in_ready) fail("in_ready high in a flush cycle" + at());
+    if (offer && !in_ready && key_load) refused_at_load++;
+    if (offer && !in_ready && flush) refused_at_flush++;
 
     // Held output
     if (previous_.out_valid && !previous_.out_ready && !previous_.flush) {
@@ -287,6 +323,7 @@ class Bench : public tb::UnitBench<Vtb_aes> {
       last_output_ = out_block;
       flight.pop_front();
       delivered++;
+      if (flush) flush_deliveries++;
     }
     if (out_valid && !out_ready) stall_cycles++;
 
@@ -309,6 +346,7 @@ class Bench : public tb::UnitBench<Vtb_aes> {
     if (key_load) {
       expanding_ = true;
       keys_valid_ = false;
+      key_load_cycle = cycle_;
     }
 
     previous_.out_valid = out_valid;
@@ -582,6 +620,171 @@ void test_busy(Bench& bench) {
   }
 }
 
+// EDGES OF THE CONTRACT
+// The key expansion of a fresh key_load, from its cycle to the first cycle of
+// key_ready, as a reference for the restarted and flushed ones.
+uint64_t reference_expansion(Bench& bench) {
+  bench.load_key(bench.random_block());
+  return bench.key_ready_cycle - bench.key_load_cycle;
+}
+
+// Waiting blocks are offered in the key_load cycle, with round keys present
+// after zero to three idle cycles and during an expansion. They must wait for
+// the new round keys.
+void test_key_load_refuses(Bench& bench) {
+  bench.load_key(bench.random_block());
+  auto nonce = random_nonce(bench);
+  for (uint32_t n = 0; n < 24; n++) {
+    random_timing(bench);
+    bench.queue_counters(nonce, 5, 100 * n, bench.draw(1, 40));
+    bench.drain();
+    bench.in_percent = 100;
+    bench.queue_counters(nonce, 5, 100 * n + 50, bench.draw(1, 4));
+    bench.load_key(bench.random_block(), n % 4, true);
+    bench.drain();
+  }
+  for (uint32_t n = 0; n < 8; n++) {
+    bench.queue_counters(nonce, 6, 100 * n, bench.draw(1, 10));
+    bench.start_key(bench.random_block(), true);
+    bench.run(bench.draw(0, 6));
+    bench.start_key(bench.random_block(), true);
+    bench.wait_key();
+    bench.drain();
+  }
+  if (bench.refused_at_load != 40)
+    bench.fail(std::to_string(bench.refused_at_load) + " blocks refused in key_load cycles, expected 40");
+}
+
+// A waiting block is offered in the flush cycle at a random point of a
+// stream, and stays offered after it. It is accepted after the flush and
+// encrypted under the same round keys.
+void test_flush_refuses(Bench& bench) {
+  bench.load_key(bench.random_block());
+  for (uint32_t n = 0; n < 40; n++) {
+    random_timing(bench);
+    if (n % 2) bench.in_percent = bench.out_percent = 100;
+    bench.queue_counters(random_nonce(bench), 7, bench.draw(0, 1u << 20), bench.draw(2, 60));
+    bench.run(bench.draw(0, 30));
+    if (bench.source.empty()) bench.queue(bench.random_block());
+    bench.offer_next = true;
+    bench.step(false, true);
+    bench.run(bench.draw(0, 3));
+    random_timing(bench);
+    bench.drain();
+  }
+  if (bench.refused_at_flush != 40)
+    bench.fail(std::to_string(bench.refused_at_flush) + " blocks refused in flush cycles, expected 40");
+}
+
+// The key port carries a random value in every cycle but that of key_load,
+// through each expansion and the streams under it.
+void test_key_port_after_load(Bench& bench) {
+  bench.scramble_key = true;
+  expect_typed(bench, "000102030405060708090a0b0c0d0e0f", "00112233445566778899aabbccddeeff",
+               "69c4e0d86a7b0430d8cdb78070b4c55a");
+  for (uint32_t n = 0; n < 8; n++) {
+    bench.load_key(bench.random_block(), bench.draw(0, 3));
+    if (n >= 4) random_timing(bench);
+    bench.queue_counters(random_nonce(bench), bench.draw(0, 7), bench.draw(0, 1u << 22), 300);
+    bench.drain();
+  }
+  for (uint32_t n = 0; n < 4; n++) {
+    bench.start_key(bench.random_block());
+    bench.run(bench.draw(0, 8));
+    bench.start_key(bench.random_block());
+    bench.wait_key();
+    bench.queue_counters(random_nonce(bench), 1, 0, 50);
+    bench.drain();
+  }
+}
+
+// A second key_load 1 to L cycles after the first, where L is the length of a
+// fresh expansion, with waiting blocks offered in both key_load cycles and in
+// between. key_ready rises L cycles after the second load, and the stream is
+// that of the second key. Run twice, once with the key port scrambled.
+void test_key_load_restart(Bench& bench) {
+  uint64_t expansion = reference_expansion(bench);
+  auto nonce = random_nonce(bench);
+  for (int pass = 0; pass < 2; pass++) {
+    bench.scramble_key = pass == 1;
+    for (uint32_t d = 1; d <= expansion; d++) {
+      random_timing(bench);
+      bench.queue_counters(nonce, 4, 1000 * pass + 50 * d, bench.draw(1, 30));
+      bench.start_key(bench.random_block(), true);
+      bench.run(d - 1);
+      bench.start_key(bench.random_block(), true);
+      bench.wait_key();
+      uint64_t length = bench.key_ready_cycle - bench.key_load_cycle;
+      if (length != expansion)
+        bench.fail("key_ready rose " + std::to_string(length) + " cycles after a key_load " + std::to_string(d) +
+                   " cycles into an expansion, a fresh one takes " + std::to_string(expansion));
+      bench.drain();
+    }
+  }
+}
+
+// A flush 1 to L - 1 cycles after key_load, with a waiting block offered in
+// the flush cycle, and once two flushes in a row. key_ready still rises L
+// cycles after the load, and the stream after it is right.
+void test_flush_during_expansion(Bench& bench) {
+  uint64_t expansion = reference_expansion(bench);
+  auto nonce = random_nonce(bench);
+  uint64_t flushes = 0;
+  for (uint32_t d = 1; d < expansion; d++) {
+    random_timing(bench);
+    bench.queue_counters(nonce, 3, 50 * d, bench.draw(1, 30));
+    bench.start_key(bench.random_block());
+    bench.run(d - 1);
+    uint32_t count = d == expansion / 2 && d + 1 < expansion ? 2 : 1;
+    for (uint32_t n = 0; n < count; n++) {
+      bench.offer_next = true;
+      bench.step(false, true);
+      flushes++;
+    }
+    bench.wait_key();
+    uint64_t length = bench.key_ready_cycle - bench.key_load_cycle;
+    if (length != expansion)
+      bench.fail("key_ready rose " + std::to_string(length) + " cycles after key_load with a flush " +
+                 std::to_string(d) + " cycles in, a fresh expansion takes " + std::to_string(expansion));
+    bench.drain();
+  }
+  if (bench.refused_at_flush != flushes)
+    bench.fail(std::to_string(bench.refused_at_flush) + " blocks refused in " + std::to_string(flushes) +
+               " flush cycles");
+}
+
+// The output is taken in the flush cycle, behind a held output with the
+// pipeline full or in a running stream. That block is delivered, nothing else
+// accepted before the flush comes out, and the blocks still waiting follow
+// under the same round keys.
+void test_flush_takes_output(Bench& bench) {
+  bench.load_key(bench.random_block());
+  uint64_t deep = 0;
+  for (uint32_t n = 0; n < 40; n++) {
+    random_timing(bench);
+    if (n % 3 == 0) bench.out_percent = 0;
+    if (n % 3 == 1) bench.in_percent = bench.out_percent = 100;
+    bench.queue_counters(random_nonce(bench), 2, bench.draw(0, 1u << 20), bench.draw(1, 60));
+    bench.run(bench.draw(0, 30));
+    if (bench.source.empty() && bench.flight.empty()) bench.queue_counters(random_nonce(bench), 2, 0, 4);
+    uint64_t start = bench.cycle();
+    while (!bench.dut_out_valid()) {
+      if (bench.cycle() - start > kDrainLimit) throw tb::Stop("no output before the flush");
+      bench.step();
+    }
+    if (bench.flight.size() > 1) deep++;
+    uint64_t before = bench.flush_deliveries;
+    bench.take_next = true;
+    bench.offer_next = true;
+    bench.step(false, true);
+    if (bench.flush_deliveries != before + 1) bench.fail("output not taken in flush " + std::to_string(n));
+    bench.run(bench.draw(0, 3));
+    random_timing(bench);
+    bench.drain();
+  }
+  if (deep < 20) bench.fail("only " + std::to_string(deep) + " of 40 flushes had more than one block in flight");
+}
+
 const std::vector<Test>& tests() {
   static const std::vector<Test> list = {
       {"fips197_kat" + kSuffix, test_fips197},
@@ -595,6 +798,12 @@ const std::vector<Test>& tests() {
       {"first_cycle_after_reset" + kSuffix, test_first_cycle},
       {"tags_in_order" + kSuffix, test_tags},
       {"busy_after_last" + kSuffix, test_busy},
+      {"key_load_refuses_block" + kSuffix, test_key_load_refuses},
+      {"flush_refuses_block" + kSuffix, test_flush_refuses},
+      {"key_port_after_load" + kSuffix, test_key_port_after_load},
+      {"key_load_restart" + kSuffix, test_key_load_restart},
+      {"flush_during_expansion" + kSuffix, test_flush_during_expansion},
+      {"flush_takes_output" + kSuffix, test_flush_takes_output},
   };
   return list;
 }
