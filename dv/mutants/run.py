@@ -61,6 +61,15 @@ def dnl_command(build):
                                "+seed=1"]
 
 
+def aes_build(build):
+    return lambda name: [f"build/aes_tb/{build}/obj/Vtb_aes"]
+
+
+def aes_command(build):
+    return lambda copy, name: [os.path.join(copy, "build", "aes_tb", build, "obj", "Vtb_aes"), f"+test={name}",
+                               "+seed=1"]
+
+
 # The binary32 bench runs every group named in its groups file, so a row's
 # copy gets a folder that names only the row's group. The vectors depend on
 # no RTL and are made once, outside the copies.
@@ -127,6 +136,8 @@ BENCHES = {
     "lb": {"build": lb_build, "command": lb_command},
     "dnl": {"build": dnl_build("lq"), "command": dnl_command("lq")},
     "dnl-lb": {"build": dnl_build("lb"), "command": dnl_command("lb")},
+    "aes": {"build": aes_build("lq"), "command": aes_command("lq")},
+    "aes-lb": {"build": aes_build("lb"), "command": aes_command("lb")},
     "fp32": {"build": fp32_build, "command": fp32_command, "verdict": fp32_verdict},
     "fp32x": {"build": fp32x_build, "command": fp32x_command, "verdict": fp32x_verdict},
 }
