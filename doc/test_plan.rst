@@ -1471,7 +1471,8 @@ with s set on a zero magnitude.
 ``tb_aes`` drives ``ldm_aes`` alone from C++ and builds it twice, with
 BLOCK_CYCLES 2 on the LQ file list and 1 on the LB list. Test names end in
 ``_lq`` or ``_lb``, and ``make test-aes`` runs both builds with one
-known-issues list (``dv/tb_aes/known_issues.txt``). Every expected block
+known-issues list (``dv/tb_aes/known_issues.txt``). The table below names
+the tests of both builds as the coverage run lists them. Every expected block
 comes from the model, and the tags of every test are checked in acceptance
 order. In every cycle the bench also checks that:
 
@@ -1487,60 +1488,82 @@ order. In every cycle the bench also checks that:
 The unit's bound checker (``dv/checkers/ldm_aes_chk.sv``) is compiled in when
 the file exists, and the testbench top carries the channel assertions.
 
-=============================== ==============================================
+=============================== ==================================================
 Feature                         Tests
-=============================== ==============================================
-Known answers                   ``fips197_kat`` (Appendix B and C.1, with a
-                                key change between), ``sp800_38a_ctr``
+=============================== ==================================================
+Known answers                   ``aes:fips197_kat_lq``,
+                                ``aes:fips197_kat_lb``
+                                (Appendix B and C.1, with a key change between)
+                                ``aes:sp800_38a_ctr_lq``,
+                                ``aes:sp800_38a_ctr_lb``
                                 (F.5.1 at full rate, then with random timing)
-Counter blocks of random keys   ``random_keys`` (8,000 blocks under eight
-against the model               keys, pair indices up to 2^32 - 2)
-Full rate                       ``full_rate`` (2,000 blocks with in_valid and
-                                out_ready high: each accepted and delivered
-                                BLOCK_CYCLES after the one before, at one
-                                latency)
-Backpressure and input gaps     ``backpressure`` (six mixes of in_valid and
-                                out_ready, and ten stretches of out_ready low
-                                that fill the pipeline)
-Key change between streams      ``key_change`` (twelve keys, one loaded twice,
-                                from the first cycle after the last output)
-Flush in mid-stream             ``flush_mid_stream`` (40 flushes with a held
-                                output or a running stream, two in a row, one
-                                with nothing in flight)
-Reset in mid-stream             ``reset_mid_stream`` (twelve resets of one to
-                                five cycles, then key_load and a block in the
-                                first cycle after reset)
-Access in the first cycle after ``first_cycle_after_reset`` (the Appendix C.1
-reset                           block offered with key_load)
-Tags in order                   ``tags_in_order`` (every tag value twice, with
-                                a flush between)
-busy after the last block       ``busy_after_last`` (a block held for 200
-                                cycles, then short bursts)
-Block offered with key_load     ``key_load_refuses_block`` (40 blocks offered
-                                in key_load cycles, with round keys present
-                                zero to three cycles after the last output
-                                and during an expansion, each accepted later
-                                under the new key)
-Block offered with flush        ``flush_refuses_block`` (40 flushes in
-                                running streams, each with a block offered in
-                                its cycle that is accepted after it)
-Key taken in the key_load cycle ``key_port_after_load`` (a random key on the
-                                port in every other cycle, with the Appendix
-                                C.1 block, 2,400 counter blocks and four
-                                restarted expansions)
-key_load during an expansion    ``key_load_restart`` (a second key_load 1 to
-                                L cycles after the first, twice, with blocks
-                                offered throughout: key_ready L cycles after
-                                the second load and the second key's stream)
-Flush during an expansion       ``flush_during_expansion`` (a flush 1 to L - 1
-                                cycles after key_load, once two in a row:
-                                key_ready L cycles after the load and the
-                                stream right)
-Output taken in the flush cycle ``flush_takes_output`` (40 flushes with
-                                out_ready high and out_valid high, 20 or more
-                                with further blocks in flight: that block
+Counter blocks of random keys   ``aes:random_keys_lq``,
+against the model               ``aes:random_keys_lb``
+                                (8,000 blocks under eight keys, pair indices up to
+                                2^32 - 2)
+Full rate                       ``aes:full_rate_lq``,
+                                ``aes:full_rate_lb``
+                                (2,000 blocks with in_valid and out_ready high:
+                                each accepted and delivered BLOCK_CYCLES after the
+                                one before, at one latency)
+Backpressure and input gaps     ``aes:backpressure_lq``,
+                                ``aes:backpressure_lb``
+                                (six mixes of in_valid and out_ready, and ten
+                                stretches of out_ready low that fill the pipeline)
+Key change between streams      ``aes:key_change_lq``,
+                                ``aes:key_change_lb``
+                                (twelve keys, one loaded twice, from the first
+                                cycle after the last output)
+Flush in mid-stream             ``aes:flush_mid_stream_lq``,
+                                ``aes:flush_mid_stream_lb``
+                                (40 flushes with a held output or a running
+                                stream, two in a row, one with nothing in flight)
+Reset in mid-stream             ``aes:reset_mid_stream_lq``,
+                                ``aes:reset_mid_stream_lb``
+                                (twelve resets of one to five cycles, then
+                                key_load and a block in the first cycle after
+                                reset)
+Access in the first cycle after ``aes:first_cycle_after_reset_lq``,
+reset                           ``aes:first_cycle_after_reset_lb``
+                                (the Appendix C.1 block offered with key_load)
+Tags in order                   ``aes:tags_in_order_lq``,
+                                ``aes:tags_in_order_lb``
+                                (every tag value twice, with a flush between)
+busy after the last block       ``aes:busy_after_last_lq``,
+                                ``aes:busy_after_last_lb``
+                                (a block held for 200 cycles, then short bursts)
+Block offered with key_load     ``aes:key_load_refuses_block_lq``,
+                                ``aes:key_load_refuses_block_lb``
+                                (40 blocks offered in key_load cycles, with round
+                                keys present zero to three cycles after the last
+                                output and during an expansion, each accepted
+                                later under the new key)
+Block offered with flush        ``aes:flush_refuses_block_lq``,
+                                ``aes:flush_refuses_block_lb``
+                                (40 flushes in running streams, each with a block
+                                offered in its cycle that is accepted after it)
+Key taken in the key_load cycle ``aes:key_port_after_load_lq``,
+                                ``aes:key_port_after_load_lb``
+                                (a random key on the port in every other cycle,
+                                with the Appendix C.1 block, 2,400 counter blocks
+                                and four restarted expansions)
+key_load during an expansion    ``aes:key_load_restart_lq``,
+                                ``aes:key_load_restart_lb``
+                                (a second key_load 1 to L cycles after the first,
+                                twice, with blocks offered throughout: key_ready L
+                                cycles after the second load and the second key's
+                                stream)
+Flush during an expansion       ``aes:flush_during_expansion_lq``,
+                                ``aes:flush_during_expansion_lb``
+                                (a flush 1 to L - 1 cycles after key_load, once
+                                two in a row: key_ready L cycles after the load
+                                and the stream right)
+Output taken in the flush cycle ``aes:flush_takes_output_lq``,
+                                ``aes:flush_takes_output_lb``
+                                (40 flushes with out_ready and out_valid high, 20
+                                or more with further blocks in flight: that block
                                 delivered and nothing else accepted before)
-=============================== ==============================================
+=============================== ==================================================
 
 L is the length of a fresh expansion from the key_load cycle to the first
 cycle of key_ready, which each of those tests measures first. The contract
@@ -1551,7 +1574,7 @@ keys would also show in the stream.
 Outside the tests above, the bench offers no block and holds out_ready low
 in a flush cycle, offers a block with key_load only before the first round
 keys, and holds the key on its port until the next key_load. The latency is
-not part of the contract, so only its constancy at full rate is checked. ``tb_aes`` is not yet part of ``make coverage``.
+not part of the contract, so only its constancy at full rate is checked.
 
 Gaps
 ----

@@ -7,7 +7,8 @@ COV_PLAN    := doc/test_plan.rst
 COV_DUMP    := dv/coverage/ldm_cov_dump.sv dv/coverage/ldm_cov_dump.cpp
 VERILATOR_COVERAGE ?= $(VERILATOR)_coverage
 COV_BUILDS  := cov-build-top cov-build-gather cov-build-topk cov-build-pkt cov-build-slot \
-               cov-build-lb cov-build-topk-lb cov-build-pkt-lb cov-build-slot-lb cov-build-fp32 cov-build-optf32
+               cov-build-lb cov-build-topk-lb cov-build-pkt-lb cov-build-slot-lb cov-build-fp32 cov-build-optf32 \
+               cov-build-aes
 
 # The bench fragments build with the open simulator in place of the team's,
 # with the coverage options and the module that writes the counts. Functions
@@ -20,6 +21,7 @@ COV_GATHER_BIN := $(COV_DIR)/gather/b4/Vtb_gather $(COV_DIR)/gather/b8/Vtb_gathe
 COV_TOPK_BIN   := $(COV_DIR)/topk/obj/Vtb_topk
 COV_PKT_BIN    := $(COV_DIR)/pkt/obj/Vtb_pkt
 COV_SLOT_BIN   := $(COV_DIR)/slot/obj/Vtb_slot
+COV_AES_BIN    := $(COV_DIR)/aes/lq/obj/Vtb_aes
 
 # The LB top level builds through its own target with LB_OBJ and LB_SIM set,
 # so only the binary's name is repeated here.
@@ -30,6 +32,7 @@ COV_PKT_LB_BIN  := $(COV_DIR)/pkt_lb/obj/Vtb_pkt
 COV_SLOT_LB_BIN := $(COV_DIR)/slot_lb/obj/Vtb_slot
 COV_FP32_BIN    := $(COV_DIR)/fp32/obj/Vtb_fp32
 COV_OPTF32_BIN  := $(COV_DIR)/optf32/obj/Vtb_optf32
+COV_AES_LB_BIN  := $(COV_DIR)/aes/lb/obj/Vtb_aes
 
 # Seeds as each bench runs its own tests. The binary32 benches run all their
 # vector groups in one process, on the vectors of their own make targets.
@@ -45,6 +48,8 @@ COV_RUNS_UNITS = gather_b4:$(word 1,$(COV_GATHER_BIN)):+seed=1 \
                  topk_lb:$(COV_TOPK_LB_BIN):+seed=1 \
                  pkt_lb:$(COV_PKT_LB_BIN):+seed=1 \
                  slot_lb:$(COV_SLOT_LB_BIN):+seed=1 \
+                 aes:$(COV_AES_BIN):+seed=1 \
+                 aes_lb:$(COV_AES_LB_BIN):+seed=1 \
                  fp32=vectors:$(COV_FP32_BIN):+vectors=$(FP32_TB_VECTORS):+known=$(FP32_TB_KNOWN):+seed=$(FP32_TB_SEED) \
                  optf32=vectors:$(COV_OPTF32_BIN):+vectors=$(OPTF32_TB_VECTORS):+known=$(OPTF32_TB_KNOWN):+seed=$(OPTF32_TB_SEED)
 COV_RUNS = $(COV_RUNS_TOP) $(COV_RUNS_UNITS)
@@ -84,8 +89,8 @@ endif
 
 # Runs that count for each build. The 8-byte read engine bench is the LB bus
 # width, so it counts for both.
-COV_LQ_LABELS := top gather_b4 gather_b8 topk pkt slot
-COV_LB_LABELS := lb gather_b8 topk_lb pkt_lb slot_lb fp32 optf32
+COV_LQ_LABELS := top gather_b4 gather_b8 topk pkt slot aes
+COV_LB_LABELS := lb gather_b8 topk_lb pkt_lb slot_lb fp32 optf32 aes_lb
 
 .PHONY: coverage coverage-build coverage-report $(COV_BUILDS)
 
@@ -124,6 +129,9 @@ cov-build-pkt-lb:
 cov-build-slot-lb:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_SLOT_LB_BIN) SLOT_LB_DIR=$(COV_DIR)/slot_lb SIM_VERILATE='$(call cov_sim,tb_slot)'
 
+cov-build-aes:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_AES_BIN) $(COV_AES_LB_BIN) AES_TB_DIR=$(COV_DIR)/aes SIM_VERILATE='$(call cov_sim,tb_aes)'
+
 cov-build-fp32: fp32-vectors
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_FP32_BIN) FP32_TB_BIN=$(COV_FP32_BIN) SIM_VERILATE='$(call cov_sim,tb_fp32)'
 
@@ -131,8 +139,8 @@ cov-build-optf32: optf32-vectors
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_OPTF32_BIN) OPTF32_TB_BIN=$(COV_OPTF32_BIN) SIM_VERILATE='$(call cov_sim,tb_optf32)'
 
 # Rebuild when the dump module changes, which the bench rules do not list
-$(COV_TOP_BIN) $(COV_GATHER_BIN) $(COV_TOPK_BIN) $(COV_PKT_BIN) $(COV_SLOT_BIN): $(COV_DUMP)
-$(COV_LB_BIN) $(COV_TOPK_LB_BIN) $(COV_PKT_LB_BIN) $(COV_SLOT_LB_BIN) $(COV_FP32_BIN) $(COV_OPTF32_BIN): $(COV_DUMP)
+$(COV_TOP_BIN) $(COV_GATHER_BIN) $(COV_TOPK_BIN) $(COV_PKT_BIN) $(COV_SLOT_BIN) $(COV_AES_BIN): $(COV_DUMP)
+$(COV_LB_BIN) $(COV_TOPK_LB_BIN) $(COV_PKT_LB_BIN) $(COV_SLOT_LB_BIN) $(COV_FP32_BIN) $(COV_OPTF32_BIN) $(COV_AES_LB_BIN): $(COV_DUMP)
 
 # Merge and report the data of the last run, each build on its own. Both
 # reports are written before the verdict.

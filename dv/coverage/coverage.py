@@ -60,7 +60,7 @@ def load_exclusions(path):
 # point" or "LB excluded point". Every line of such a table must parse. Names
 # in double backquotes in a "Tests" column are tests, bare for the top-level
 # benches and prefixed with the bench (gather:, topk:, pkt:, slot:, fp32:,
-# optf32:) otherwise.
+# optf32:, aes:) otherwise.
 PLAN_CHECKERS = "dv/checkers/cover/"
 BORDER = re.compile(r"^=+( +=+)+ *$")
 POINT = re.compile(r"^``(c_[a-z0-9_]+)``$")
