@@ -1157,6 +1157,12 @@ line per point and the worst ratio of each column and build. ``make test-top``
 and ``make test-lb`` run nine of the points, up to N = 30,000, with every dim
 and one padded table among them.
 
+The last ``make merge-cost`` run simulated 57 million cycles and took
+74 minutes with JOBS=6 on 8 cores that other jobs shared. Its worst target
+ratios were 0.909 in LQ and 0.906 in LB. At 40 cycles of read latency LB met
+1 at every packed point and went above it on three of the four padded
+dim-8 points (1.156 to 1.244).
+
 Every round of ``make rounds``, ``make rounds-lb`` and their short versions
 queues a MERGE of a server update of the round's region after its
 SELECT_PACK. The update names no element, every element, 0.5% or a random
