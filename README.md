@@ -584,7 +584,12 @@ feature that is not built, with its reason.
 - The later features of the requirements after the downlink merge
   (norm clipping with noise, secure-aggregation masking, INT4 rows and
   quotient-remainder tables) are not built. SELECT_PACK refuses the CLIP and
-  NOISE control bits with BAD_FIELD, as it refuses every reserved bit.
+  NOISE control bits with BAD_FIELD, as it refuses every reserved bit. Of
+  clipping and noise, the specification, the register header's fields, the
+  AES-128 unit with its unit bench and the reference model's part are in
+  the tree. The clip and noise units, the command processor's option checks,
+  the noise block read, the packetizer's correction and every top-level test
+  of the options are not built, and review rows N1 to N5 have no test yet.
 - Each MERGE pass reads the first ``min(PKT_STRIDE, 1,048)`` bytes of every
   slot, padding included, so that its requests never wait for a packet's
   LENGTH. A slot stride much larger than the packets costs bus beats.
