@@ -126,7 +126,7 @@ $(PYDEPS_STAMP): dv/requirements.txt
 include dv/gls/gls.mk
 
 test: test-fragments
-	$(MAKE) --no-print-directory test-merge-model test-aes-model test-top test-gather test-topk test-topk-lb test-pkt test-pkt-lb test-dnl test-dnl-lb test-slot test-fp32 test-optf32 test-lb
+	$(MAKE) --no-print-directory test-merge-model test-aes-model test-noise-model test-top test-gather test-topk test-topk-lb test-pkt test-pkt-lb test-dnl test-dnl-lb test-slot test-fp32 test-optf32 test-lb
 
 test-fragments:
 	@missing=0; for f in $(TEST_FRAGMENTS); do \

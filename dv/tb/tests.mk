@@ -27,6 +27,23 @@ $(MERGE_MODEL_BIN): $(MERGE_MODEL_SRC) $(TB_HDR)
 test-merge-model: $(MERGE_MODEL_BIN)
 	@$(MERGE_MODEL_BIN)
 
+# NOISE MODEL SELF-TEST
+# The alias table builder in exact integers, the chi-square harness, the
+# model's sampler at sigma 1, 6 and 12 grid steps, and the model's clipping and
+# noise arithmetic. It needs no simulator.
+NOISE_MODEL_DIR := $(BUILD)/noise_model
+NOISE_MODEL_BIN := $(NOISE_MODEL_DIR)/noise_selftest
+NOISE_MODEL_SRC := dv/model/noise_selftest.cpp dv/model/ldm_aes.cpp $(TB_DIR)/noise_table.cpp
+
+.PHONY: test-noise-model
+
+$(NOISE_MODEL_BIN): $(NOISE_MODEL_SRC) $(TB_HDR)
+	@mkdir -p $(NOISE_MODEL_DIR)
+	$(CXX) $(TB_CFLAGS) -Wall -Wextra -o $@ $(NOISE_MODEL_SRC) -lz
+
+test-noise-model: $(NOISE_MODEL_BIN)
+	@$(NOISE_MODEL_BIN)
+
 # LQ BUILD
 
 TOP_DIR     := $(BUILD)/top
