@@ -386,7 +386,7 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
   } else if (result.op < kOpGather || result.op > kOpMerge) {
     result.code = kBadOpcode;
     expect.count_open = true;
-  } else if (desc[0] & ~0xFFFu) {
+  } else if (desc[0] & ~(result.op == kOpSelectPack && select_options ? 0x3FFFu : 0xFFFu)) {
     result.code = kBadField;
     expect.count_open = true;
   } else if (result.op == kOpGather) {
@@ -802,7 +802,7 @@ namespace {
 // One way the job can fail on a bus error, with the freedom the specification
 // leaves in ITEM, COUNT and ERR_ADDR.
 struct SelectFailure {
-  int stage = 0;  // 0 delta pass, 1 histogram passes, 2 emit pass, 3 publication
+  int stage = 0;  // -1 noise block, 0 delta pass, 1 histogram passes, 2 emit pass, 3 publication
   uint32_t code = kOk;
   uint32_t tag = 0;
   uint32_t item_low = 0;
@@ -894,6 +894,16 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
   // failing request can start a burst's length further back.
   const uint32_t halfwords = lb_ ? 192 : 128;
   const uint32_t words = lb_ ? 96 : 64;
+  if (!faults.empty() && job.noise) {
+    // The noise block is read whole ahead of the delta pass.
+    for (uint32_t offset = 0; offset < select::kNoiseBlockBytes; offset += select::kNoiseRequestBytes) {
+      uint32_t bytes = std::min(select::kNoiseRequestBytes, select::kNoiseBlockBytes - offset);
+      if (!read_fault(job.noise_block + offset, bytes)) continue;
+      uint32_t start = job.noise_block + offset;
+      add(-1, kReadError, select::kTagReadNoise, offset, offset, start, start);
+      break;
+    }
+  }
   if (!faults.empty()) {
     bool cur_done = false, snap_done = false, res_done = false, out_done = false, pass_done = false;
     for (uint32_t i = 0; i < job.count; i++) {

@@ -195,6 +195,9 @@ class Model {
   Registers regs;
   std::vector<BusFault> faults;
   std::set<uint32_t> implemented_ops{kOpGather, kOpBackward, kOpUpdate, kOpSelectPack, kOpFence, kOpMerge};
+  // SELECT_PACK accepts CLIP and NOISE. Until the engine has them they are
+  // reserved bits of every job and fail with BAD_FIELD.
+  bool select_options = false;
   train::Trainer trainer;  // tag store and slot buffer, carried from job to job
 
   // LB BUILD

@@ -1,7 +1,11 @@
 #include "ldm_select.h"
 
+#include "ldm_aes.h"
+#include "ldm_train.h"
+
 #include <zlib.h>
 
+#include <array>
 #include <cmath>
 #include <cstring>
 #include <sstream>
@@ -75,6 +79,11 @@ Job job_from_descriptor(const uint32_t* desc) {
   job.res_out = desc[6];
   job.round = desc[7];
   job.payload = desc[8] & 0x7FF;
+  job.clip = (desc[0] & kCtrlClip) != 0;
+  job.noise = (desc[0] & kCtrlNoise) != 0;
+  job.clip_norm = desc[9];
+  job.noise_block = desc[10];
+  job.grid = desc[11];
   return job;
 }
 
@@ -89,7 +98,74 @@ Table table_from_descriptor(const uint32_t* tdesc) {
   return table;
 }
 
-uint32_t check_fields(const uint32_t* desc, const uint32_t* tdesc, uint32_t upq_slot) {
+namespace {
+
+// A value m * 2^e of the exact option checks, m below 2^64
+struct Dyadic {
+  uint64_t m = 0;
+  int32_t e = 0;
+};
+
+Dyadic dyadic_of_binary32(uint32_t bits) {
+  uint32_t field = (bits >> 23) & 0xFF;
+  uint32_t fraction = bits & 0x7FFFFF;
+  if (field == 0) return {fraction, -149};
+  return {fraction | 0x800000u, static_cast<int32_t>(field) - 150};
+}
+
+// x + y <= limit, exactly, on a fixed point of 2^-160 over 320 bits. Every
+// value of the checks lies between 2^-149 and 2^135.
+bool sum_at_most(Dyadic x, Dyadic y, Dyadic limit) {
+  using Wide = std::array<uint32_t, 10>;
+  auto place = [](Wide& wide, Dyadic value) {
+    for (uint32_t bit = 0; bit < 64; bit++) {
+      if (!((value.m >> bit) & 1)) continue;
+      int32_t at = static_cast<int32_t>(bit) + value.e + 160;
+      uint64_t carry = uint64_t(1) << (at % 32);
+      for (uint32_t w = static_cast<uint32_t>(at / 32); w < wide.size() && carry; w++) {
+        uint64_t sum = uint64_t(wide[w]) + carry;
+        wide[w] = static_cast<uint32_t>(sum);
+        carry = sum >> 32;
+      }
+    }
+  };
+  Wide sum{};
+  Wide bound{};
+  place(sum, x);
+  place(sum, y);
+  place(bound, limit);
+  for (size_t w = sum.size(); w-- > 0;)
+    if (sum[w] != bound[w]) return sum[w] < bound[w];
+  return true;
+}
+
+uint32_t check_options(const Job& job, bool lb) {
+  if (job.noise && !job.clip) return kBadField;
+  if (job.clip) {
+    if (!lb && job.clip_norm == 0) return kBadField;
+    bool positive_finite = !(job.clip_norm >> 31) && (job.clip_norm & 0x7FFFFFFFu) != 0 &&
+                           ((job.clip_norm >> 23) & 0xFF) != 0xFF;
+    if (lb && !positive_finite) return kBadField;
+  }
+  if (!job.noise) return kOk;
+  if (job.noise_block & 7) return kBadField;
+  if (!lb) {
+    if (job.grid > kGridMaxLq) return kBadField;
+    uint64_t largest = job.raw ? 32767 : uint64_t(127) << 15;
+    if (uint64_t(job.clip_norm) + (uint64_t(128) << job.grid) > largest) return kBadField;
+    return kOk;
+  }
+  int32_t grid = static_cast<int32_t>(job.grid);
+  if (grid < kGridMinLb || grid > kGridMaxLb) return kBadField;
+  Dyadic largest = job.raw ? Dyadic{255, 120} : Dyadic{127, 15};
+  if (!sum_at_most(dyadic_of_binary32(job.clip_norm), Dyadic{1, grid + 7}, largest)) return kBadField;
+  if (static_cast<double>(as_float(job.clip_norm)) >= std::ldexp(1.0, 23 + grid)) return kBadField;
+  return kOk;
+}
+
+}  // namespace
+
+uint32_t check_fields(const uint32_t* desc, const uint32_t* tdesc, uint32_t upq_slot, bool lb) {
   // JOB WORDS
   if (desc[2] & ~0x7FFFFFu) return kBadField;
   if (desc[3] & ~0x1FFFFFu) return kBadField;
@@ -101,6 +177,7 @@ uint32_t check_fields(const uint32_t* desc, const uint32_t* tdesc, uint32_t upq_
   if ((job.res_in & 3) || (job.res_out & 3)) return kBadField;
   if (job.payload < kPayloadMin || job.payload > kPayloadMax) return kBadField;
   if (upq_slot < kHeaderBytes + kCrcBytes + job.payload) return kBadField;
+  if (check_options(job, lb) != kOk) return kBadField;
 
   // TABLE DESCRIPTOR
   Table table = table_from_descriptor(tdesc);
@@ -111,6 +188,7 @@ uint32_t check_fields(const uint32_t* desc, const uint32_t* tdesc, uint32_t upq_
   if (table.snap & 1) return kBadTable;
 
   // REGION
+  if (job.clip && (job.first % table.dim || job.count % table.dim)) return kBadField;
   if (uint64_t(job.first) + job.count > uint64_t(table.rows) * table.dim) return kIndexRange;
   return kOk;
 }
@@ -186,6 +264,304 @@ Region extract_region(const SparseMem& mem, const Job& job, const Table& table, 
     }
   }
   return region;
+}
+
+// CLIPPING AND NOISE
+
+namespace {
+
+using Wide = unsigned __int128;
+
+int32_t bit_length(Wide x) {
+  int32_t n = 0;
+  while (x) {
+    x >>= 1;
+    n++;
+  }
+  return n;
+}
+
+int32_t floor_half(int32_t x) { return x >= 0 ? x / 2 : -((-x + 1) / 2); }
+
+// x * 2^ex against y * 2^ey, exactly, for x and y below 2^100
+int compare_exact(Wide x, int32_t ex, Wide y, int32_t ey) {
+  if (x == 0 || y == 0) return (x != 0) - (y != 0);
+  int32_t top_x = ex + bit_length(x);
+  int32_t top_y = ey + bit_length(y);
+  if (top_x != top_y) return top_x < top_y ? -1 : 1;
+  if (ex > ey)
+    x <<= ex - ey;
+  else
+    y <<= ey - ex;
+  return (x > y) - (x < y);
+}
+
+// Binary32 significand and exponent, value = m * 2^e, subnormals as they are
+struct Split {
+  bool negative = false;
+  uint64_t m = 0;
+  int32_t e = 0;
+};
+
+Split split(uint32_t bits) {
+  Split part;
+  part.negative = bits >> 31;
+  uint32_t field = (bits >> 23) & 0xFF;
+  part.m = bits & 0x7FFFFF;
+  part.e = -149;
+  if (field != 0) {
+    part.m |= 0x800000;
+    part.e = static_cast<int32_t>(field) - 150;
+  }
+  return part;
+}
+
+// The wide sum-of-squares format: zero, or m * 2^e with m in [2^23, 2^24)
+struct Sum {
+  uint64_t m = 0;
+  int32_t e = 0;
+};
+
+// up(x * 2^e)
+Sum round_up(Wide x, int32_t e) {
+  Sum sum;
+  if (x == 0) return sum;
+  int32_t length = bit_length(x);
+  if (length <= 24) {
+    sum.m = static_cast<uint64_t>(x << (24 - length));
+    sum.e = e - (24 - length);
+    return sum;
+  }
+  int32_t shift = length - 24;
+  sum.m = static_cast<uint64_t>(x >> shift);
+  if (x & ((Wide(1) << shift) - 1)) sum.m++;
+  sum.e = e + shift;
+  if (sum.m == (uint64_t(1) << 24)) {
+    sum.m >>= 1;
+    sum.e++;
+  }
+  return sum;
+}
+
+Sum add_up(Sum x, Sum y) {
+  if (x.m == 0) return y;
+  if (y.m == 0) return x;
+  if (x.e < y.e) std::swap(x, y);
+  int32_t d = x.e - y.e;
+  // Past 60 bits y lies below x's last place, so only its stickiness counts.
+  if (d > 60) return round_up((Wide(x.m) << 2) + 1, x.e - 2);
+  return round_up((Wide(x.m) << d) + y.m, y.e);
+}
+
+// rz(m * 2^e) with the given sign, to binary32
+uint32_t round_toward_zero(bool negative, Wide m, int32_t e) {
+  uint32_t sign = negative ? 0x80000000u : 0;
+  if (m == 0) return sign;
+  int32_t length = bit_length(m);
+  int32_t top = e + length - 1;
+  if (top >= -126) {
+    int32_t shift = length - 24;
+    uint64_t significand = static_cast<uint64_t>(shift >= 0 ? m >> shift : m << -shift);
+    int32_t field = top + 127;
+    if (field > 254) return sign | 0x7F7FFFFFu;
+    return sign | (uint32_t(field) << 23) | static_cast<uint32_t>(significand & 0x7FFFFF);
+  }
+  int32_t shift = -149 - e;
+  if (shift >= 128) return sign;
+  return sign | static_cast<uint32_t>(m >> shift);
+}
+
+// M from P: its 16 leading bits, biased down
+uint32_t biased_factor(Wide p, int32_t* t) {
+  *t = bit_length(p);
+  uint32_t raw = static_cast<uint32_t>(*t >= 16 ? p >> (*t - 16) : p << (16 - *t));
+  return raw - (raw >> 10);
+}
+
+}  // namespace
+
+uint32_t newton(uint32_t mq) {
+  uint32_t y0 = train::rsqrt_seed(mq >> 10);
+  uint32_t a16 = (y0 * y0) >> 16;
+  uint32_t b = mq * a16;
+  uint32_t c = 3u * (1u << 30) - b;
+  uint32_t c16 = c >> 16;
+  return (y0 * c16) >> 15;
+}
+
+Factor clip_factor_lq(const uint32_t* acc, uint32_t dim, uint32_t c) {
+  Factor factor;
+  Wide sum = 0;
+  for (uint32_t e = 0; e < dim; e++) {
+    int64_t value = static_cast<int32_t>(acc[e]);
+    sum += static_cast<Wide>(static_cast<uint64_t>(value < 0 ? -value : value)) *
+           static_cast<uint64_t>(value < 0 ? -value : value);
+  }
+  if (sum <= static_cast<Wide>(uint64_t(c) * c)) return factor;
+
+  int32_t q = floor_half(bit_length(sum) - 15);
+  uint32_t mq = static_cast<uint32_t>(q >= 0 ? sum >> (2 * q) : sum << (-2 * q));
+  uint32_t y1 = newton(mq);
+  int32_t t = 0;
+  factor.m = biased_factor(static_cast<Wide>(uint64_t(c) * y1), &t);
+  factor.exponent = -(39 + q - t);
+  return factor;
+}
+
+void clip_row_lq(uint32_t* acc, uint32_t dim, uint32_t c) {
+  Factor factor = clip_factor_lq(acc, dim, c);
+  if (factor.m == 0) return;
+  int32_t shift = -factor.exponent;
+  for (uint32_t e = 0; e < dim; e++) {
+    int64_t value = static_cast<int32_t>(acc[e]);
+    uint64_t magnitude = static_cast<uint64_t>(value < 0 ? -value : value);
+    uint64_t scaled = shift >= 48 ? 0 : (magnitude * factor.m) >> shift;
+    int64_t result = value < 0 ? -static_cast<int64_t>(scaled) : static_cast<int64_t>(scaled);
+    acc[e] = static_cast<uint32_t>(static_cast<int32_t>(result));
+  }
+}
+
+namespace {
+
+bool is_infinite32(uint32_t bits) { return (bits & 0x7FFFFFFFu) == 0x7F800000u; }
+
+// f_r of an LB row from its sum of squares S, clipped or not
+Factor factor_from_sum(Sum sum, uint32_t c) {
+  Factor factor;
+  int32_t big_e = sum.e + 23;
+  uint32_t mq = static_cast<uint32_t>(sum.m >> 9);
+  if (big_e & 1) {
+    mq = static_cast<uint32_t>(sum.m >> 8);
+    big_e -= 1;
+  }
+  uint32_t y1 = newton(mq);
+  Split norm = split(c);
+  while (!(norm.m & 0x800000)) {
+    norm.m <<= 1;
+    norm.e--;
+  }
+  int32_t t = 0;
+  factor.m = biased_factor(static_cast<Wide>(norm.m) * y1, &t);
+  factor.exponent = t - 32 + norm.e - big_e / 2;
+  return factor;
+}
+
+}  // namespace
+
+Factor clip_factor_lb(const uint32_t* acc, uint32_t dim, uint32_t c) {
+  uint32_t infinities = 0;
+  for (uint32_t e = 0; e < dim; e++) infinities += is_infinite32(acc[e]);
+  if (infinities) return factor_from_sum(round_up(infinities, 0), c);
+
+  // SUM OF SQUARES
+  Sum partial[6];
+  for (uint32_t e = 0; e < dim; e++) {
+    if (is_nan32(acc[e])) continue;
+    Split part = split(acc[e]);
+    Sum square = round_up(static_cast<Wide>(part.m) * part.m, 2 * part.e);
+    partial[e % 6] = add_up(partial[e % 6], square);
+  }
+  Sum sum = add_up(add_up(add_up(partial[0], partial[1]), add_up(partial[2], partial[3])),
+                   add_up(partial[4], partial[5]));
+
+  Split norm = split(c);
+  if (compare_exact(sum.m, sum.e, static_cast<Wide>(norm.m) * norm.m, 2 * norm.e) <= 0) return Factor();
+  return factor_from_sum(sum, c);
+}
+
+void clip_row_lb(uint32_t* acc, uint32_t dim, uint32_t c) {
+  Factor factor = clip_factor_lb(acc, dim, c);
+  if (factor.m == 0) return;
+  bool infinite_row = false;
+  for (uint32_t e = 0; e < dim; e++) infinite_row |= is_infinite32(acc[e]);
+  for (uint32_t e = 0; e < dim; e++) {
+    uint32_t bits = acc[e];
+    if (is_nan32(bits)) {
+      acc[e] = kCanonicalNan;
+      continue;
+    }
+    Split part = split(bits);
+    if (infinite_row) {
+      // +1 or -1 for an infinity, a signed zero for a finite element
+      part.m = is_infinite32(bits) ? 1 : 0;
+      part.e = 0;
+    }
+    acc[e] = round_toward_zero(part.negative, static_cast<Wide>(part.m) * factor.m, part.e + factor.exponent);
+  }
+}
+
+uint32_t noisy_lq(uint32_t a, int32_t z, uint32_t grid, uint32_t* g) {
+  int64_t n = round_shift(static_cast<int32_t>(a), static_cast<int32_t>(grid));
+  *g = static_cast<uint32_t>(static_cast<int32_t>(n * (int64_t(1) << grid)));
+  return static_cast<uint32_t>(static_cast<int32_t>((n + z) * (int64_t(1) << grid)));
+}
+
+uint32_t noisy_lb(uint32_t a, int32_t z, int32_t grid, uint32_t* g) {
+  if (is_nan32(a)) {
+    *g = kCanonicalNan;
+    return kCanonicalNan;
+  }
+  // n = round-half-even(a / 2^G), exact
+  Split part = split(a);
+  int32_t shift = grid - part.e;
+  int64_t magnitude;
+  if (shift <= 0)
+    magnitude = static_cast<int64_t>(part.m) << -shift;
+  else if (shift > 40)
+    magnitude = 0;
+  else
+    magnitude = round_shift(static_cast<int64_t>(part.m), shift);
+  int64_t n = part.negative ? -magnitude : magnitude;
+  *g = as_bits(static_cast<float>(std::ldexp(static_cast<double>(n), grid)));
+  return as_bits(static_cast<float>(std::ldexp(static_cast<double>(n + z), grid)));
+}
+
+uint32_t corrected_lq(uint32_t a, uint32_t g, uint32_t rq) {
+  int64_t value = int64_t(static_cast<int32_t>(a)) - static_cast<int32_t>(g) + static_cast<int32_t>(rq);
+  return static_cast<uint32_t>(static_cast<int32_t>(value));
+}
+
+uint32_t corrected_lb(uint32_t a, uint32_t g, uint32_t rq) { return add32(sub32(a, g), rq); }
+
+void apply_options(const SparseMem& mem, const Job& job, const Table& table, bool lb, Region& region) {
+  if (job.clip) {
+    region.a = region.acc;
+    for (uint32_t row = 0; row + table.dim <= job.count; row += table.dim) {
+      if (lb)
+        clip_row_lb(&region.a[row], table.dim, job.clip_norm);
+      else
+        clip_row_lq(&region.a[row], table.dim, job.clip_norm);
+    }
+  }
+
+  if (job.noise) {
+    std::vector<uint8_t> bytes(kNoiseBlockBytes);
+    for (uint32_t n = 0; n < kNoiseBlockBytes; n++) bytes[n] = mem.read8(job.noise_block + n);
+    aes::NoiseBlock block = aes::parse_noise_block(bytes.data());
+    aes::RoundKeys keys = aes::expand(block.key);
+    region.z.resize(job.count);
+    region.g.resize(job.count);
+    region.y.resize(job.count);
+    aes::Block output{};
+    uint32_t pair = 0;
+    bool have = false;
+    for (uint32_t i = 0; i < job.count; i++) {
+      uint32_t flat = job.first + i;
+      if (!have || pair != flat >> 1) {
+        pair = flat >> 1;
+        output = aes::encrypt(keys, aes::counter_block(block.nonce, job.table, pair));
+        have = true;
+      }
+      int32_t z = aes::noise_value(aes::sample_of(output, flat & 1), block.table);
+      region.z[i] = z;
+      uint32_t a = region.written(i);
+      region.y[i] = lb ? noisy_lb(a, z, static_cast<int32_t>(job.grid), &region.g[i])
+                       : noisy_lq(a, z, job.grid, &region.g[i]);
+    }
+  }
+
+  for (uint32_t i = 0; i < job.count; i++)
+    region.key[i] = lb ? key_lb(region.sent(i)) : key_lq(static_cast<int32_t>(region.sent(i)));
 }
 
 // RADIX SELECTION
@@ -485,14 +861,15 @@ Result plan(const SparseMem& mem, const uint32_t* desc, const uint32_t* tdesc, u
   result.lb = lb;
   result.job = job_from_descriptor(desc);
   result.table = table_from_descriptor(tdesc);
-  result.code = check_fields(desc, tdesc, upq_slot);
+  result.code = check_fields(desc, tdesc, upq_slot, lb);
   if (result.code != kOk) return result;
 
   result.region = extract_region(mem, result.job, result.table, lb);
+  if (result.job.clip || result.job.noise) apply_options(mem, result.job, result.table, lb, result.region);
   result.selection = radix_select(result.region.key, result.job.k);
 
   std::vector<Entry> entries;
-  for (uint32_t i : result.selection.indices) entries.push_back({i, result.region.acc[i], result.region.key[i]});
+  for (uint32_t i : result.selection.indices) entries.push_back({i, result.region.sent(i), result.region.key[i]});
   PacketParams params;
   params.table = result.job.table;
   params.round = result.job.round;
@@ -501,6 +878,17 @@ Result plan(const SparseMem& mem, const uint32_t* desc, const uint32_t* tdesc, u
   params.raw = result.job.raw;
   params.lb = lb;
   result.packets = build_packets(entries, params);
+
+  // With NOISE the correction adds back the grid remainder a - g.
+  if (result.job.noise) {
+    const Region& region = result.region;
+    for (Packet& packet : result.packets)
+      for (size_t n = 0; n < packet.entries.size(); n++) {
+        uint32_t i = packet.entries[n].index;
+        packet.residual[n] = lb ? corrected_lb(region.written(i), region.g[i], packet.residual[n])
+                                : corrected_lq(region.written(i), region.g[i], packet.residual[n]);
+      }
+  }
   return result;
 }
 
@@ -516,7 +904,7 @@ void publish(SparseMem& mem, const Ring& ring) { mem.write32(ring.paddr, ring.pr
 
 void apply_success(SparseMem& mem, const Result& result, Ring& ring) {
   const Job& job = result.job;
-  for (uint32_t i = 0; i < job.count; i++) mem.write32(job.res_out + 4 * i, result.region.acc[i]);
+  for (uint32_t i = 0; i < job.count; i++) mem.write32(job.res_out + 4 * i, result.region.written(i));
   for (const Packet& packet : result.packets) {
     for (size_t n = 0; n < packet.entries.size(); n++)
       mem.write32(job.res_out + 4 * packet.entries[n].index, packet.residual[n]);

@@ -43,6 +43,16 @@ constexpr uint32_t kTagReadRes = 0x88;
 constexpr uint32_t kTagWriteRes = 0xC4;
 constexpr uint32_t kTagWritePacket = 0xC5;
 constexpr uint32_t kTagWriteProd = 0xC6;
+constexpr uint32_t kTagReadNoise = 0x8A;
+
+// CLIPPING AND NOISE
+constexpr uint32_t kCtrlClip = 1u << 12;
+constexpr uint32_t kCtrlNoise = 1u << 13;
+constexpr uint32_t kNoiseBlockBytes = 1048;
+constexpr uint32_t kNoiseRequestBytes = 256;
+constexpr uint32_t kGridMaxLq = 24;
+constexpr int32_t kGridMinLb = -126;
+constexpr int32_t kGridMaxLb = 127;
 
 // Fields of a SELECT_PACK descriptor and of its table descriptor.
 struct Job {
@@ -55,6 +65,11 @@ struct Job {
   uint32_t res_out = 0;
   uint32_t round = 0;
   uint32_t payload = 0;
+  bool clip = false;         // control word CLIP
+  bool noise = false;        // control word NOISE
+  uint32_t clip_norm = 0;    // word 9, C (LQ unsigned, LB binary32 bits)
+  uint32_t noise_block = 0;  // word 10
+  uint32_t grid = 0;         // word 11, G (LQ unsigned, LB two's complement)
 };
 
 struct Table {
@@ -81,7 +96,8 @@ Table table_from_descriptor(const uint32_t* tdesc);
 
 // Checks in the specification's order: job words, table descriptor, region.
 // The control word (opcode, reserved bits) is the command processor's check.
-uint32_t check_fields(const uint32_t* desc, const uint32_t* tdesc, uint32_t upq_slot);
+// The options' checks on the job words depend on the build.
+uint32_t check_fields(const uint32_t* desc, const uint32_t* tdesc, uint32_t upq_slot, bool lb = false);
 
 // DELTA AND KEY
 int32_t acc_lq(int16_t cur, int16_t snap, int32_t res);
@@ -95,13 +111,49 @@ uint32_t add32(uint32_t a, uint32_t b);
 uint32_t sub32(uint32_t a, uint32_t b);
 uint16_t bf16(uint32_t x);
 
+// CLIPPING AND NOISE
+// y1 of the optimizer's inverse square root for a 16-bit mq, mq[15:14] not zero
+uint32_t newton(uint32_t mq);
+
+// Row factor f_r = m * 2^exponent. m is zero for a row that is not clipped.
+struct Factor {
+  uint32_t m = 0;
+  int32_t exponent = 0;
+};
+
+Factor clip_factor_lq(const uint32_t* acc, uint32_t dim, uint32_t c);
+Factor clip_factor_lb(const uint32_t* acc, uint32_t dim, uint32_t c);
+// a of each element of one row, in place
+void clip_row_lq(uint32_t* acc, uint32_t dim, uint32_t c);
+void clip_row_lb(uint32_t* acc, uint32_t dim, uint32_t c);
+
+// y from a and z, with the grid value g = n * 2^G
+uint32_t noisy_lq(uint32_t a, int32_t z, uint32_t grid, uint32_t* g);
+uint32_t noisy_lb(uint32_t a, int32_t z, int32_t grid, uint32_t* g);
+
+// Corrected residual of a sent element from a, g and the quantization
+// remainder rq of y
+uint32_t corrected_lq(uint32_t a, uint32_t g, uint32_t rq);
+uint32_t corrected_lb(uint32_t a, uint32_t g, uint32_t rq);
+
 struct Region {
   std::vector<uint32_t> acc;  // int32 (LQ) or binary32 (LB) bits
-  std::vector<uint32_t> key;
+  std::vector<uint32_t> key;  // of y
   uint32_t nan_count = 0;
+  // With CLIP, a of every element; with NOISE, z, g and y
+  std::vector<uint32_t> a;
+  std::vector<int32_t> z;
+  std::vector<uint32_t> g;
+  std::vector<uint32_t> y;
+
+  uint32_t written(uint32_t i) const { return a.empty() ? acc[i] : a[i]; }  // residual-out of the delta pass
+  uint32_t sent(uint32_t i) const { return y.empty() ? written(i) : y[i]; }
 };
 
 Region extract_region(const SparseMem& mem, const Job& job, const Table& table, bool lb);
+// Clips the rows of a region of whole rows and adds the noise of the block at
+// NOISE_BLOCK, and keys y.
+void apply_options(const SparseMem& mem, const Job& job, const Table& table, bool lb, Region& region);
 uint32_t current_address(const Job& job, const Table& table, uint32_t i);
 uint32_t snapshot_address(const Job& job, const Table& table, uint32_t i);
 

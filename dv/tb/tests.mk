@@ -5,7 +5,7 @@ TB_DIR      := dv/tb
 TB_MERGE    := dv/model/ldm_merge.cpp $(TB_DIR)/downlink.cpp
 TB_SHARED   := $(TB_DIR)/main.cpp $(TB_DIR)/bench.cpp $(TB_DIR)/scenario.cpp $(TB_DIR)/select_runs.cpp $(TB_DIR)/select_region.cpp \
                $(filter-out %_lq.cpp %_lb.cpp,$(wildcard $(TB_DIR)/tests_*.cpp)) \
-               dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp \
+               dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp dv/model/ldm_aes.cpp \
                dv/common/ahb_slave.cpp dv/common/axi_slave.cpp $(TB_MERGE)
 TB_HDR      := $(wildcard $(TB_DIR)/*.h dv/model/*.h dv/common/*.h)
 TB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/$(TB_DIR)
@@ -16,7 +16,7 @@ TB_CFLAGS   := -std=c++17 -O2 -ffp-contract=off -I$(CURDIR)/dv/common -I$(CURDIR
 MERGE_MODEL_DIR := $(BUILD)/merge_model
 MERGE_MODEL_BIN := $(MERGE_MODEL_DIR)/merge_selftest
 MERGE_MODEL_SRC := dv/model/merge_selftest.cpp dv/model/ldm_merge.cpp dv/model/ldm_model.cpp dv/model/ldm_select.cpp \
-                   dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp $(TB_DIR)/downlink.cpp
+                   dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp dv/model/ldm_aes.cpp $(TB_DIR)/downlink.cpp
 
 .PHONY: test-merge-model
 
@@ -33,7 +33,8 @@ test-merge-model: $(MERGE_MODEL_BIN)
 # noise arithmetic. It needs no simulator.
 NOISE_MODEL_DIR := $(BUILD)/noise_model
 NOISE_MODEL_BIN := $(NOISE_MODEL_DIR)/noise_selftest
-NOISE_MODEL_SRC := dv/model/noise_selftest.cpp dv/model/ldm_aes.cpp $(TB_DIR)/noise_table.cpp
+NOISE_MODEL_SRC := dv/model/noise_selftest.cpp dv/model/ldm_aes.cpp $(TB_DIR)/noise_table.cpp dv/model/ldm_merge.cpp \
+                   dv/model/ldm_model.cpp dv/model/ldm_select.cpp dv/model/ldm_train.cpp dv/model/ldm_unpack.cpp
 
 .PHONY: test-noise-model
 

@@ -3,8 +3,9 @@ PKT_TB_BIN   := $(PKT_TB_DIR)/obj/Vtb_pkt
 PKT_TB_KNOWN := dv/tb_pkt/known_issues.txt
 PKT_TB_SEEDS ?= 1
 PKT_TB_TESTS ?=
-PKT_TB_CPP   := dv/tb_pkt/tb_pkt.cpp dv/model/ldm_select.cpp dv/model/ldm_unpack.cpp
-PKT_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
+PKT_TB_CPP   := dv/tb_pkt/tb_pkt.cpp dv/model/ldm_select.cpp dv/model/ldm_unpack.cpp dv/model/ldm_aes.cpp \
+                dv/model/ldm_train.cpp
+PKT_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/model/ldm_aes.h dv/model/ldm_train.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
 PKT_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
 PKT_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
 

@@ -4,9 +4,9 @@ TOPK_TB_CHECK := $(TOPK_TB_DIR)/model_check
 TOPK_TB_KNOWN := dv/tb_topk/known_issues.txt
 TOPK_TB_SEEDS ?= 1
 TOPK_TB_TESTS ?=
-TOPK_TB_MODEL := dv/model/ldm_select.cpp dv/model/ldm_unpack.cpp
+TOPK_TB_MODEL := dv/model/ldm_select.cpp dv/model/ldm_unpack.cpp dv/model/ldm_aes.cpp dv/model/ldm_train.cpp
 TOPK_TB_CPP   := dv/tb_topk/tb_topk.cpp $(TOPK_TB_MODEL)
-TOPK_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
+TOPK_TB_HDR   := dv/model/ldm_select.h dv/model/ldm_unpack.h dv/model/ldm_aes.h dv/model/ldm_train.h dv/common/client_port.h dv/common/sparse_mem.h dv/common/unit_bench.h
 TOPK_TB_DEPS  := $(filter %.v %.sv %.vh,$(shell cat $(LQ_RTL_F) $(CHECKERS_F) 2>/dev/null)) $(wildcard $(INCLUDE)/*.vh)
 TOPK_TB_FLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb_pkt
 
