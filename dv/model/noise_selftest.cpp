@@ -665,8 +665,7 @@ void special_row_cases() {
 // with z zero for CLIP alone.
 void noise_region_cases(bool lb, bool raw, bool noise) {
   std::mt19937 rng(lb * 2 + raw + 40);
-  std::string label = std::string(lb ? "LB" : "LQ") + (raw ? " raw" : " INT8") + (noise ? "" : " CLIP alone");
-  const char* name = label.c_str();
+  std::string build = std::string(lb ? "LB" : "LQ") + (raw ? " raw" : " INT8");
   const uint32_t dim = 64;
   const uint32_t count = 4096;
   struct Point {
@@ -694,6 +693,9 @@ void noise_region_cases(bool lb, bool raw, bool noise) {
     }
   }
   for (const Point& point : points) {
+    int32_t grid = noise ? static_cast<int32_t>(point.grid) : 0;
+    std::string label = build + (noise ? " G " + std::to_string(grid) : " CLIP alone");
+    const char* name = label.c_str();
     std::vector<uint32_t> acc(count);
     for (uint32_t i = 0; i < count; i++) {
       if (!lb) {
@@ -713,8 +715,7 @@ void noise_region_cases(bool lb, bool raw, bool noise) {
     std::array<uint8_t, 8> nonce;
     for (uint32_t n = 0; n < 8; n++) nonce[n] = static_cast<uint8_t>(rng());
     place_noise(setup.mem, key, nonce, noise_table::build(noise_table::gaussian_mass(6.0)));
-    check(select::check_fields(setup.desc, setup.tdesc, kRingSlot, lb) == select::kOk, "%s G %d: fields refused",
-          name, int32_t(point.grid));
+    check(select::check_fields(setup.desc, setup.tdesc, kRingSlot, lb) == select::kOk, "%s: fields refused", name);
     select::Result plan = select::plan(setup.mem, setup.desc, setup.tdesc, kRingSlot, lb);
     if (plan.code != select::kOk) continue;
     select::Region region = plan.region;
@@ -729,7 +730,7 @@ void noise_region_cases(bool lb, bool raw, bool noise) {
     uint32_t off_grid = 0;
     uint32_t wrong_y = 0;
     uint32_t nonzero = 0;
-    int32_t grid = noise ? static_cast<int32_t>(point.grid) : 0;
+
     aes::NoiseBlock block = aes::parse_noise_block(std::vector<uint8_t>([&] {
                                                      std::vector<uint8_t> bytes(aes::kNoiseBlockBytes);
                                                      for (uint32_t n = 0; n < bytes.size(); n++)
@@ -749,8 +750,8 @@ void noise_region_cases(bool lb, bool raw, bool noise) {
       off_grid += noise && steps != std::floor(steps);
       nonzero += y != 0;
     }
-    check(wrong_y == 0, "%s G %d: %u elements with a wrong y", name, grid, wrong_y);
-    check(off_grid == 0, "%s G %d: %u elements off the grid", name, grid, off_grid);
+    check(wrong_y == 0, "%s: %u elements with a wrong y", name, wrong_y);
+    check(off_grid == 0, "%s: %u elements off the grid", name, off_grid);
     uint32_t sent_count = std::min(point.k, nonzero);
 
     // Residual identity over the written residual-out array
@@ -795,10 +796,10 @@ void noise_region_cases(bool lb, bool raw, bool noise) {
     uint32_t kept_wrong = 0;
     for (uint32_t i = 0; i < count; i++)
       if (!sent[i]) kept_wrong += mem.read32(kResOut + 4 * i) != region.a[i];
-    std::printf("%s G %d: %u sent of %u non-zero y, k %u\n", name, grid, decoded, nonzero, point.k);
-    check(decoded == sent_count, "%s G %d: %u sent, expected %u", name, grid, decoded, sent_count);
-    check(broken == 0, "%s G %d: %u sent elements break the residual identity", name, grid, broken);
-    check(kept_wrong == 0, "%s G %d: %u elements not sent lost a", name, grid, kept_wrong);
+    std::printf("%s: %u sent of %u non-zero y, k %u\n", name, decoded, nonzero, point.k);
+    check(decoded == sent_count, "%s: %u sent, expected %u", name, decoded, sent_count);
+    check(broken == 0, "%s: %u sent elements break the residual identity", name, broken);
+    check(kept_wrong == 0, "%s: %u elements not sent lost a", name, kept_wrong);
   }
 }
 

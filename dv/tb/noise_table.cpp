@@ -199,6 +199,7 @@ ChiSquare chi_square(const std::vector<int32_t>& z, const Mass& mass, double alp
     (chi_square_upper(mid, test.freedom) > alpha ? lo : hi) = mid;
   }
   test.critical = hi;
+  test.alpha = alpha;
   test.pass = test.outside == 0 && test.freedom > 0 && test.p_value >= alpha;
   return test;
 }
@@ -209,10 +210,11 @@ ChiSquare chi_square_gaussian(const std::vector<int32_t>& z, double sigma, doubl
 
 std::string ChiSquare::summary() const {
   char text[256];
-  std::snprintf(text, sizeof text, "%zu bins (|z| <= %d single, tails in the outer bins), %u dof, chi2 %.2f, "
-                "p %.4f, threshold %.2f%s",
-                expected.size(), high.empty() ? 0 : (high.size() / 2 == 0 ? 0 : static_cast<int>(high.size() / 2)),
-                freedom, statistic, p_value, critical, outside ? ", samples beyond 127" : "");
+  int edge = static_cast<int>(expected.size() / 2);
+  std::snprintf(text, sizeof text, "%zu bins (z from -%d to %d, tails in the outer bins), %u dof, chi2 %.2f, "
+                "p %.4f, threshold %.2f at p %.3f%s",
+                expected.size(), edge, edge, freedom, statistic, p_value, critical, alpha,
+                outside ? ", samples beyond 127" : "");
   return text;
 }
 

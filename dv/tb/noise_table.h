@@ -56,6 +56,7 @@ struct ChiSquare {
   uint32_t freedom = 0;  // degrees of freedom, bins - 1
   double statistic = 0;
   double p_value = 0;
+  double alpha = 0;
   double critical = 0;  // statistic at p = alpha
   uint64_t outside = 0;  // samples beyond |z| = 127
   bool pass = false;
