@@ -1525,10 +1525,54 @@ port during the expansion. The bench holds the key until the next key_load.
 The latency is not part of the contract, so only its constancy at full rate
 is checked. ``tb_aes`` is not yet part of ``make coverage``.
 
+Clipping and noise in the model
+-------------------------------
+
+The CLIP and NOISE options of SELECT_PACK are not built in the RTL yet, and
+the engine refuses them. The model has them behind a switch that stays off
+until then, and ``make test-noise-model`` (no simulator) checks them against
+the specification on their own:
+
+- The testbench's alias table builder (``dv/tb/noise_table.cpp``) rounds the
+  discrete Gaussian of sigma grid steps over ``|z|`` from 0 to 127 to masses
+  of 2^-55 that sum to one exactly, and builds the table with Vose's method
+  on integers. For 13 values of sigma from 0.3 to 12.5, and for the table
+  that puts all mass on one magnitude (every magnitude from 0 to 127), the
+  mass that each entry gives to each magnitude, summed in integers, equals
+  the target exactly.
+- The sample decoding is recomputed from the specification on 100,000 random
+  halves, with u one below and equal to the threshold, and the examples of
+  the counter block and the output block are checked.
+- The chi-square harness (``chi_square_gaussian``, which takes a vector of
+  samples and sigma, so it can take samples drawn by the RTL later) bins z
+  singly from -M to M, where M is the largest magnitude with an expected
+  count of at least 5 on one side, and puts the tails in the two outer bins.
+  It has 2M degrees of freedom and fails below a p-value of 0.001. On
+  2^20 samples of the model's keystream (flat indices 0 to 2^20 - 1, fixed
+  key and nonce) it runs at sigma 1, 6 and 12 with 8, 52 and 100 degrees of
+  freedom. Draws from a host generator pass it, and the same draws tested as
+  a sigma 5% larger fail it.
+- Clipped rows at dims 8, 96 and 128 in both builds: an unclipped row keeps
+  acc bit for bit, and the exact norm of a clipped row (big integers) is at
+  most C and above the lower bound of Loudi-EMB arithmetic, section Clipping
+  and noise. LB rows with infinities and NaNs are checked against its rules.
+- Both examples of that section, through the whole job plan.
+- y on the grid and recomputed apart from the model, and the residual
+  identity ``a + z * 2^G = deq(sent) + residual-out`` over every element of
+  4,096-element regions in both builds and formats (exact in LQ, one
+  rounding in LB), at the largest legal G and C of each format, and with CLIP
+  alone.
+- The option checks at their limits and in their order, the noise block
+  read errors (ITEM, ERR_TAG and ERR_ADDR of each request) and the refusal
+  of the bits while the switch is off.
+
 Gaps
 ----
 
 These features of the specification have no test yet:
+
+- The CLIP and NOISE options of SELECT_PACK at the top level, because the
+  engine does not build them yet. Only the model's self-test covers them.
 
 - An abort that meets the job's own failure in the same cycle. The ordering
   rule says the failure that came first is reported, and no test places the
