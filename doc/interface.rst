@@ -1278,7 +1278,9 @@ Word Name        LQ                             LB
                                                 127
 ==== =========== ============================== ==============================
 
-The noise grid is 2^G, in acc's least significant bits in LQ. In LB every
+Words 9 and 11 are read as whole 32-bit values, so a set bit outside the
+range of the table puts the value out of range. The noise grid is 2^G, in
+acc's least significant bits in LQ. In LB every
 non-zero multiple of 2^G up to the largest finite value is a normal binary32
 number, because G is at least -126. Word 9 is used only with CLIP, and words
 10 and 11 only with NOISE.
@@ -1341,7 +1343,7 @@ For example, with KEY bytes 0x00 to 0x0F, NONCE bytes 0xA0 to 0xA7, TABLE 2
 and j = 0x105, the counter block is ``a0a1a2a3a4a5a6a7 02000000 00000105``
 and O is ``dbdb323251693d2c a70e0431dee4e32b``. Flat index 522 gets e = 109,
 s = 1 and u = 0x323251693D2C, and flat index 523 gets e = 83, s = 1 and
-u = 0x0431DEE4E32B. With ``T_109 = 0x400000000000`` and ``A_109 = 4``, u is not
+u = 0x0431DEE4E32B. With ``T_109 = 0x200000000000`` and ``A_109 = 4``, u is not
 below the threshold, so z is -4 for flat index 522.
 
 A rerun of the job therefore draws the same samples, two regions or two
