@@ -119,11 +119,12 @@ under `build/pydeps`), runs the same steps and then `make coverage`,
 `make formal` and `make mutants`. In CI the two top-level test steps run on
 the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
-of the top-level tests uses the team's simulator. On the release 4.0 tree, in
-a fresh clone with an empty HOME on the eight-core build machine, it reported
-581 passed, 0 failed, in 20 minutes of wall time and 68 minutes of user CPU
-time, with a full-size index run beside it. The mutants step builds each
-mutant in a kept copy per worker and takes about 5 minutes of it.
+of the top-level tests uses the team's simulator. On the tree after release
+4.0 (Work after release 4.0 below), in a fresh clone with an empty HOME on
+the eight-core build machine, it reported 636 passed, 0 failed, in 32
+minutes of wall time and 115 minutes of user CPU time, with a round
+regression running beside it. The mutants step builds each mutant in a kept
+copy per worker and takes about 9 minutes of it.
 Other targets are listed by `make help`; `make model` needs the `rumur`
 package, which CI does not install.
 The synthesis, layout, simulation and equivalence tools are named only in
@@ -326,10 +327,21 @@ and lays the shared definitions and the first unit of clipping and noise:
 |---|---|---|---|
 | MERGE cycles against 1.1 x memory beats of its two passes + 500, dims 8, 16, 64 and 128, N from 1 to 2^20 (2^19 at dim 8), one entry to every element, INT8 and raw, padded rows of dim 8 | ratio at most 1.0 under the selection cost's memory | 116 points a build, every one passes: LQ worst 0.909 (dim 8, N 2^19, every element named); LB worst 0.906 (dim 16, N 2^20, every element named, INT8) | `make merge-cost` |
 | The same points behind 40 cycles of read latency (LB), as the bandwidth runs set it | reported, no target | packed rows worst 0.906; padded rows of dim 8 up to 1.244 (three points above 1.0, listed in Known issues) | `make merge-cost` |
-| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | CI_COVERAGE | `make coverage` |
-| CI | all pass | CI_COUNTS | `.ci/run` |
+| Seeded LQ rounds of GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.13 million cycles) | `make rounds` |
+| Seeded LB rounds of the same five jobs, bit-exact, packets recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.38 million cycles); NumPy check of 200 jobs and 149 packets, 0 differ | `make rounds-lb` |
+| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.5% lines, 98.9% branches, 134 plan points hit, 3 excluded with reasons; LB 95.4% lines, 99.3% branches, 168 plan points hit, 4 excluded with reasons (the core's points now bound in LB as well) | `make coverage` |
+| One-line RTL faults | every row killed or settled, at most two waived | 68 rows (M60 left with its line; M67 and M68 on the packed MERGE lines, M69 to M71 on the AES unit): 56 killed, 5 killed by another or an added test, 5 proved equivalent (re-proved on this tree by `make mutants-equiv`), 2 waived (M08, M18), none open | `make mutants` |
+| Formal proofs and bounded checks | pass | 35 tasks pass, as in release 4.0 | `make formal` |
+| CI in a fresh clone with an empty HOME | all pass | 636 passed, 0 failed, in 32 minutes of wall time and 115 minutes of user CPU time on eight cores, with `make rounds` running beside it | `.ci/run` |
 
-`make merge-cost` took 74 minutes with six processes on the eight-core
+`make rounds` and `make rounds-lb` ran on commit `7d81a4e`, which has the
+RTL of this tree. After it only the reference model's option code (off
+unless a test turns it on), the test files, CI's step list and the documents
+changed. `make merge-cost` ran on commit `8d51752`, which has the packed
+MERGE requests but not yet the removal of the units' unused write reports.
+Ten of its points (five on each build, dims 8 to 128, a padded table among
+them) were run again on `7d81a4e` and gave the same cycles. `make
+merge-cost` took 74 minutes with six processes on the eight-core
 machine while other runs loaded it, 56.9 million simulated cycles in all.
 LQ has no 40-cycle column of its own, because its bandwidth run uses the
 same zero-wait memory as the selection cost. A table holds at most 65,536
