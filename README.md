@@ -343,7 +343,9 @@ Ten of its points (five on each build, dims 8 to 128, a padded table among
 them) were run again on `7d81a4e` and gave the same cycles. `make
 merge-cost` took 74 minutes with six processes on the eight-core
 machine while other runs loaded it, 56.9 million simulated cycles in all.
-LQ has no 40-cycle column of its own, because its bandwidth run uses the
+CI's lint step of the AES unit (`make lint-aes`) was added to `.ci/run`
+after the CI run in the table and passed alone in a fresh clone. LQ has no
+40-cycle column of its own, because its bandwidth run uses the
 same zero-wait memory as the selection cost. A table holds at most 65,536
 rows, so dim 8 runs 2^19 elements where the other dims run 2^20.
 
