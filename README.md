@@ -332,10 +332,17 @@ and lays the shared definitions and the first unit of clipping and noise:
 | Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.5% lines, 98.9% branches, 134 plan points hit, 3 excluded with reasons; LB 95.4% lines, 99.3% branches, 168 plan points hit, 4 excluded with reasons (the core's points now bound in LB as well) | `make coverage` |
 | One-line RTL faults | every row killed or settled, at most two waived | 68 rows (M60 left with its line; M67 and M68 on the packed MERGE lines, M69 to M71 on the AES unit): 56 killed, 5 killed by another or an added test, 5 proved equivalent (re-proved on this tree by `make mutants-equiv`), 2 waived (M08, M18), none open | `make mutants` |
 | Formal proofs and bounded checks | pass | 35 tasks pass, as in release 4.0 | `make formal` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.94 ns in the timing report, 0.02 ns to spare in the layout estimate; 360,144 cells, 66,956 registers | `make synth` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.75 ns in the timing report, 0.05 ns to spare in the layout estimate; 582,447 cells, 99,061 registers | `make synth-lb` |
 | CI in a fresh clone with an empty HOME | all pass | 636 passed, 0 failed, in 32 minutes of wall time and 115 minutes of user CPU time on eight cores, with `make rounds` running beside it | `.ci/run` |
 
 `make rounds` and `make rounds-lb` ran on commit `7d81a4e`, which has the
-RTL of this tree. After it only the reference model's option code (off
+RTL of this tree, and `make synth` and `make synth-lb` on the final tree.
+The AES unit is in the synthesis file lists but nothing instantiates it, so
+the two netlists do not contain it (`make synth-aes` gives +5.97 ns and
+44,013 cells at the LQ parameters, +6.33 ns and 75,250 cells at LB's). The
+unit layouts, the gate-level runs and the power run were not repeated, and
+several units' RTL changed since release 4.0. After it only the reference model's option code (off
 unless a test turns it on), the test files, CI's step list and the documents
 changed. `make merge-cost` ran on commit `8d51752`, which has the packed
 MERGE requests but not yet the removal of the units' unused write reports.
