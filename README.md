@@ -337,24 +337,27 @@ and lays the shared definitions and the first unit of clipping and noise:
 | CI in a fresh clone with an empty HOME | all pass | 636 passed, 0 failed, in 32 minutes of wall time and 115 minutes of user CPU time on eight cores, with `make rounds` running beside it | `.ci/run` |
 
 `make rounds` and `make rounds-lb` ran on commit `7d81a4e`, which has the
-RTL of this tree, and `make synth` and `make synth-lb` on the final tree.
+RTL of this tree. After that commit only the reference model's option code
+(off unless a test turns it on), the test files, CI's step list and the
+documents changed. `make synth` and `make synth-lb` ran on the final tree.
 The AES unit is in the synthesis file lists but nothing instantiates it, so
 the two netlists do not contain it (`make synth-aes` gives +5.97 ns and
 44,013 cells at the LQ parameters, +6.33 ns and 75,250 cells at LB's). The
-unit layouts, the gate-level runs and the power run were not repeated, and
-several units' RTL changed since release 4.0. After it only the reference model's option code (off
-unless a test turns it on), the test files, CI's step list and the documents
-changed. `make merge-cost` ran on commit `8d51752`, which has the packed
-MERGE requests but not yet the removal of the units' unused write reports.
-Ten of its points (five on each build, dims 8 to 128, a padded table among
-them) were run again on `7d81a4e` and gave the same cycles. `make
-merge-cost` took 74 minutes with six processes on the eight-core
-machine while other runs loaded it, 56.9 million simulated cycles in all.
+unit layouts, the gate-level runs and the power run were not repeated,
+although several units' RTL changed since release 4.0.
+
+`make merge-cost` ran on commit `8d51752`, which has the packed MERGE
+requests but not yet the removal of the units' unused write reports. Ten
+of its points (five on each build, dims 8 to 128, a padded table among
+them) were run again on `7d81a4e` and gave the same cycles. It took 74
+minutes with six processes on the eight-core machine while other runs
+loaded it, 56.9 million simulated cycles in all. LQ has no 40-cycle column
+of its own, because its bandwidth run uses the same zero-wait memory as the
+selection cost. A table holds at most 65,536 rows, so dim 8 runs 2^19
+elements where the other dims run 2^20.
+
 CI's lint step of the AES unit (`make lint-aes`) was added to `.ci/run`
-after the CI run in the table and passed alone in a fresh clone. LQ has no
-40-cycle column of its own, because its bandwidth run uses the
-same zero-wait memory as the selection cost. A table holds at most 65,536
-rows, so dim 8 runs 2^19 elements where the other dims run 2^20.
+after the CI run in the table and passed alone in a fresh clone.
 
 #### MERGE cost by point
 
