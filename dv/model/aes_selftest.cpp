@@ -1,31 +1,20 @@
 #include <openssl/evp.h>
 
-#include <cstdarg>
 #include <cstdio>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "ldm_aes.h"
+#include "selftest_check.h"
 
 using namespace ldm;
 
 namespace {
 
-int checks = 0;
-int failures = 0;
-
-void check(bool ok, const char* pattern, ...) {
-  checks++;
-  if (ok) return;
-  failures++;
-  va_list args;
-  va_start(args, pattern);
-  std::printf("FAIL: ");
-  std::vprintf(pattern, args);
-  std::printf("\n");
-  va_end(args);
-}
+using selftest::check;
+using selftest::checks;
+using selftest::failures;
 
 aes::Block block_of(const char* hex) {
   aes::Block block{};

@@ -1,7 +1,6 @@
 #include <zlib.h>
 
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <cstring>
 #include <random>
@@ -11,25 +10,15 @@
 #include "ldm_fp32.h"
 #include "ldm_merge.h"
 #include "ldm_model.h"
+#include "selftest_check.h"
 
 using namespace ldm;
 
 namespace {
 
-int checks = 0;
-int failures = 0;
-
-void check(bool ok, const char* pattern, ...) {
-  checks++;
-  if (ok) return;
-  failures++;
-  va_list args;
-  va_start(args, pattern);
-  std::printf("FAIL: ");
-  std::vprintf(pattern, args);
-  std::printf("\n");
-  va_end(args);
-}
+using selftest::check;
+using selftest::checks;
+using selftest::failures;
 
 constexpr uint32_t kPacketBase = 0x00400000;
 constexpr uint32_t kSnapBase = 0x01000000;

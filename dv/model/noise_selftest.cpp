@@ -1,5 +1,4 @@
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <cstring>
 #include <random>
@@ -11,25 +10,15 @@
 #include "ldm_select.h"
 #include "ldm_unpack.h"
 #include "noise_table.h"
+#include "selftest_check.h"
 
 using namespace ldm;
 
 namespace {
 
-int checks = 0;
-int failures = 0;
-
-void check(bool ok, const char* pattern, ...) {
-  checks++;
-  if (ok) return;
-  failures++;
-  va_list args;
-  va_start(args, pattern);
-  std::printf("FAIL: ");
-  std::vprintf(pattern, args);
-  std::printf("\n");
-  va_end(args);
-}
+using selftest::check;
+using selftest::checks;
+using selftest::failures;
 
 constexpr uint32_t kSamples = 1u << 20;
 const double kSigmas[] = {1.0, 6.0, 12.0};
