@@ -121,9 +121,8 @@ the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
 of the top-level tests uses the team's simulator. On the tree after release
 4.0 (Work after release 4.0 below), in a fresh clone with an empty HOME on
-the eight-core build machine, it reported 636 passed, 0 failed, in 32
-minutes of wall time and 115 minutes of user CPU time, with a round
-regression running beside it. The mutants step builds each mutant in a kept
+the eight-core build machine, it reported 637 passed, 0 failed, in 33
+minutes of wall time and 120 minutes of user CPU time. The mutants step builds each mutant in a kept
 copy per worker and takes about 9 minutes of it.
 Other targets are listed by `make help`; `make model` needs the `rumur`
 package, which CI does not install.
@@ -334,7 +333,7 @@ and lays the shared definitions and the first unit of clipping and noise:
 | Formal proofs and bounded checks | pass | 35 tasks pass, as in release 4.0 | `make formal` |
 | LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.94 ns in the timing report, 0.02 ns to spare in the layout estimate; 360,144 cells, 66,956 registers | `make synth` |
 | LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.75 ns in the timing report, 0.05 ns to spare in the layout estimate; 582,447 cells, 99,061 registers | `make synth-lb` |
-| CI in a fresh clone with an empty HOME | all pass | 636 passed, 0 failed, in 32 minutes of wall time and 115 minutes of user CPU time on eight cores, with `make rounds` running beside it | `.ci/run` |
+| CI in a fresh clone with an empty HOME | all pass | 637 passed, 0 failed, in 33 minutes of wall time and 120 minutes of user CPU time on eight cores | `.ci/run` |
 
 `make rounds` and `make rounds-lb` ran on commit `7d81a4e`, which has the
 RTL of this tree. After that commit only the reference model's option code
@@ -355,9 +354,6 @@ loaded it, 56.9 million simulated cycles in all. LQ has no 40-cycle column
 of its own, because its bandwidth run uses the same zero-wait memory as the
 selection cost. A table holds at most 65,536 rows, so dim 8 runs 2^19
 elements where the other dims run 2^20.
-
-CI's lint step of the AES unit (`make lint-aes`) was added to `.ci/run`
-after the CI run in the table and passed alone in a fresh clone.
 
 #### MERGE cost by point
 
