@@ -17,13 +17,6 @@ lint_off -rule BLKSEQ -file "*dv/checkers/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'core_gate_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'core_sram_sel_any'*"
 
-// Read responses of the training and upload clients have no consumer until those units are built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'rd_rsp_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_ack_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_req_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'wr_dat_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_core.v" -match "*'rd_req_ready'*"
-
 // The high significand pieces are 8 bits wide, so the top bits of their 16 x 16 products are zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ldm_fp32_mul.v" -match "*'prod_*_s2'*"
 
