@@ -194,8 +194,8 @@ The ERR registers describe the most recent failed job and keep their value
 until the next failure or reset. They change on the same clock edge as
 CMD_CONS, STATUS.HALTED and IRQ_STATUS.ERROR. ERR_COUNT counts every write
 request of that job that met a bus error, each request once. Writes that
-complete after the first failure count as well, for example row write-backs
-that were already issued, so ERR_COUNT can exceed one while ERR_TAG and
+complete after the first failure count as well, for example the state word
+of a failing row, so ERR_COUNT can exceed one while ERR_TAG and
 ERR_ADDR describe only the first failure.
 
 Command ring
@@ -998,12 +998,20 @@ arithmetic, sections LQ optimizer and LB optimizer. SGD reads and writes no
 state word. A slot is freed when its write-back is acknowledged without
 error, and COUNT is the number of slots freed.
 
-An abort or a bus error on a write starts no further row. Rows whose
-write-back had been issued are completed and freed when acknowledged without
-error, so the rows freed need not be the lowest slots. The failing row is
-reported, its contents and state word are undefined, and its slot keeps the
-gradient. Every slot not freed keeps its row and gradient, and a further
-UPDATE writes them back.
+The write-back of a row starts only once the write-back of the row before
+it has been acknowledged, so at most one row, with its state word, is being
+written at any time. An abort or a bus error on a write starts no further
+row. An abort after the last row has started has no effect, and the job
+completes with OK. A row whose write-back had started is completed and freed
+when acknowledged without error.
+
+A bus error on a write therefore leaves exactly one row undefined, the
+reported one. Its contents and state word are undefined and its slot keeps
+the gradient. Every other slot not freed keeps its gradient, and its row and
+state word are as before the job. Software restores the reported row and,
+with Adagrad, its state word from its own copy, writes CTRL.RESUME and runs
+UPDATE again, which writes back every slot not freed. Every gradient then
+reaches its row exactly once.
 
 A bus error on the row or state word read of a row leaves the row and its
 state word untouched. Every row visited before it is still written back,
