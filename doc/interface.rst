@@ -573,9 +573,10 @@ last bag was released still ends the job without waiting, and the job
 completes with OK only if every packet had reached the port by then
 (COUNT = B). Otherwise it fails with ABORTED.
 
-A bus error on the bag list is charged to the first bag that uses a word of
-the failing burst. Offset word *k* is first used by bag *k* - 1, or by bag
-START when *k* is START.
+A bus error on the bag list is charged to a bag from the first one that uses
+a word of the failing burst to the first one that uses a word of the beat that
+returned the error, and COUNT is at most that bag. Offset word *k* is first
+used by bag *k* - 1, or by bag START when *k* is START.
 
 For a read, ERR_ADDR holds the start address of the client request that met
 the failure: the row address for a row, and for the bag list the start of a
