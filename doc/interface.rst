@@ -1572,7 +1572,9 @@ a failure in the check pass, which leaves them untouched. Running the same
 descriptor again after the resume gives the result that a first run would
 have given, so a failed, aborted or reset MERGE is cured by a rerun. An
 abort takes effect at once in either pass: no new read or write request
-starts after it, and requests already made complete.
+starts after it, and requests already made complete. An abort that arrives
+after the merge pass has made its last request has no effect, and the job
+completes with OK.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]

@@ -627,9 +627,7 @@ feature that is not built, with its reason.
   failure and a bus error in one job are not. The model cannot
   tell in which pass an abort took effect, so after an abort it does not
   check that the table region and SNAP_OUT are untouched, which the
-  specification promises for an abort in the check pass. An abort that
-  arrives after both MERGE units have reported success completes the job
-  with OK.
+  specification promises for an abort in the check pass.
 - The decoder's unit bench does not feed the coverage step, which takes the
   decoder's coverage from the top-level tests. The LB build excludes four
   plan points with their reasons (`doc/test_plan.rst`), and the 16 lines of
