@@ -1217,11 +1217,11 @@ and the ring slots past UPQ_PROD are undefined, and the producer index is
 still published unless its own write failed. An aborted SELECT_PACK also
 writes word 14 as zero. An abort takes effect at once, also while the ring is
 full: no new read request, packet or correction starts after it. Reads that the
-units had already requested still go out on the bus, up to two requests of
-256 bytes per read client, and their data is dropped. Running the same
-descriptor again after the resume is safe: it sends the same
-packets with the same sequence numbers, and the receiver drops the ones it
-already has.
+units had already requested still go out on the bus, the bursts that already
+hold a reorder slot and up to three more requests of 256 bytes per read
+client, and their data is dropped. Running the same descriptor again after
+the resume is safe: it sends the same packets with the same sequence numbers,
+and the receiver drops the ones it already has.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
