@@ -964,8 +964,8 @@ ends a BACKWARD only when the adapter holds and owes nothing, so every
 packet of a successful job has been taken. A BACKWARD with START = B owes
 no packet, and ``gs_done`` is high from ``gs_go`` on.
 
-A failed BACKWARD never waits for gradient beats. An abort, a bus error or
-a malformed packet stops the adapter at once. A failure found by another
+An abort, a bus error or a malformed packet stops the adapter at once,
+without waiting for gradient beats. A failure found by another
 unit, such as an index out of range, stops it once the accumulator has
 issued the job's end marker, because the bags requested before the failing
 one must still arrive to be applied. After the stop the accumulator keeps

@@ -243,8 +243,9 @@ Second review
        The abort waited for the rest of the job's gradient packets and never
        completed.
      - high
-     - A failed or aborted BACKWARD drops an incomplete bag and ends without
-       waiting for the stream. STATUS.FLUSH (reset 0) is then set and every
+     - An aborted BACKWARD, or one failed by a bus error or a malformed
+       packet, drops an incomplete bag and ends without waiting for the
+       stream. STATUS.FLUSH (reset 0) is then set and every
        gradient beat is dropped until software writes CTRL.FLUSH_END
        (Loudi-EMB interface specification, Gradient stream flush).
      - LB ``train_abort_silent_lb`` (silent in mid-packet and at a packet

@@ -799,11 +799,13 @@ Gradient stream flush
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every failed LB BACKWARD sets STATUS.FLUSH when it ends, whatever its status
-code. A failed job never waits for gradient beats: an incomplete bag is
-dropped with its lookups not applied. While STATUS.FLUSH is set, every beat
-is dropped and ``S_AXIS_TREADY`` is high, from the cycle after the flag is
-set to the cycle after it is cleared. A beat taken in that last cycle is
-dropped too. Software stops or
+code. An abort, a bus error or a malformed packet stops the job without
+waiting for gradient beats, and an incomplete bag is dropped with its lookups
+not applied. A failed check of bag b takes effect once the bags before b have
+been applied, so the job still takes their packets. While STATUS.FLUSH is
+set, every beat is dropped and ``S_AXIS_TREADY`` is high, from the cycle
+after the flag is set to the cycle after it is cleared. A beat taken in that
+last cycle is dropped too. Software stops or
 restarts the accelerator so that nothing more of the failed job arrives, then
 writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. Software lets the
 accelerator send gradients of a later BACKWARD only after it has read
