@@ -298,7 +298,8 @@ Word Name   Meaning
 14   LOOKUP BACKWARD: lookups of bag COUNT already applied;
             SELECT_PACK: NaN elements and histogram passes;
             MERGE: reason code of BAD_PACKET; else zero
-15   STATUS [7:0] status code, [11:8] opcode, [31] DONE (always 1)
+15   STATUS [7:0] status code; [11:8] OP of the control word, also for
+            BAD_OPCODE; [31] DONE (always 1)
 ==== ====== ==================================================================
 
 Status codes:
@@ -336,11 +337,11 @@ Clipping and noise).
 
 A bus error on the descriptor or table descriptor read fails the job with
 READ_ERROR (client 0, ITEM, COUNT and LOOKUP zero) ahead of any check code, and
-the status block is still written. Its opcode field is zero when the control
-word itself was hit. A bus error on the status block write fails the job with
-WRITE_ERROR and replaces any earlier failure of the job: ERR_TAG is
-0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor address plus
-48. The entry is consumed and the ring halts.
+the status block is still written. Its opcode field is zero when the beat
+that carries word 0 returned the error. A bus error on the status block write
+fails the job with WRITE_ERROR and replaces any earlier failure of the job:
+ERR_TAG is 0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor
+address plus 48. The entry is consumed and the ring halts.
 
 An abort written while an entry is being fetched applies to that job. An
 abort that arrives once the job's status write has started is ignored.
