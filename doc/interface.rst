@@ -593,12 +593,13 @@ then it reads again: the next read is requested INTERVAL + 2 cycles after the
 previous read's data has returned to the command processor, and the read
 engine and the bus add their own latency to that. When LIMIT is non-zero and
 LIMIT reads have not matched, it fails with FENCE_TIMEOUT. COUNT is the number
-of reads made, the failing one included. A bus error on a read fails it with
-READ_ERROR (ERR_TAG 0x80000000, ERR_ADDR = ADDR). An abort during the interval
-ends the wait at once with ABORTED. An abort while a read is in flight takes
-effect when it returns, unless that read matched (OK) or was the LIMIT-th read
-(FENCE_TIMEOUT). A misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE is
-high while the FENCE waits.
+of reads made, including the LIMIT-th read and a read that met a bus error. A
+bus error on a read fails it with READ_ERROR (ERR_TAG 0x80000000,
+ERR_ADDR = ADDR). An abort during the interval ends the wait at once with
+ABORTED. An abort while a read is in flight takes effect when it returns,
+unless that read matched (OK) or was the LIMIT-th read (FENCE_TIMEOUT). A
+misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE is high while the
+FENCE waits.
 
 LB top level
 ------------
