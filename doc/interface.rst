@@ -231,6 +231,7 @@ rewrite the pending entries while the ring is halted, for example to continue
 a failed job from the reported bag.
 
 Clearing CTRL.ENABLE lets the running job finish and starts no further job.
+An entry whose fetch has begun runs, and a copy read ahead of time is dropped.
 CTRL.ABORT ends the running job early (see the jobs below). An abort while no
 job runs, and a resume while the ring is not halted, are ignored.
 
@@ -343,8 +344,10 @@ fails the job with WRITE_ERROR and replaces any earlier failure of the job:
 ERR_TAG is 0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor
 address plus 48. The entry is consumed and the ring halts.
 
-An abort written while an entry is being fetched applies to that job. An
-abort that arrives once the job's status write has started is ignored.
+An abort written while an entry is being fetched applies to that job. It has
+no effect on a FENCE without WAIT, on an UPDATE of an empty slot buffer or on
+a job that fails its checks. An abort that arrives once the job's status
+write has started is ignored.
 
 Clients
 -------
