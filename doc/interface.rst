@@ -1110,7 +1110,9 @@ Reserved bits of words 2, 3, 4 and 8, N of zero or above 2^20, k above
 UPQ_SLOT below ``24 + PAYLOAD`` give BAD_FIELD. The table descriptor is
 checked for BASE, ROWS, dim and STRIDE as in GATHER and for SNAP 2-byte
 aligned (BAD_TABLE). A region that ends past the table,
-``FIRST + N > ROWS * dim``, then fails with INDEX_RANGE and ITEM zero.
+``FIRST + N > ROWS * dim``, then fails with INDEX_RANGE and ITEM zero as the
+last of its checks, so the job writes nothing but its status block and
+publishes no producer index.
 
 Passes
 ~~~~~~
@@ -1122,8 +1124,8 @@ and key. Up to three more histogram passes read the residual-out array. The
 emit pass reads it once more, builds the packets and rewrites the residual-out
 word of every element it sends. To hide the boundary search, the engine may start
 reading residual-out for the next pass before the search has decided whether
-that pass runs, and drops what it read when it does not. With k zero no such
-read is made.
+that pass runs, and drops what it read when it does not. A bus error on such
+a read may fail the job with READ_ERROR. With k zero no such read is made.
 
 Selection
 ~~~~~~~~~
@@ -1218,17 +1220,17 @@ the residual-out array holds acc for every element not sent and the corrected
 residual for every element sent, and the residual-in array, the table and the
 snapshot are untouched.
 
-A SELECT_PACK never writes its residual-in array. On failure COUNT is the
-number of packets published, status word 14 is zero, the residual-out array
-and the ring slots past UPQ_PROD are undefined, and the producer index is
-still published unless its own write failed. An aborted SELECT_PACK also
-writes word 14 as zero. An abort takes effect at once, also while the ring is
-full: no new read request, packet or correction starts after it. Reads that the
-units had already requested still go out on the bus, the bursts that already
-hold a reorder slot and up to three more requests of 256 bytes per read
-client, and their data is dropped. Running the same descriptor again after
-the resume is safe: it sends the same packets with the same sequence numbers,
-and the receiver drops the ones it already has.
+A SELECT_PACK never writes its residual-in array. When a job that passed its
+checks fails, COUNT is the number of packets published, status word 14 is
+zero, the residual-out array and the ring slots past UPQ_PROD are undefined,
+and the producer index is still published unless its own write failed. An
+aborted SELECT_PACK also writes word 14 as zero. An abort takes effect at
+once, also while the ring is full: no new read request, packet or correction
+starts after it. Reads that the units had already requested still go out on
+the bus, the bursts that already hold a reorder slot and up to three more
+requests of 256 bytes per read client, and their data is dropped. Running the
+same descriptor again after the resume is safe: it sends the same packets with
+the same sequence numbers, and the receiver drops the ones it already has.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
