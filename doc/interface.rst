@@ -1549,10 +1549,11 @@ start of its payload, with o the payload offset of the next entry:
   (0x0F).
 - After ENTRIES entries, o must equal LENGTH (PAYLOAD).
 
-A failing entry ends the job with BAD_PACKET, ITEM p and its reason. A bus
-error on a read of slot p gives READ_ERROR instead, also when it hits a
-later word of the slot than the failing entry. These failures come from the
-server, because the CRC held. The table region and SNAP_OUT are then
+An entry that breaks several of these rules fails with the first of them in
+this list. A failing entry ends the job with BAD_PACKET, ITEM p and its
+reason. A bus error on a read of slot p gives READ_ERROR instead, also when it
+hits a later word of the slot than the failing entry. These failures come from
+the server, because the CRC held. The table region and SNAP_OUT are then
 undefined.
 
 Each element of the region is written once to the table and once to
