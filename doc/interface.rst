@@ -231,6 +231,7 @@ rewrite the pending entries while the ring is halted, for example to continue
 a failed job from the reported bag.
 
 Clearing CTRL.ENABLE lets the running job finish and starts no further job.
+An entry whose fetch has begun runs, and a copy read ahead of time is dropped.
 CTRL.ABORT ends the running job early (see the jobs below). An abort while no
 job runs, and a resume while the ring is not halted, are ignored.
 
@@ -298,7 +299,8 @@ Word Name   Meaning
 14   LOOKUP BACKWARD: lookups of bag COUNT already applied;
             SELECT_PACK: NaN elements and histogram passes;
             MERGE: reason code of BAD_PACKET; else zero
-15   STATUS [7:0] status code, [11:8] opcode, [31] DONE (always 1)
+15   STATUS [7:0] status code; [11:8] OP of the control word, also for
+            BAD_OPCODE; [31] DONE (always 1)
 ==== ====== ==================================================================
 
 Status codes:
@@ -336,14 +338,16 @@ Clipping and noise).
 
 A bus error on the descriptor or table descriptor read fails the job with
 READ_ERROR (client 0, ITEM, COUNT and LOOKUP zero) ahead of any check code, and
-the status block is still written. Its opcode field is zero when the control
-word itself was hit. A bus error on the status block write fails the job with
-WRITE_ERROR and replaces any earlier failure of the job: ERR_TAG is
-0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor address plus
-48. The entry is consumed and the ring halts.
+the status block is still written. Its opcode field is zero when the beat
+that carries word 0 returned the error. A bus error on the status block write
+fails the job with WRITE_ERROR and replaces any earlier failure of the job:
+ERR_TAG is 0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor
+address plus 48. The entry is consumed and the ring halts.
 
-An abort written while an entry is being fetched applies to that job. An
-abort that arrives once the job's status write has started is ignored.
+An abort written while an entry is being fetched applies to that job. It has
+no effect on a FENCE without WAIT, on an UPDATE of an empty slot buffer or on
+a job that fails its checks. An abort that arrives once the job's status
+write has started is ignored.
 
 Clients
 -------
@@ -573,9 +577,10 @@ last bag was released still ends the job without waiting, and the job
 completes with OK only if every packet had reached the port by then
 (COUNT = B). Otherwise it fails with ABORTED.
 
-A bus error on the bag list is charged to the first bag that uses a word of
-the failing burst. Offset word *k* is first used by bag *k* - 1, or by bag
-START when *k* is START.
+A bus error on the bag list is charged to a bag from the first one that uses
+a word of the failing burst to the first one that uses a word of the beat that
+returned the error, and COUNT is at most that bag. Offset word *k* is first
+used by bag *k* - 1, or by bag START when *k* is START.
 
 For a read, ERR_ADDR holds the start address of the client request that met
 the failure: the row address for a row, and for the bag list the start of a
@@ -591,12 +596,13 @@ then it reads again: the next read is requested INTERVAL + 2 cycles after the
 previous read's data has returned to the command processor, and the read
 engine and the bus add their own latency to that. When LIMIT is non-zero and
 LIMIT reads have not matched, it fails with FENCE_TIMEOUT. COUNT is the number
-of reads made, the failing one included. A bus error on a read fails it with
-READ_ERROR (ERR_TAG 0x80000000, ERR_ADDR = ADDR). An abort during the interval
-ends the wait at once with ABORTED. An abort while a read is in flight takes
-effect when it returns, unless that read matched (OK) or was the LIMIT-th read
-(FENCE_TIMEOUT). A misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE is
-high while the FENCE waits.
+of reads made, including the LIMIT-th read and a read that met a bus error. A
+bus error on a read fails it with READ_ERROR (ERR_TAG 0x80000000,
+ERR_ADDR = ADDR). An abort during the interval ends the wait at once with
+ABORTED. An abort while a read is in flight takes effect when it returns,
+unless that read matched (OK) or was the LIMIT-th read (FENCE_TIMEOUT). A
+misaligned ADDR with WAIT 1 gives BAD_FIELD. STATUS.FENCE is high while the
+FENCE waits.
 
 LB top level
 ------------
@@ -798,11 +804,13 @@ Gradient stream flush
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every failed LB BACKWARD sets STATUS.FLUSH when it ends, whatever its status
-code. A failed job never waits for gradient beats: an incomplete bag is
-dropped with its lookups not applied. While STATUS.FLUSH is set, every beat
-is dropped and ``S_AXIS_TREADY`` is high, from the cycle after the flag is
-set to the cycle after it is cleared. A beat taken in that last cycle is
-dropped too. Software stops or
+code. An abort, a bus error or a malformed packet stops the job without
+waiting for gradient beats, and an incomplete bag is dropped with its lookups
+not applied. A failed check of bag b takes effect once the bags before b have
+been applied, so the job still takes their packets. While STATUS.FLUSH is
+set, every beat is dropped and ``S_AXIS_TREADY`` is high, from the cycle
+after the flag is set to the cycle after it is cleared. A beat taken in that
+last cycle is dropped too. Software stops or
 restarts the accelerator so that nothing more of the failed job arrives, then
 writes 1 to CTRL.FLUSH_END, which clears STATUS.FLUSH. Software lets the
 accelerator send gradients of a later BACKWARD only after it has read
@@ -1102,7 +1110,9 @@ Reserved bits of words 2, 3, 4 and 8, N of zero or above 2^20, k above
 UPQ_SLOT below ``24 + PAYLOAD`` give BAD_FIELD. The table descriptor is
 checked for BASE, ROWS, dim and STRIDE as in GATHER and for SNAP 2-byte
 aligned (BAD_TABLE). A region that ends past the table,
-``FIRST + N > ROWS * dim``, then fails with INDEX_RANGE and ITEM zero.
+``FIRST + N > ROWS * dim``, then fails with INDEX_RANGE and ITEM zero as the
+last of its checks, so the job writes nothing but its status block and
+publishes no producer index.
 
 Passes
 ~~~~~~
@@ -1114,8 +1124,8 @@ and key. Up to three more histogram passes read the residual-out array. The
 emit pass reads it once more, builds the packets and rewrites the residual-out
 word of every element it sends. To hide the boundary search, the engine may start
 reading residual-out for the next pass before the search has decided whether
-that pass runs, and drops what it read when it does not. With k zero no such
-read is made.
+that pass runs, and drops what it read when it does not. A bus error on such
+a read may fail the job with READ_ERROR. With k zero no such read is made.
 
 Selection
 ~~~~~~~~~
@@ -1210,17 +1220,17 @@ the residual-out array holds acc for every element not sent and the corrected
 residual for every element sent, and the residual-in array, the table and the
 snapshot are untouched.
 
-A SELECT_PACK never writes its residual-in array. On failure COUNT is the
-number of packets published, status word 14 is zero, the residual-out array
-and the ring slots past UPQ_PROD are undefined, and the producer index is
-still published unless its own write failed. An aborted SELECT_PACK also
-writes word 14 as zero. An abort takes effect at once, also while the ring is
-full: no new read request, packet or correction starts after it. Reads that the
-units had already requested still go out on the bus, up to two requests of
-256 bytes per read client, and their data is dropped. Running the same
-descriptor again after the resume is safe: it sends the same
-packets with the same sequence numbers, and the receiver drops the ones it
-already has.
+A SELECT_PACK never writes its residual-in array. When a job that passed its
+checks fails, COUNT is the number of packets published, status word 14 is
+zero, the residual-out array and the ring slots past UPQ_PROD are undefined,
+and the producer index is still published unless its own write failed. An
+aborted SELECT_PACK also writes word 14 as zero. An abort takes effect at
+once, also while the ring is full: no new read request, packet or correction
+starts after it. Reads that the units had already requested still go out on
+the bus, the bursts that already hold a reorder slot and up to three more
+requests of 256 bytes per read client, and their data is dropped. Running the
+same descriptor again after the resume is safe: it sends the same packets with
+the same sequence numbers, and the receiver drops the ones it already has.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -1539,10 +1549,11 @@ start of its payload, with o the payload offset of the next entry:
   (0x0F).
 - After ENTRIES entries, o must equal LENGTH (PAYLOAD).
 
-A failing entry ends the job with BAD_PACKET, ITEM p and its reason. A bus
-error on a read of slot p gives READ_ERROR instead, also when it hits a
-later word of the slot than the failing entry. These failures come from the
-server, because the CRC held. The table region and SNAP_OUT are then
+An entry that breaks several of these rules fails with the first of them in
+this list. A failing entry ends the job with BAD_PACKET, ITEM p and its
+reason. A bus error on a read of slot p gives READ_ERROR instead, also when it
+hits a later word of the slot than the failing entry. These failures come from
+the server, because the CRC held. The table region and SNAP_OUT are then
 undefined.
 
 Each element of the region is written once to the table and once to
@@ -1571,7 +1582,9 @@ a failure in the check pass, which leaves them untouched. Running the same
 descriptor again after the resume gives the result that a first run would
 have given, so a failed, aborted or reset MERGE is cured by a rerun. An
 abort takes effect at once in either pass: no new read or write request
-starts after it, and requests already made complete.
+starts after it, and requests already made complete. An abort that arrives
+after the merge pass has made its last request has no effect, and the job
+completes with OK.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
