@@ -1583,8 +1583,9 @@ descriptor again after the resume gives the result that a first run would
 have given, so a failed, aborted or reset MERGE is cured by a rerun. An
 abort takes effect at once in either pass: no new read or write request
 starts after it, and requests already made complete. An abort that arrives
-after the merge pass has made its last request has no effect, and the job
-completes with OK.
+after the merge pass has made its last request either ends the job with
+ABORTED or has no effect, and the job then completes with OK. The order is
+free, because the words of the last requests are still being merged.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
