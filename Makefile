@@ -103,8 +103,9 @@ lint-aes: $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
 
 # LAYOUT UNIT TABLE
 # Each row of the unit table must give its unit exactly the parameters that the
-# elaborated top of its build gives it. The layout and the elaboration step run
-# this check first. Each run has a work folder of its own, because two layout
+# elaborated top of its build gives it, and the top-level port groups of the
+# unit constraints must match the tops' wiring and constraints. The layout and
+# the elaboration step run this check first. Each run has a work folder of its own, because two layout
 # runs of one build folder may start it at the same time.
 PNR_TABLE_DIR := $(BUILD)/pnr/table
 
@@ -113,7 +114,8 @@ pnr-table: $(PNR_TABLE)
 	@mkdir -p $(PNR_TABLE_DIR)
 	work=$$(mktemp -d $(PNR_TABLE_DIR)/run.XXXXXX) && \
 	  $(PYTHON) syn/pnr/check_units.py --table $(PNR_TABLE) --include $(INCLUDE) \
-	  --build lq $(LQ_TOP) $(LQ_SYN_F) --build lb $(LB_TOP) $(LB_SYN_F) \
+	  --build lq $(LQ_TOP) $(LQ_SYN_F) $(SDC) --build lb $(LB_TOP) $(LB_SYN_F) $(LB_SDC) \
+	  --unit-sdc syn/pnr/unit.sdc \
 	  --glue ldm_core --glue ldm_reset_sync --slang $(SLANG) \
 	  --work $$work --jobs $(JOBS); status=$$?; \
 	  if [ $$status -eq 0 ]; then rm -rf $$work; fi; exit $$status

@@ -11,8 +11,8 @@ set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # PORT DELAYS
-# A unit's ports meet the registers of its neighbours, so each side of a
-# boundary is given 30% of the period for its logic and the top-level wires.
+# A port between two units meets the registers of a neighbour, so each side of
+# a boundary is given 30% of the period for its logic and the top-level wires.
 # A path from an input straight to an output keeps 40%. Paths between units
 # are timed whole by the full-size synthesis.
 # The power controller's gated unit clocks (outputs clk_*) carry a clock, so
@@ -28,19 +28,54 @@ set_output_delay -clock clk -max [expr {0.30 * $period}] $data_out
 set_input_delay -clock clk -min 0.20 $data_in
 set_output_delay -clock clk -min -0.30 $data_out
 
-# The AHB-Lite responses come through the slave and the interconnect's
-# response mux in the same data phase, as in the constraints of the LQ top.
-set ahb_in [get_ports -quiet {hrdata* hready hresp}]
-if {[llength $ahb_in] > 0} {
-  set_input_delay -clock clk -max [expr {0.60 * $period}] $ahb_in
-}
+# TOP-LEVEL PORTS
+# A unit port wired straight to a port of the LQ or LB top takes the delays of
+# the top's own constraints. Each group below bears the name and the delays of
+# a port group of the tops and lists unit ports by exact name, and make
+# pnr-table checks both against the elaborated tops and their constraints.
+set apb_in   {psel penable pwrite paddr pwdata pstrb pprot}
+set ahb_in   {hrdata hready hresp}
+set axi_in   {m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid m_axi_bresp
+              m_axi_arready m_axi_rvalid m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast}
+set axil_in  {s_axil_awvalid s_axil_awaddr s_axil_awprot s_axil_wvalid s_axil_wdata
+              s_axil_wstrb s_axil_bready s_axil_arvalid s_axil_araddr s_axil_arprot
+              s_axil_rready}
+set axis_in  {m_axis_tready s_axis_tvalid s_axis_tdata s_axis_tlast}
+set ctl_in   {qreq_n}
+set apb_out  {prdata pready pslverr}
+set ahb_out  {haddr htrans hwrite hsize hburst hprot hmastlock hwdata}
+set axi_out  {m_axi_awvalid m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize
+              m_axi_awburst m_axi_awlock m_axi_awcache m_axi_awprot m_axi_wvalid
+              m_axi_wdata m_axi_wstrb m_axi_wlast m_axi_bready m_axi_arvalid m_axi_arid
+              m_axi_araddr m_axi_arlen m_axi_arsize m_axi_arburst m_axi_arlock
+              m_axi_arcache m_axi_arprot m_axi_rready}
+set axil_out {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp s_axil_arready
+              s_axil_rvalid s_axil_rdata s_axil_rresp}
+set axis_out {m_axis_tvalid m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser
+              s_axis_tready}
+set ctl_out  {irq_done irq_error qaccept_n qdeny qactive}
 
-# The LB adapters take the AXI4, AXI4-Lite and AXI4-Stream inputs of the LB
-# top, where a partner may drive ready, valid and the response from logic
-# behind its own flops, so they keep the LB top's budget as well.
-set lb_bus_in [get_ports -quiet -filter "direction == input" {m_axi_* s_axil_* s_axis_* m_axis_*}]
-if {[llength $lb_bus_in] > 0} {
-  set_input_delay -clock clk -max [expr {0.60 * $period}] $lb_bus_in
+# Maximum as a share of the period, minimum in ns
+set top_delays {
+  apb_in   input  0.50  0.50
+  ahb_in   input  0.60  0.50
+  axi_in   input  0.60  0.50
+  axil_in  input  0.60  0.50
+  axis_in  input  0.60  0.50
+  ctl_in   input  0.50  0.50
+  apb_out  output 0.50 -0.30
+  ahb_out  output 0.50 -0.30
+  axi_out  output 0.50 -0.30
+  axil_out output 0.50 -0.30
+  axis_out output 0.50 -0.30
+  ctl_out  output 0.50 -0.30
+}
+foreach {group direction max min} $top_delays {
+  set ports [get_ports -quiet [set $group]]
+  if {[llength $ports] > 0} {
+    set_${direction}_delay -clock clk -max [expr {$max * $period}] $ports
+    set_${direction}_delay -clock clk -min $min $ports
+  }
 }
 
 # RESET
