@@ -75,7 +75,7 @@ void MemPortModel::reset() {
 
 void MemPortModel::add_error_range(uint32_t lo, uint32_t hi) { error_ranges_.emplace_back(lo, hi); }
 
-bool MemPortModel::in_error_range(uint32_t lo, uint32_t hi) const {
+bool MemPortModel::in_error_range(uint32_t lo, uint64_t hi) const {
   for (const auto& range : error_ranges_)
     if (lo < range.second && range.first < hi) return true;
   return false;
@@ -156,6 +156,7 @@ void MemPortModel::pick_read_beat() {
   uint32_t lane_base = beat_addr & ~(config_.bus_bytes - 1);
   uint32_t step = 1u << burst.size_log2;
   uint32_t active_lo = beat_addr & ~(step - 1);
+  uint64_t active_hi = static_cast<uint64_t>(active_lo) + step;  // 2^32 for the last beat of memory
   r_beat_.valid = true;
   r_beat_.id = burst.id;
   r_beat_.last = beat + 1 == burst.beats;
@@ -163,7 +164,7 @@ void MemPortModel::pick_read_beat() {
   r_beat_.data.assign(config_.bus_bytes, 0);
   for (unsigned lane = 0; lane < config_.bus_bytes; lane++) {
     uint32_t byte_addr = lane_base + lane;
-    bool active = byte_addr >= active_lo && byte_addr < active_lo + step;
+    bool active = byte_addr >= active_lo && byte_addr < active_hi;
     if (active && !r_beat_.err)
       r_beat_.data[lane] = memory_.read(byte_addr);
     else
@@ -218,7 +219,7 @@ void MemPortModel::clock(const Inputs& in) {
     uint32_t step = 1u << size_log2;
     for (unsigned beat = 0; beat < burst.beats; beat++) {
       uint32_t lo = burst.beat_addr(beat) & ~(step - 1);
-      if (in_error_range(lo, lo + step)) burst.err_beat[beat] = true;
+      if (in_error_range(lo, static_cast<uint64_t>(lo) + step)) burst.err_beat[beat] = true;
     }
     if (read_error_hook) read_error_hook(burst);
     read_bursts++;
@@ -262,7 +263,7 @@ void MemPortModel::clock(const Inputs& in) {
     write.burst.accept_cycle = cycle_;
     uint32_t step = 1u << size_log2;
     uint32_t first = in.aw_addr & ~(step - 1);
-    write.err = in_error_range(first, first + write.burst.beats * step);
+    write.err = in_error_range(first, static_cast<uint64_t>(first) + write.burst.beats * step);
     writes_.push_back(write);
     write_bursts++;
   }

@@ -159,7 +159,7 @@ class MemPortModel {
 
   void fault(const std::string& text);
   void check_burst(const char* channel, unsigned id, uint32_t addr, unsigned len, unsigned size_log2);
-  bool in_error_range(uint32_t lo, uint32_t hi) const;
+  bool in_error_range(uint32_t lo, uint64_t hi) const;
   unsigned draw_latency();
   bool chance(unsigned pct);
   void pick_read_beat();

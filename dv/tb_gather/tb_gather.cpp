@@ -96,7 +96,12 @@ uint32_t word_floor(uint32_t addr) { return addr & ~(kBusBytes - 1); }
 unsigned span_words(uint32_t addr, unsigned bytes) {
   return (word_floor(addr + bytes - 1) - word_floor(addr)) / kBusBytes + 1;
 }
-bool overlaps(uint32_t lo_a, uint32_t hi_a, uint32_t lo_b, uint32_t hi_b) {
+// Ends are one past the last byte and may be 2^32, so they are kept in 64 bits.
+uint64_t end_of(uint32_t addr, unsigned bytes) { return static_cast<uint64_t>(addr) + bytes; }
+uint64_t span_end(uint32_t addr, unsigned bytes) {
+  return static_cast<uint64_t>(word_floor(addr + bytes - 1)) + kBusBytes;
+}
+bool overlaps(uint64_t lo_a, uint64_t hi_a, uint64_t lo_b, uint64_t hi_b) {
   return lo_a < hi_b && lo_b < hi_a;
 }
 
@@ -158,7 +163,7 @@ struct Client {
 struct Hazard {
   bool valid = false;
   uint32_t lo = 0;
-  uint32_t hi = 0;
+  uint64_t hi = 0;
   uint64_t start = 0;
   uint64_t end = 0;              // cycle at which it drops
   bool aligned = false;
@@ -239,7 +244,7 @@ class Bench {
     return addr;
   }
 
-  void raise_hazard(unsigned entry, uint32_t lo, uint32_t hi, unsigned hold, bool strict) {
+  void raise_hazard(unsigned entry, uint32_t lo, uint64_t hi, unsigned hold, bool strict) {
     Hazard& h = hazards_[entry];
     h.valid = true;
     h.lo = lo;
@@ -248,7 +253,7 @@ class Bench {
     h.end = cycle_ + hold;
     h.aligned = (lo % kBusBytes) == 0 && (hi % kBusBytes) == 0;
     h.strict = strict;
-    h.data.resize(hi - lo);
+    h.data.resize(static_cast<size_t>(hi - lo));
     for (auto& byte : h.data) byte = static_cast<uint8_t>(rng_());
     hazards_raised_++;
   }
@@ -433,7 +438,7 @@ class Bench {
   }
 
   void drop_hazard(Hazard& h) {
-    mem_->memory().write_block(h.lo, h.hi - h.lo, h.data.data());
+    mem_->memory().write_block(h.lo, static_cast<unsigned>(h.hi - h.lo), h.data.data());
     h.valid = false;
   }
 
@@ -452,7 +457,8 @@ class Bench {
                  mem_->reads_outstanding(), dut_->mem_ar_valid, rd_active, dut_->gather_busy);
     for (unsigned i = 0; i < kHazards; i++)
       if (hazards_[i].valid)
-        std::fprintf(stderr, "  hazard %u [0x%08x, 0x%08x)\n", i, hazards_[i].lo, hazards_[i].hi);
+        std::fprintf(stderr, "  hazard %u [0x%08x, 0x%09llx)\n", i, hazards_[i].lo,
+                     static_cast<unsigned long long>(hazards_[i].hi));
   }
 
   void generate(unsigned index);
@@ -529,17 +535,17 @@ void Bench::update_hazards() {
     lo = word_floor(lo);
     bytes = std::max<unsigned>(kBusBytes, bytes & ~(kBusBytes - 1));
   }
-  uint32_t hi = lo + bytes;
+  uint64_t hi = end_of(lo, bytes);
 
   // An entry never covers a read already accepted, whose order against the
   // write is free, and entries never overlap each other.
   uint32_t span_lo = word_floor(lo);
-  uint32_t span_hi = word_floor(hi - 1) + kBusBytes;
+  uint64_t span_hi = span_end(lo, bytes);
   for (const auto& h : hazards_)
     if (h.valid && overlaps(h.lo, h.hi, span_lo, span_hi)) return;
   for (const auto& c : clients_)
     for (const auto& r : c.outstanding)
-      if (overlaps(word_floor(r.addr), word_floor(r.addr + r.bytes - 1) + kBusBytes, span_lo, span_hi)) return;
+      if (overlaps(word_floor(r.addr), span_end(r.addr, r.bytes), span_lo, span_hi)) return;
 
   raise_hazard(static_cast<unsigned>(entry), lo, hi,
                draw(hazard_traffic.hold_min, hazard_traffic.hold_max), hazard_traffic.strict_unaligned);
@@ -547,7 +553,7 @@ void Bench::update_hazards() {
 
 void Bench::on_burst(const Burst& burst) {
   uint32_t lo = burst.addr;
-  uint32_t hi = burst.addr + burst.beats * kBusBytes;
+  uint64_t hi = end_of(burst.addr, burst.beats * kBusBytes);
   if (trace) {
     std::fprintf(stderr, "  trace %llu: AR id %u 0x%08x beats %u err", static_cast<unsigned long long>(cycle_),
                  burst.id, burst.addr, burst.beats);
@@ -566,18 +572,18 @@ void Bench::on_burst(const Burst& burst) {
   for (const auto& h : hazards_) {
     if (!h.valid || !overlaps(lo, hi, h.lo, h.hi)) continue;
     uint32_t cut_lo = std::max(lo, h.lo);
-    uint32_t cut_hi = std::min(hi, h.hi);
+    uint64_t cut_hi = std::min(hi, h.hi);
     bool needed = false;
     for (const auto& c : clients_) {
       for (const auto& r : c.outstanding)
-        if (overlaps(r.addr, r.addr + r.bytes, cut_lo, cut_hi)) needed = true;
-      if (c.presenting && overlaps(c.current.addr, c.current.addr + c.current.bytes, cut_lo, cut_hi))
+        if (overlaps(r.addr, end_of(r.addr, r.bytes), cut_lo, cut_hi)) needed = true;
+      if (c.presenting && overlaps(c.current.addr, end_of(c.current.addr, c.current.bytes), cut_lo, cut_hi))
         needed = true;
     }
     if (h.aligned || (h.strict && needed)) {
       char text[160];
-      std::snprintf(text, sizeof text, "burst 0x%08x+%u beats issued over valid hazard entry [0x%08x, 0x%08x)",
-                    burst.addr, burst.beats, h.lo, h.hi);
+      std::snprintf(text, sizeof text, "burst 0x%08x+%u beats issued over valid hazard entry [0x%08x, 0x%09llx)",
+                    burst.addr, burst.beats, h.lo, static_cast<unsigned long long>(h.hi));
       fail(text);
     }
   }
@@ -591,7 +597,7 @@ void Bench::on_burst(const Burst& burst) {
       Client& c = clients_[index];
       auto mark = [&](Request& r) {
         if (r.burst_seen) return;
-        if (!overlaps(word_floor(r.addr), word_floor(r.addr + r.bytes - 1) + kBusBytes, lo, hi)) return;
+        if (!overlaps(word_floor(r.addr), span_end(r.addr, r.bytes), lo, hi)) return;
         r.burst_seen = true;
         if (r.slotless) max_slot_wait = std::max(max_slot_wait, cycle_ - r.present_cycle);
       };
@@ -622,8 +628,9 @@ void Bench::check_response(unsigned index) {
   bool expect_err = false;
   bool beat_err = false;
   uint32_t first = r.addr + k * kBusBytes;
-  uint32_t end = std::min<uint32_t>(first + kBusBytes, r.addr + r.bytes);
-  for (uint32_t word = word_floor(first); word < end; word += kBusBytes) {
+  uint64_t end = std::min<uint64_t>(end_of(first, kBusBytes), end_of(r.addr, r.bytes));
+  for (uint64_t next = word_floor(first); next < end; next += kBusBytes) {
+    uint32_t word = static_cast<uint32_t>(next);
     bool known = false;
     if (word_failed(word, known)) expect_err = true;
     auto it = beat_failed_.find(word);
@@ -672,7 +679,8 @@ void Bench::check_response(unsigned index) {
   if (r.done == r.words) {
     // Every bus word of a request is fetched exactly once when addresses are unique.
     if (traffic.unique) {
-      for (uint32_t word = word_floor(r.addr); word < r.addr + r.bytes; word += kBusBytes) {
+      for (uint64_t next = word_floor(r.addr); next < end_of(r.addr, r.bytes); next += kBusBytes) {
+        uint32_t word = static_cast<uint32_t>(next);
         auto it = fetched_.find(word);
         unsigned count = it == fetched_.end() ? 0 : it->second;
         if (count != 1) {
@@ -805,11 +813,11 @@ void Bench::step() {
     r.expect.resize(r.bytes);
     for (unsigned b = 0; b < r.bytes; b++) r.expect[b] = image(r.addr + b);
     for (const auto& h : hazards_)
-      if (h.valid && overlaps(h.lo, h.hi, r.addr, r.addr + r.bytes)) {
+      if (h.valid && overlaps(h.lo, h.hi, r.addr, end_of(r.addr, r.bytes))) {
         if (trace)
-          std::fprintf(stderr, "  trace %llu: client %u 0x%08x+%u accepted under entry [0x%08x, 0x%08x) until %llu\n",
-                       static_cast<unsigned long long>(cycle_), i, r.addr, r.bytes, h.lo, h.hi,
-                       static_cast<unsigned long long>(h.end));
+          std::fprintf(stderr, "  trace %llu: client %u 0x%08x+%u accepted under entry [0x%08x, 0x%09llx) until %llu\n",
+                       static_cast<unsigned long long>(cycle_), i, r.addr, r.bytes, h.lo,
+                       static_cast<unsigned long long>(h.hi), static_cast<unsigned long long>(h.end));
         covered_requests++;
         break;
       }
@@ -1121,6 +1129,55 @@ void test_hazard_directed(Bench& bench) {
   }
 }
 
+// Reads and write entries that end at the last byte of the address space,
+// where an end one past the last byte no longer fits in 32 bits.
+void test_hazard_top(Bench& bench) {
+  bench.reset(3);
+  const unsigned client = 3;
+  const uint64_t top = 1ull << 32;
+  struct Case {
+    uint32_t addr;
+    unsigned bytes;
+    uint32_t lo;          // entry bounds
+    uint64_t hi;
+    bool blocks;
+  };
+  const Case cases[] = {
+      {0xFFFFFFC0u, 64, 0xFFFFFFC0u, top, true},                  // both end at 2^32
+      {0xFFFFFF82u, 126, 0xFFFFFFF8u, top, true},                 // unaligned read
+      {0xFFFFFF00u, 256, 0xFFFFFFFEu, top, true},                 // entry on the last halfword
+      {0xFFFFFE80u, 0x90, 0xFFFFFF00u, top, true},                // only the entry ends at 2^32
+      {0xFFFFFF80u, 128, 0xFFFFFFE0u, 0xFFFFFFE8u, true},         // only the read ends at 2^32
+      {0xFFFFFF80u, 128, 0xFFFFFE00u, 0xFFFFFF00u, false},        // entry below the read
+      {0x00000100u, 64, 0xFFFFFFC0u, top, false},                 // low read, entry at the top
+      {0xFFFFFFC0u, 64, 0x00000000u, 0x00000040u, false},         // read at the top, entry at 0
+  };
+  const unsigned hold = 300;
+  for (const Case& test : cases) {
+    bench.raise_hazard(0, test.lo, test.hi, hold, true);
+    bench.run(1);
+    bench.push(client, test.addr, test.bytes);
+    uint64_t start = bench.cycle();
+    while (!bench.clients_done() && !bench.stopped() && bench.cycle() - start < 2000) bench.run(1);
+    uint64_t took = bench.cycle() - start;
+    char text[160];
+    if (test.blocks && took + 2 < hold - 1) {
+      std::snprintf(text, sizeof text, "request 0x%08x+%u finished in %llu cycles under entry [0x%08x, 0x%09llx)",
+                    test.addr, test.bytes, static_cast<unsigned long long>(took), test.lo,
+                    static_cast<unsigned long long>(test.hi));
+      bench.fail(text);
+    }
+    if (!test.blocks && took > 120) {
+      std::snprintf(text, sizeof text, "request 0x%08x+%u waited %llu cycles on entry [0x%08x, 0x%09llx)", test.addr,
+                    test.bytes, static_cast<unsigned long long>(took), test.lo,
+                    static_cast<unsigned long long>(test.hi));
+      bench.fail(text);
+    }
+    if (test.blocks && took > hold + 200) bench.fail("request did not proceed after its entry dropped");
+    bench.drain();
+  }
+}
+
 void test_hazard_random(Bench& bench) {
   bench.reset(3);
   memory_random(bench, 0, 30);
@@ -1401,6 +1458,7 @@ const std::vector<Test>& tests() {
       {"bus_error_beats", test_bus_error_beats},
       {"bus_error_edges", test_bus_error_edges},
       {"hazard_directed", test_hazard_directed},
+      {"hazard_top", test_hazard_top},
       {"hazard_random", test_hazard_random},
       {"hazard_ahead", test_hazard_ahead},
       {"reservation", test_reservation},
