@@ -1333,8 +1333,12 @@ overlaps a valid hazard entry. The hazard vector is sampled in the cycle the
 burst is chosen for issue, and the write engine makes an entry
 visible in the cycle after it accepts the write request, so a read requested
 in any cycle after a write was accepted always sees that write. The
-comparison is registered, so a request that has just reached the head of its
-queue, or an entry that has just become valid, holds issue for one cycle.
+request's range runs from the first byte of its first bus word to the last
+byte of its last bus word, and it is compared with the entry's bounds in
+32 bits with both ends included, so a request or an entry that ends at
+2^32 needs no carry. The comparison is registered, so a request that has
+just reached the head of its queue, or an entry that has just become valid,
+holds issue for one cycle.
 This relies on the write engine changing an entry's bounds only while the
 entry is invalid.
 
@@ -1386,9 +1390,11 @@ Hazard table
 ~~~~~~~~~~~~
 
 ``ldm_wr`` exports ``haz_valid``, ``haz_lo`` and ``haz_hi`` for its
-``LDM_NHAZ`` entries. An entry covers the byte range ``[lo, hi)`` of one
-accepted write request from the cycle after acceptance until its last
-response has returned.
+``LDM_NHAZ`` entries. An entry covers the bytes ``lo`` to ``hi`` of one
+accepted write request, both included, from the cycle after acceptance
+until its last response has returned. The high bound is the last byte and
+not the byte after it, because a request may end at the top of the address
+space, where the byte after it does not fit in 32 bits.
 
 Memory port
 ~~~~~~~~~~~

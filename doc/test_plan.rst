@@ -290,6 +290,7 @@ Slot reservation             ``gather:reservation``                     ``c_gath
                              ``gather:reservation_join``
 Engine reads after engine    ``gather:hazard_directed``                 ``c_gather_hazard_hold``
 writes                       ``gather:hazard_random`` ``select_equal``
+                             ``gather:hazard_top``
 Write barriers               ``select_basic`` ``err_bus_status``        ``c_wr_barrier_status_wait``
                                                                         ``c_wr_barrier_publish_wait``
 Q-channel accept and deny    ``q_accept_idle`` ``q_deny_bursts``        ``c_q_accept``

@@ -71,7 +71,8 @@ module ldm_gather_fv #(
   localparam int CLIW = (NRC > 1) ? $clog2(NRC) : 1;
   localparam int BOUND_WORDS = BURST_BOUND / BUS_BYTES;
   localparam int BOUNDW = $clog2(BOUND_WORDS);
-  localparam int ADDR_LIMIT = 1 << 16;  // client addresses stay below 64 KB
+  localparam int ADDR_LIMIT = 1 << 16;  // size of the lowest and the highest address window
+  localparam logic [32:0] ADDR_TOP = 33'h1_0000_0000;
 
   function automatic logic [CLIW-1:0] client_of(input logic [NRC-1:0] onehot);
     client_of = '0;
@@ -92,7 +93,7 @@ module ldm_gather_fv #(
   logic [                   NRC-1:0] rtl_req_started;
   logic [                 NRC*7-1:0] rtl_req_rem;
   logic [         NRC*2*WORDW-1:0] rtl_entry_word;
-  logic [         NRC*2*WORDW-1:0] rtl_entry_end;
+  logic [         NRC*2*WORDW-1:0] rtl_entry_last;
   logic [               NRC*2*7-1:0] rtl_entry_beats;
   logic [                     6:0] free_count;
 
@@ -115,7 +116,7 @@ module ldm_gather_fv #(
     assign rtl_req_rem[7*k+:7] = ldm_gather.g_client[k].u_req.cur_rem;
     for (genvar i = 0; i < 2; i++) begin : g_entry
       assign rtl_entry_word[WORDW*(2*k+i)+:WORDW] = ldm_gather.g_client[k].u_req.entry_word[i];
-      assign rtl_entry_end[WORDW*(2*k+i)+:WORDW] = ldm_gather.g_client[k].u_req.entry_end[i];
+      assign rtl_entry_last[WORDW*(2*k+i)+:WORDW] = ldm_gather.g_client[k].u_req.entry_last[i];
       assign rtl_entry_beats[7*(2*k+i)+:7] = ldm_gather.g_client[k].u_req.entry_beats[i];
     end
   end
@@ -161,7 +162,9 @@ module ldm_gather_fv #(
     always_comb begin
       if (rst_n && rd_req_valid[c]) begin
         assume (!addr[0] && !bytes[0] && bytes >= 9'd2 && bytes <= 9'd256);
-        assume ({1'b0, addr} + 33'(bytes) <= 33'(ADDR_LIMIT));
+        // The lowest or the highest 64 KB, so a request can end at 2^32
+        assume ({1'b0, addr} + 33'(bytes) <= 33'(ADDR_LIMIT) ||
+            ({1'b0, addr} >= ADDR_TOP - 33'(ADDR_LIMIT) && {1'b0, addr} + 33'(bytes) <= ADDR_TOP));
       end
       if (!start && req_wait_q[c]) begin
         assume (rd_req_valid[c]);
@@ -403,24 +406,25 @@ module ldm_gather_fv #(
   // bus words of one request at most, 256 bytes from the last halfword of a word
   localparam int REQ_BEATS = (256 + 2 * BUS_BYTES - 3) / BUS_BYTES;
   localparam int WORD_LIMIT = ADDR_LIMIT / BUS_BYTES;
+  localparam logic [WORDW-1:0] TOP_WORD = WORDW'(0) - WORDW'(WORD_LIMIT);  // first word of the top window
 
   for (genvar k = 0; k < NRC; k++) begin : g_inv_req
     wire [1:0] count = rtl_req_count[2*k+:2];
     wire [WORDW-1:0] word = cand_word[WORDW*k+:WORDW];
     wire [6:0] rem = rtl_req_rem[7*k+:7];
-    wire [WORDW-1:0] end0 = rtl_entry_end[WORDW*(2*k)+:WORDW];
+    wire [WORDW-1:0] last0 = rtl_entry_last[WORDW*(2*k)+:WORDW];
     wire [6:0] beats0 = rtl_entry_beats[7*(2*k)+:7];
 
     for (genvar i = 0; i < 2; i++) begin : g_entry
       wire [WORDW-1:0] e_word = rtl_entry_word[WORDW*(2*k+i)+:WORDW];
-      wire [WORDW-1:0] e_end = rtl_entry_end[WORDW*(2*k+i)+:WORDW];
+      wire [WORDW-1:0] e_last = rtl_entry_last[WORDW*(2*k+i)+:WORDW];
       wire [6:0] e_beats = rtl_entry_beats[7*(2*k+i)+:7];
 
       always_comb begin
         if (!start && 2'(i) < count) begin
           ap_inv_entry : assert (e_beats != 7'd0 && e_beats <= 7'(REQ_BEATS) &&
-              (WORDW + 1)'(e_word) + (WORDW + 1)'(e_beats) == (WORDW + 1)'(e_end) &&
-              e_end <= WORDW'(WORD_LIMIT));
+              (WORDW + 1)'(e_word) + (WORDW + 1)'(e_beats) == (WORDW + 1)'(e_last) + 1'b1 &&
+              (e_last < WORDW'(WORD_LIMIT) || e_word >= TOP_WORD));
         end
       end
     end
@@ -432,7 +436,7 @@ module ldm_gather_fv #(
         if (count == 2'd0) ap_inv_idle : assert (!rtl_req_started[k]);
         if (rtl_req_started[k]) begin
           ap_inv_split : assert (rem != 7'd0 && rem < beats0 &&
-              (WORDW + 1)'(word) + (WORDW + 1)'(rem) == (WORDW + 1)'(end0));
+              (WORDW + 1)'(word) + (WORDW + 1)'(rem) == (WORDW + 1)'(last0) + 1'b1);
         end
       end
     end
@@ -466,14 +470,16 @@ module ldm_gather_fv #(
 
 `ifdef FV_HAZARD
   // HAZARD RULE
+  // An entry's high bound is its last byte. A burst may end at 2^32, so its
+  // end is formed in 33 bits.
   wire [31:0] issue_lo = {issue_word, {BOFF{1'b0}}};
-  wire [31:0] issue_hi = issue_lo + ((32'(issue_len) + 32'd1) << BOFF);
+  wire [32:0] issue_end = 33'(issue_lo) + ((33'(issue_len) + 33'd1) << BOFF);
   logic [NHAZ-1:0] issue_overlap;
 
   always_comb begin
     for (int e = 0; e < NHAZ; e++) begin
-      issue_overlap[e] = haz_valid[e] && (issue_lo < haz_hi[32*e+:32]) &&
-          (haz_lo[32*e+:32] < issue_hi);
+      issue_overlap[e] = haz_valid[e] && (issue_lo <= haz_hi[32*e+:32]) &&
+          (33'(haz_lo[32*e+:32]) < issue_end);
     end
   end
 
@@ -540,7 +546,7 @@ module ldm_gather_fv #(
   // A client's bursts cover its requests word by word in request order, and
   // its slots are read in the order they were reserved.
   logic [WORDW-1:0] req_start[NRC][2];
-  logic [WORDW-1:0] req_end  [NRC][2];
+  logic [WORDW-1:0] req_last [NRC][2];
   logic [      1:0] req_count[NRC];
   logic [WORDW-1:0] cursor   [NRC];
   logic             started  [NRC];
@@ -553,7 +559,7 @@ module ldm_gather_fv #(
     wire taken = issue_fire && issue_grant[c];
     wire pop = taken && issue_last;
     wire [WORDW-1:0] head = started[c] ? cursor[c] : req_start[c][0];
-    wire [WORDW-1:0] left = req_end[c][0] - head;
+    wire [WORDW-1:0] left = req_last[c][0] - head + 1'b1;
     wire [WORDW-1:0] to_bound = WORDW'(BOUND_WORDS) - WORDW'(head[BOUNDW-1:0]);
     wire [WORDW-1:0] expect_beats = (left < BURST_BEATS && left <= to_bound) ? left :
         (to_bound < BURST_BEATS) ? to_bound : WORDW'(BURST_BEATS);
@@ -565,13 +571,13 @@ module ldm_gather_fv #(
       end else begin
         if (pop) begin
           req_start[c][0] <= req_start[c][1];
-          req_end[c][0]   <= req_end[c][1];
+          req_last[c][0]  <= req_last[c][1];
         end
         if (push) begin
           req_start[c][(pop && req_count[c] != 0) ? req_count[c] - 1 : req_count[c]] <=
               addr[31:BOFF];
-          req_end[c][(pop && req_count[c] != 0) ? req_count[c] - 1 : req_count[c]] <=
-              last_byte[31:BOFF] + 1'b1;
+          req_last[c][(pop && req_count[c] != 0) ? req_count[c] - 1 : req_count[c]] <=
+              last_byte[31:BOFF];
         end
         req_count[c] <= req_count[c] + 2'(push) - 2'(pop);
         if (taken) begin
@@ -608,7 +614,7 @@ module ldm_gather_fv #(
       always_comb begin
         if (!start && 2'(i) < req_count[c]) begin
           ap_inv_req_entry : assert (req_start[c][i] == rtl_entry_word[WORDW*(2*c+i)+:WORDW] &&
-              req_end[c][i] == rtl_entry_end[WORDW*(2*c+i)+:WORDW]);
+              req_last[c][i] == rtl_entry_last[WORDW*(2*c+i)+:WORDW]);
         end
       end
     end

@@ -35,7 +35,8 @@ module ldm_wr_fv #(
 
   localparam int BOFF = $clog2(BUS_BYTES);
   localparam int CLIW = (NWC > 1) ? $clog2(NWC) : 1;
-  localparam int ADDR_LIMIT = 1 << 12;  // client addresses stay below 4 KB
+  localparam int ADDR_LIMIT = 1 << 12;  // size of the lowest and the highest address window
+  localparam logic [32:0] ADDR_TOP = 33'h1_0000_0000;
   localparam int MAX_BYTES = 64;  // one 16-beat burst at most
   localparam int NID = 8;
 
@@ -51,7 +52,8 @@ module ldm_wr_fv #(
 
   // CLIENT REQUESTS
   // A request holds its fields until it is accepted, is at most 64 bytes long
-  // and stays below 4 KB. The limits keep the bounded runs fast.
+  // and lies in the lowest or the highest 4 KB, so it can end at 2^32. The
+  // limits keep the bounded runs fast.
   logic [   NWC-1:0] req_wait_q;
   logic [NWC*32-1:0] req_addr_q;
   logic [ NWC*9-1:0] req_bytes_q;
@@ -73,7 +75,8 @@ module ldm_wr_fv #(
     always_comb begin
       if (rst_n && wr_req_valid[c]) begin
         assume (bytes != 9'd0 && bytes <= 9'(MAX_BYTES));
-        assume ({1'b0, addr} + 33'(bytes) <= 33'(ADDR_LIMIT));
+        assume ({1'b0, addr} + 33'(bytes) <= 33'(ADDR_LIMIT) ||
+            ({1'b0, addr} >= ADDR_TOP - 33'(ADDR_LIMIT) && {1'b0, addr} + 33'(bytes) <= ADDR_TOP));
       end
       if (!start && req_wait_q[c]) begin
         assume (wr_req_valid[c]);
@@ -122,15 +125,15 @@ module ldm_wr_fv #(
   logic          mark_done;
   logic [NHAZ-1:0] mark_entry;  // one-hot
   logic [  31:0] mark_lo;
-  logic [  31:0] mark_hi;
+  logic [  31:0] mark_hi;  // last byte
   logic [   5:0] beats_left;
   logic [   3:0] mark_out;
   logic [  31:0] accept_addr;
   logic [   8:0] accept_bytes;
   logic [NHAZ-1:0] haz_valid_q;
   wire  [ NWC-1:0] accept = wr_req_valid & wr_req_ready;
-  wire  [  31:0] accept_end = accept_addr + 32'(accept_bytes) + 32'(BUS_BYTES - 1);
-  wire  [  31:0] accept_beats = (accept_end >> BOFF) - (accept_addr >> BOFF);
+  wire  [  32:0] accept_end = 33'(accept_addr) + 33'(accept_bytes) + 33'(BUS_BYTES - 1);
+  wire  [  32:0] accept_beats = (accept_end >> BOFF) - 33'(accept_addr >> BOFF);
   wire  [NHAZ-1:0] entry_new = haz_valid & ~haz_valid_q;
   logic [NHAZ-1:0] entry_match;
   logic aw_mark;
@@ -176,7 +179,7 @@ module ldm_wr_fv #(
         marked     <= 1'b1;
         mark_fresh <= 1'b1;
         mark_lo    <= accept_addr;
-        mark_hi    <= accept_addr + 32'(accept_bytes);
+        mark_hi    <= accept_addr + 32'(accept_bytes) - 32'd1;
         beats_left <= 6'(accept_beats);
       end
     end
@@ -237,19 +240,21 @@ module ldm_wr_fv #(
     haz_hi_q <= haz_hi;
   end
 
-  wire [31:0] aw_end = mem_aw_addr + ((32'(mem_aw_len) + 32'd1) << BOFF);
+  // A burst may end at 2^32, so burst ends are formed in 33 bits.
+  wire [32:0] aw_end = 33'(mem_aw_addr) + ((33'(mem_aw_len) + 33'd1) << BOFF);
 
   for (genvar e = 0; e < NHAZ; e++) begin : g_entry
     wire [31:0] lo = haz_lo[32*e+:32];
     wire [31:0] hi = haz_hi[32*e+:32];
     wire [31:0] lo_word = {lo[31:BOFF], {BOFF{1'b0}}};
+    wire [32:0] hi_end = {1'b0, hi[31:BOFF], {BOFF{1'b0}}} + 33'(BUS_BYTES);  // end of the last bus word
 
     always_comb begin
       if (checking) begin
         if (id_out[e] != 4'd0) ap_burst_covered : assert (haz_valid[e]);
         if (mem_aw_valid && mem_aw_id == 3'(e)) begin
           ap_aw_valid_entry : assert (haz_valid[e]);
-          ap_aw_covered : assert (lo_word <= mem_aw_addr && aw_end < hi + BUS_BYTES);
+          ap_aw_covered : assert (lo_word <= mem_aw_addr && aw_end <= hi_end);
         end
         if (haz_valid_q[e] && haz_valid[e]) begin
           ap_bounds_hold : assert (lo == haz_lo_q[32*e+:32] && hi == haz_hi_q[32*e+:32]);

@@ -123,17 +123,19 @@ module ldm_gather_chk #(
       mem_r_valid |-> mem_r_last == (id_beats[mem_r_id] + 1'b1 == id_len[mem_r_id]));
 
   // HAZARD RULE
+  // An entry's high bound is its last byte. A burst may end at 2^32, so its
+  // end is formed in 33 bits.
   logic [NHAZ-1:0] issue_overlap;
   logic [    31:0] issue_lo;
-  logic [    31:0] issue_hi;
+  logic [    32:0] issue_end;
 
-  assign issue_lo = {issue_word, {BOFF{1'b0}}};
-  assign issue_hi = issue_lo + (32'(issue_len) + 1) * BUS_BYTES;
+  assign issue_lo  = {issue_word, {BOFF{1'b0}}};
+  assign issue_end = 33'(issue_lo) + (33'(issue_len) + 33'd1) * 33'(BUS_BYTES);
 
   always_comb begin
     for (int e = 0; e < NHAZ; e++) begin
-      issue_overlap[e] = haz_valid[e] && (issue_lo < haz_hi[32*e+:32]) &&
-          (haz_lo[32*e+:32] < issue_hi);
+      issue_overlap[e] = haz_valid[e] && (issue_lo <= haz_hi[32*e+:32]) &&
+          (33'(haz_lo[32*e+:32]) < issue_end);
     end
   end
 

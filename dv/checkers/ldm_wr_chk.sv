@@ -117,7 +117,7 @@ module ldm_wr_chk #(
       ) && haz_hi[$past(
           accept_entry
       )*32+:32] == $past(
-          wr_req_addr[g*32+:32] + {23'd0, wr_req_bytes[g*9+:9]}
+          wr_req_addr[g*32+:32] + {23'd0, wr_req_bytes[g*9+:9]} - 32'd1
       ));
     end
   endgenerate
@@ -189,11 +189,12 @@ module ldm_wr_chk #(
   a_w_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_w_valid |-> mem_w_strb != '0);
 
-  // A response is matched to a burst start inside its request
+  // A response is matched to a burst start inside its request. The entry's
+  // high bound is its last byte.
   a_answer_inside :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       mem_b_valid && mem_b_ready |-> answer_addr >= haz_lo[mem_b_id*32+:32] &&
-      answer_addr < haz_hi[mem_b_id*32+:32]);
+      answer_addr <= haz_hi[mem_b_id*32+:32]);
 
   a_b_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mem_b_valid |-> haz_valid[mem_b_id]);

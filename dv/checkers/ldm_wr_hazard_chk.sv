@@ -49,7 +49,7 @@ module ldm_wr_hazard_chk #(
   logic            track_fresh[TRACK];
   logic            track_stop [TRACK];
   logic [    31:0] track_lo   [TRACK];
-  logic [    31:0] track_hi   [TRACK];
+  logic [    32:0] track_hi   [TRACK];  // one past the last byte, up to 2^32
   logic [NHAZ-1:0] track_entry[TRACK];
   logic [    31:0] track_beats[TRACK];
   logic [     7:0] track_out  [TRACK];
@@ -59,17 +59,18 @@ module ldm_wr_hazard_chk #(
   logic            entry_missing;
   logic            open_uncovered;
 
-  function automatic logic covered(input logic [31:0] lo, input logic [31:0] hi);
+  // An entry's high bound is its last byte.
+  function automatic logic covered(input logic [31:0] lo, input logic [32:0] hi);
     covered = 1'b0;
     for (int e = 0; e < NHAZ; e++) begin
-      if (haz_valid[e] && haz_lo[32*e+:32] <= lo && hi <= haz_hi[32*e+:32]) covered = 1'b1;
+      if (haz_valid[e] && haz_lo[32*e+:32] <= lo && hi <= 33'(haz_hi[32*e+:32]) + 33'd1) covered = 1'b1;
     end
   endfunction
 
-  function automatic logic [NHAZ-1:0] new_entry(input logic [31:0] lo, input logic [31:0] hi);
+  function automatic logic [NHAZ-1:0] new_entry(input logic [31:0] lo, input logic [32:0] hi);
     for (int e = 0; e < NHAZ; e++) begin
       new_entry[e] = haz_valid[e] && !haz_valid_q[e] && haz_lo[32*e+:32] == lo &&
-          haz_hi[32*e+:32] == hi;
+          33'(haz_hi[32*e+:32]) + 33'd1 == hi;
     end
   endfunction
 
@@ -114,7 +115,7 @@ module ldm_wr_hazard_chk #(
         if (wr_req_valid[c] && wr_req_ready[c]) begin
           automatic logic placed = 1'b0;
           automatic logic [31:0] lo = wr_req_addr[32*c+:32];
-          automatic logic [31:0] hi = lo + 32'(wr_req_bytes[9*c+:9]);
+          automatic logic [32:0] hi = 33'(lo) + 33'(wr_req_bytes[9*c+:9]);
           for (int t = 0; t < TRACK; t++) begin
             if (!placed && !track_valid[t]) begin
               placed = 1'b1;
@@ -123,7 +124,7 @@ module ldm_wr_hazard_chk #(
               track_stop[t]  <= wr_stop || stop_window;
               track_lo[t]    <= lo;
               track_hi[t]    <= hi;
-              track_beats[t] <= ((hi + BUS_BYTES - 1) >> BOFF) - (lo >> BOFF);
+              track_beats[t] <= 32'(((hi + 33'(BUS_BYTES - 1)) >> BOFF) - 33'(lo >> BOFF));
               track_out[t]   <= '0;
             end
           end
@@ -164,9 +165,12 @@ module ldm_wr_hazard_chk #(
     end
   end
 
-  wire [31:0] aw_end = mem_aw_addr + ((32'(mem_aw_len) + 32'd1) << BOFF);
+  // A burst may end at 2^32, so its end and the end of the entry's last bus
+  // word are formed in 33 bits.
+  wire [32:0] aw_end = 33'(mem_aw_addr) + ((33'(mem_aw_len) + 33'd1) << BOFF);
   wire [31:0] aw_entry_lo = haz_lo[32*mem_aw_id+:32];
   wire [31:0] aw_entry_hi = haz_hi[32*mem_aw_id+:32];
+  wire [32:0] aw_entry_end = {1'b0, aw_entry_hi[31:BOFF], {BOFF{1'b0}}} + 33'(BUS_BYTES);
 
   // PROPERTIES
   write_covered :
@@ -180,7 +184,7 @@ module ldm_wr_hazard_chk #(
   aw_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
       mem_aw_valid |-> 32'(mem_aw_id) < NHAZ && haz_valid[mem_aw_id] &&
-      {aw_entry_lo[31:BOFF], {BOFF{1'b0}}} <= mem_aw_addr && aw_end < aw_entry_hi + BUS_BYTES);
+      {aw_entry_lo[31:BOFF], {BOFF{1'b0}}} <= mem_aw_addr && aw_end <= aw_entry_end);
 
   for (genvar e = 0; e < NHAZ; e++) begin : g_entry
     bounds_hold :

@@ -733,7 +733,8 @@ void Bench::step() {
     const Hazard& h = hazards_[i];
     if (h.valid) haz_valid |= 1u << i;
     put_bits(dut_->haz_lo, 32 * i, 32, h.valid ? h.lo : static_cast<uint32_t>(rng_()));
-    put_bits(dut_->haz_hi, 32 * i, 32, h.valid ? h.hi : static_cast<uint32_t>(rng_()));
+    // The port takes the entry's last byte.
+    put_bits(dut_->haz_hi, 32 * i, 32, h.valid ? h.hi - 1 : static_cast<uint32_t>(rng_()));
   }
   dut_->haz_valid = haz_valid;
 

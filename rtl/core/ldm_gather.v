@@ -26,7 +26,7 @@ module ldm_gather #(
     // HAZARD TABLE
     input wire [   NHAZ-1:0] haz_valid,
     input wire [NHAZ*32-1:0] haz_lo,
-    input wire [NHAZ*32-1:0] haz_hi,
+    input wire [NHAZ*32-1:0] haz_hi,  // last byte of each entry, inclusive
 
     // MEMORY PORT
     output reg                    mem_ar_valid,
@@ -236,7 +236,8 @@ module ldm_gather #(
   // comparators off the issue path, so a head that has just been loaded and
   // an entry that has just entered the table each hold issue for one cycle.
   // Every burst is then issued against the table of its own cycle, because an
-  // entry's bounds change only while its valid bit is low.
+  // entry's bounds change only while its valid bit is low. Both ranges name
+  // their last byte, so one that ends at the top of memory needs no carry.
   reg  [ NRC-1:0] haz_hit;
   reg  [ NRC-1:0] haz_hit_q;
   reg  [NHAZ-1:0] haz_seen;
@@ -248,8 +249,8 @@ module ldm_gather #(
     for (k = 0; k < NRC; k = k + 1) begin
       haz_hit[k] = 1'b0;
       for (e = 0; e < NHAZ; e = e + 1) begin
-        if (haz_valid[e] && (range_lo[32*k+:32] < haz_hi[32*e+:32]) &&
-            (haz_lo[32*e+:32] < range_hi[32*k+:32]))
+        if (haz_valid[e] && (range_lo[32*k+:32] <= haz_hi[32*e+:32]) &&
+            (haz_lo[32*e+:32] <= range_hi[32*k+:32]))
           haz_hit[k] = 1'b1;
       end
     end

@@ -25,7 +25,7 @@ module ldm_gather_req #(
     output wire [      8:0] cand_bytes,
     output wire             cand_flush,   // the realigner owes a word after the last beat
     output wire [     31:0] range_lo,
-    output wire [     31:0] range_hi,
+    output wire [     31:0] range_hi,     // last byte, inclusive
     input  wire             take,
     output reg              head_new,     // entry 0 was loaded at the last edge
 
@@ -45,14 +45,14 @@ module ldm_gather_req #(
   reg [  OFFW-1:0] entry_offset[0:DEPTH-1];
   reg [       8:0] entry_bytes [0:DEPTH-1];
   reg [ BEATW-1:0] entry_beats [0:DEPTH-1];
-  reg [ WORDW-1:0] entry_end   [0:DEPTH-1];
+  reg [ WORDW-1:0] entry_last  [0:DEPTH-1];  // last bus word
   reg              entry_flush [0:DEPTH-1];
   reg [       1:0] count;
 
   // SPLITTER STATE
   // Only the word inside the burst boundary is counted. A request of at most
   // 256 bytes crosses the boundary at most once, and then the page above it
-  // is the page of the request's end.
+  // is the page of the request's last word.
   reg              started;
   reg [BOUNDW-1:0] cur_low;
   reg              cur_crossed;
@@ -61,17 +61,20 @@ module ldm_gather_req #(
   // REQUEST DECODE
   localparam integer ROUND_UP_BYTES = BUS_BYTES - 1;
   localparam [SPANW-1:0] ROUND_UP = ROUND_UP_BYTES[SPANW-1:0];
+  localparam [SPANW-1:0] ONE_BYTE = 1;
 
   wire [BOFF-1:0] in_offset = req_addr[BOFF-1:0];
   wire [BEATW-1:0] in_beats;
   wire [BEATW-1:0] in_words;
   wire in_flush;
 
-  // Only the beat counts are kept, so the low bits of both sums stay unused.
+  // Only the word counts are kept, so the low bits of the sums stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SPANW-1:0] in_span = {{(SPANW - 9) {1'b0}}, req_bytes} +
       {{(SPANW - BOFF) {1'b0}}, in_offset} + ROUND_UP;
   wire [SPANW-1:0] in_round = {{(SPANW - 9) {1'b0}}, req_bytes} + ROUND_UP;
+  wire [SPANW-1:0] in_last = {{(SPANW - 9) {1'b0}}, req_bytes} +
+      {{(SPANW - BOFF) {1'b0}}, in_offset} - ONE_BYTE;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_beats = in_span[SPANW-1:BOFF];
@@ -93,7 +96,7 @@ module ldm_gather_req #(
       wire [ OFFW-1:0] next_offset;
       wire [      8:0] next_bytes;
       wire [BEATW-1:0] next_beats;
-      wire [WORDW-1:0] next_end;
+      wire [WORDW-1:0] next_last;
       wire             next_flush;
 
       if (slot < DEPTH - 1) begin : g_shift
@@ -101,14 +104,14 @@ module ldm_gather_req #(
         assign next_offset = entry_offset[slot+1];
         assign next_bytes  = entry_bytes[slot+1];
         assign next_beats  = entry_beats[slot+1];
-        assign next_end    = entry_end[slot+1];
+        assign next_last   = entry_last[slot+1];
         assign next_flush  = entry_flush[slot+1];
       end else begin : g_tail
         assign next_word   = entry_word[slot];
         assign next_offset = entry_offset[slot];
         assign next_bytes  = entry_bytes[slot];
         assign next_beats  = entry_beats[slot];
-        assign next_end    = entry_end[slot];
+        assign next_last   = entry_last[slot];
         assign next_flush  = entry_flush[slot];
       end
 
@@ -118,14 +121,14 @@ module ldm_gather_req #(
           entry_offset[slot] <= req_addr[BOFF-1:1];
           entry_bytes[slot]  <= req_bytes;
           entry_beats[slot]  <= in_beats;
-          entry_end[slot]    <= req_addr[31:BOFF] + {{(WORDW - BEATW) {1'b0}}, in_beats};
+          entry_last[slot]   <= req_addr[31:BOFF] + {{(WORDW - BEATW) {1'b0}}, in_last[SPANW-1:BOFF]};
           entry_flush[slot]  <= in_flush;
         end else if (pop) begin
           entry_word[slot]   <= next_word;
           entry_offset[slot] <= next_offset;
           entry_bytes[slot]  <= next_bytes;
           entry_beats[slot]  <= next_beats;
-          entry_end[slot]    <= next_end;
+          entry_last[slot]   <= next_last;
           entry_flush[slot]  <= next_flush;
         end
       end
@@ -145,7 +148,7 @@ module ldm_gather_req #(
   end
 
   // BURST CUT
-  wire [WORDW-BOUNDW-1:0] cur_page = cur_crossed ? entry_end[0][WORDW-1:BOUNDW] :
+  wire [WORDW-BOUNDW-1:0] cur_page = cur_crossed ? entry_last[0][WORDW-1:BOUNDW] :
       entry_word[0][WORDW-1:BOUNDW];
   wire [WORDW-1:0] burst_word = started ? {cur_page, cur_low} : entry_word[0];
   wire [BEATW-1:0] burst_rem = started ? cur_rem : entry_beats[0];
@@ -163,7 +166,7 @@ module ldm_gather_req #(
   assign cand_bytes = entry_bytes[0];
   assign cand_flush = entry_flush[0];
   assign range_lo = {entry_word[0], {BOFF{1'b0}}};
-  assign range_hi = {entry_end[0], {BOFF{1'b0}}};
+  assign range_hi = {entry_last[0], {BOFF{1'b1}}};
   assign busy = cand_valid;
 
   wire [BOUNDW:0] low_next = {1'b0, burst_word[BOUNDW-1:0]} + {{(BOUNDW - 4) {1'b0}}, beats};

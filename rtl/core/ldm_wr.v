@@ -93,7 +93,7 @@ module ldm_wr #(
   integer c;
   integer e;
   integer offset;
-  integer end_offset;
+  integer last_offset;
 
   // ENTRY TABLE
   reg [NHAZ-1:0] entry_used_q;
@@ -103,7 +103,7 @@ module ldm_wr #(
   reg [NHAZ-1:0] entry_error_q;
   reg [NHAZ-1:0] entry_more_q;
   reg [31:0] entry_lo_q[0:NHAZ-1];
-  reg [31:0] entry_hi_q[0:NHAZ-1];
+  reg [31:0] entry_hi_q[0:NHAZ-1];  // last byte, inclusive
   reg [23:0] entry_item_q[0:NHAZ-1];
   reg [NHAZ-1:0] entry_word_item_q;
   reg [7:0] entry_row_elem_q[0:NHAZ-1];
@@ -168,7 +168,7 @@ module ldm_wr #(
   reg [31:0] former_addr_q;
   reg [31:0] former_burst_addr_q;
   reg [OFFSET_W-1:0] former_offset_q;
-  reg [OFFSET_W-1:0] former_end_offset_q;
+  reg [OFFSET_W-1:0] former_last_offset_q;
   reg [WORDS_W-1:0] former_beats_q;
   reg [WORDS_W-1:0] former_words_q;
   reg [4:0] former_left_q;  // beats left in the open burst, zero at a burst start
@@ -282,7 +282,9 @@ module ldm_wr #(
   wire [WORDS_W-1:0] accept_words = accept_words_sum[9:OFFSET_W];
   wire [WORDS_W-1:0] accept_beats = accept_beats_sum[9:OFFSET_W];
   wire unused_bits = &{1'b0, aw_in_ready, accept_beats_sum[OFFSET_W-1:0], answer_offset[1:0]};
-  wire [31:0] accept_hi = accept_addr + {23'd0, accept_bytes};
+  // An entry keeps its last byte, not the byte after it, so a request that
+  // ends at the top of the address space still has a range in 32 bits.
+  wire [31:0] accept_hi = accept_addr + {23'd0, accept_bytes - 9'd1};
 
   // ORDER QUEUE HEADS
   always @* begin
@@ -334,12 +336,12 @@ module ldm_wr #(
 
   always @* begin
     offset = {{(32 - OFFSET_W) {1'b0}}, former_offset_q};
-    end_offset = {{(32 - OFFSET_W) {1'b0}}, former_end_offset_q};
+    last_offset = {{(32 - OFFSET_W) {1'b0}}, former_last_offset_q};
     beat_data = {BUS_W{1'b0}};
     for (i = 0; i < BUS_BYTES; i = i + 1) begin
       if (former_offset_q == i[OFFSET_W-1:0]) beat_data = word_pair[(BUS_BYTES-i)*8+:BUS_W];
       beat_strobe[i] = (!former_first_q || i >= offset) &&
-          (former_beats_q != WORDS_ONE || end_offset == 0 || i < end_offset);
+          (former_beats_q != WORDS_ONE || i <= last_offset);
     end
   end
 
@@ -391,7 +393,7 @@ module ldm_wr #(
 
   // Fields of the selected request, from the table or straight from the client
   wire [31:0] sel_lo = sel_bypass ? accept_addr : entry_lo_q[sel_entry];
-  wire [OFFSET_W-1:0] sel_end_offset = sel_bypass ? accept_hi[OFFSET_W-1:0] : entry_hi_q[sel_entry][OFFSET_W-1:0];
+  wire [OFFSET_W-1:0] sel_last_offset = sel_bypass ? accept_hi[OFFSET_W-1:0] : entry_hi_q[sel_entry][OFFSET_W-1:0];
   wire [WORDS_W-1:0] sel_words = sel_bypass ? accept_words : entry_words_q[sel_entry];
   wire [WORDS_W-1:0] sel_beats = sel_bypass ? accept_beats : entry_beats_q[sel_entry];
   wire sel_more = sel_bypass ? accept_more : entry_more_q[sel_entry];
@@ -597,7 +599,7 @@ module ldm_wr #(
       former_addr_q        <= 32'd0;
       former_burst_addr_q  <= 32'd0;
       former_offset_q      <= {OFFSET_W{1'b0}};
-      former_end_offset_q  <= {OFFSET_W{1'b0}};
+      former_last_offset_q <= {OFFSET_W{1'b0}};
       former_beats_q       <= {WORDS_W{1'b0}};
       former_words_q       <= {WORDS_W{1'b0}};
       former_left_q        <= 5'd0;
@@ -614,7 +616,7 @@ module ldm_wr #(
         former_entry_q <= sel_entry;
         former_addr_q <= {sel_lo[31:OFFSET_W], {OFFSET_W{1'b0}}};
         former_offset_q <= sel_lo[OFFSET_W-1:0];
-        former_end_offset_q <= sel_end_offset;
+        former_last_offset_q <= sel_last_offset;
         former_beats_q <= sel_drop ? {WORDS_W{1'b0}} : sel_beats;
         former_left_q <= 5'd0;
         former_first_q <= 1'b1;
