@@ -24,7 +24,7 @@ module ldm_idx_dedup_flush (
     input wire sf_ok,
 
     output wire finish,
-    output reg  cut      // an abort left valid slots unread
+    output reg  cut      // an abort left valid slots behind
 );
 
   localparam integer NWAY = 4;
@@ -113,6 +113,9 @@ module ldm_idx_dedup_flush (
       tag_rd <= {NWAY{1'b0}};
       owed   <= owed + {{(OUTW - 1) {1'b0}}, emit} - {{(OUTW - 1) {1'b0}}, sf_valid};
       if (sf_valid && !sf_ok) write_failed <= 1'b1;
+      // The optimizer drops the rows it holds on an abort, so a row that comes
+      // back unfreed after every slot was read out still cuts the job.
+      if (sf_valid && !sf_ok && abort) cut <= 1'b1;
       case (state)
         F_FIND: begin
           if (!find_any) begin

@@ -15,9 +15,10 @@ module ldm_opt #(
     input wire [  3:0] job_op,
     input wire [511:0] job_desc,
     input wire [511:0] job_tdesc,
-    // Abort takes effect upstream at bag boundaries, and read-outs already issued complete.
-    input wire         job_abort,
     /* verilator lint_on UNUSEDSIGNAL */
+    // In BACKWARD an abort takes effect upstream at bag boundaries, and
+    // read-outs already issued complete. In UPDATE it starts no further row.
+    input wire         job_abort,
     input wire         job_stop,
 
     // READ-OUTS FROM THE ACCUMULATOR
@@ -234,6 +235,7 @@ module ldm_opt #(
   // ENTRY TABLE
   wire              halt;
   wire              wb_halt;
+  wire              row_stop;
   wire              can_alloc;
   wire [ ENT_W-1:0] alloc_ptr;
   wire [SPAN_W-1:0] span_ptr;
@@ -632,7 +634,11 @@ module ldm_opt #(
   wire             wb_dat_room;
   wire             wb_state_push;
   wire             wb_state_room;
+  wire             row_ack_valid;
+  wire             row_ack_err;
   wire [ENT_W-1:0] row_ack_ent;
+  wire             state_ack_valid;
+  wire             state_ack_err;
   wire [ENT_W-1:0] state_ack_ent;
   wire             wb_req_push = decide && decide_write;
 
@@ -640,7 +646,6 @@ module ldm_opt #(
       .LANES(LANES),
       .BUS_W(BUS_W),
       .ENT_W(ENT_W),
-      .NENT (NENT),
       .NREQ (NSPAN)
   ) u_wb (
       .clk                (clk),
@@ -648,6 +653,7 @@ module ldm_opt #(
       .cfg_dim            (cfg_dim),
       .cfg_state          (cfg_state),
       .cfg_adagrad        (cfg_adagrad),
+      .stop               (row_stop),
       .req_push           (wb_req_push),
       .req_addr           (comp_addr),
       .req_row            (comp_row),
@@ -672,6 +678,7 @@ module ldm_opt #(
       .orow_wdat_data     (orow_wdat_data),
       .orow_wdat_last     (orow_wdat_last),
       .orow_wack_valid    (orow_wack_valid),
+      .orow_wack_err      (orow_wack_err),
       .ostate_wreq_valid  (ostate_wreq_valid),
       .ostate_wreq_ready  (ostate_wreq_ready),
       .ostate_wreq_addr   (ostate_wreq_addr),
@@ -684,7 +691,12 @@ module ldm_opt #(
       .ostate_wdat_data   (ostate_wdat_data),
       .ostate_wdat_last   (ostate_wdat_last),
       .ostate_wack_valid  (ostate_wack_valid),
+      .ostate_wack_err    (ostate_wack_err),
+      .row_ack_valid      (row_ack_valid),
+      .row_ack_err        (row_ack_err),
       .row_ack_ent        (row_ack_ent),
+      .state_ack_valid    (state_ack_valid),
+      .state_ack_err      (state_ack_err),
       .state_ack_ent      (state_ack_ent),
       .state_push         (wb_state_push),
       .state_room         (wb_state_room)
@@ -749,11 +761,11 @@ module ldm_opt #(
       .wb_issue       (wb_issue),
       .wb_last        (wb_last),
       .wb_span        (wb_span),
-      .row_ack_valid  (orow_wack_valid),
-      .row_ack_err    (orow_wack_err),
+      .row_ack_valid  (row_ack_valid),
+      .row_ack_err    (row_ack_err),
       .row_ack_ent    (row_ack_ent),
-      .state_ack_valid(ostate_wack_valid),
-      .state_ack_err  (ostate_wack_err),
+      .state_ack_valid(state_ack_valid),
+      .state_ack_err  (state_ack_err),
       .state_ack_ent  (state_ack_ent),
       .free_cut       (free_cut),
       .sf_valid       (sf_valid),
@@ -766,7 +778,9 @@ module ldm_opt #(
       .clk            (clk),
       .rst_n          (rst_n),
       .go             (go),
+      .go_update      (job_op == LDM_OP_UPDATE),
       .job_stop       (job_stop),
+      .job_abort      (job_abort),
       .cfg_state      (cfg_state),
       .finish         (end_seen && (ent_valid == {NENT{1'b0}})),
       .free_cut       (free_cut),
@@ -777,6 +791,7 @@ module ldm_opt #(
       .active         (active),
       .halt           (halt),
       .wb_halt        (wb_halt),
+      .row_stop       (row_stop),
       .row_rsp_bad    (row_rsp_bad),
       .state_rsp_bad  (state_rsp_end && ostate_rsp_err),
       .row_ack_valid  (orow_wack_valid),

@@ -4,7 +4,9 @@ module ldm_opt_report (
     input wire rst_n,
 
     input  wire        go,
+    input  wire        go_update,    // the job that go starts is an UPDATE
     input  wire        job_stop,
+    input  wire        job_abort,
     input  wire [31:0] cfg_state,
     input  wire        finish,
     input  wire        free_cut,     // a row whose read failed left its entry
@@ -15,6 +17,7 @@ module ldm_opt_report (
     output reg         active,
     output wire        halt,
     output wire        wb_halt,
+    output wire        row_stop,     // no further row write-back starts
 
     // FAILURE SOURCES
     input wire row_rsp_bad,
@@ -36,19 +39,27 @@ module ldm_opt_report (
   `include "ldm_defs.vh"
 
   // STOP AND FAILURE
-  // After a stop, rows already decided are written back and no further row is
-  // decided. A read error stops new reads at once and the failing row ends the
-  // decisions. Its report waits until that row leaves its entry, when every row
-  // ahead of it has been acknowledged, because the stop that the command
-  // processor raises for it makes the write engine drop write-backs not yet
-  // issued.
-  reg fail_q;
-  reg stopped_q;
-  reg write_fail_q;
-  reg cut_q;
+  // After a stop, a write error or an UPDATE abort no further row is decided
+  // and no further row write-back starts, and a row whose write-back has
+  // started completes. The stop of the write-backs takes an error
+  // acknowledged in this cycle as well, because the next row may leave in
+  // that cycle. A read error stops new reads at once and the failing row ends
+  // the decisions, while the rows ahead of it are still written back. Its
+  // report waits until that row leaves its entry, when every row ahead of it
+  // has been acknowledged, because the stop that the command processor raises
+  // for it makes the write engine drop write-backs not yet issued.
+  reg  fail_q;
+  reg  stopped_q;
+  reg  write_fail_q;
+  reg  cut_q;
+  reg  update_q;
 
-  assign halt    = stopped_q || job_stop || fail_q;
-  assign wb_halt = stopped_q || job_stop || write_fail_q || cut_q;
+  wire write_bad;
+  wire abort_stop = update_q && job_abort;
+
+  assign halt      = stopped_q || job_stop || fail_q;
+  assign wb_halt   = stopped_q || job_stop || write_fail_q || cut_q || abort_stop;
+  assign row_stop  = stopped_q || job_stop || write_fail_q || write_bad || abort_stop;
 
   // FAILURE CAPTURE
   // A read error is taken when the decision reaches its row rather than when
@@ -57,7 +68,7 @@ module ldm_opt_report (
   // in entry order, so the first cut is the row where the write-backs stop. A
   // write error only halts the unit. Its report is the write engine's capture
   // of the failing burst, which reaches the command processor first.
-  wire write_bad = (row_ack_valid && row_ack_err) || (state_ack_valid && state_ack_err);
+  assign write_bad = (row_ack_valid && row_ack_err) || (state_ack_valid && state_ack_err);
   wire read_bad = row_rsp_bad || state_rsp_bad;
 
   // State error address
@@ -78,9 +89,11 @@ module ldm_opt_report (
     if (!rst_n) begin
       write_fail_q <= 1'b0;
       cut_q        <= 1'b0;
+      update_q     <= 1'b0;
     end else if (go) begin
       write_fail_q <= 1'b0;
       cut_q        <= 1'b0;
+      update_q     <= go_update;
     end else begin
       if (write_bad) write_fail_q <= 1'b1;
       if (read_cut) cut_q <= 1'b1;
@@ -119,7 +132,9 @@ module ldm_opt_report (
         opt_addr   <= read_addr;
         opt_client <= read_client;
       end
-      if (free_cut) opt_fail <= 1'b1;
+      // An UPDATE abort may have dropped rows ahead of the failing one, so the
+      // job then ends as aborted and the read error is not reported.
+      if (free_cut && !abort_stop) opt_fail <= 1'b1;
     end
   end
 

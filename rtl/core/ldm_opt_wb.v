@@ -1,9 +1,8 @@
-// Optimizer write-back: row and state word requests as one unit, row data and acknowledgement order.
+// Optimizer write-back: one row and its state word in flight at a time, row data and acknowledgements.
 module ldm_opt_wb #(
     parameter integer LANES = 2,
     parameter integer BUS_W = 32,
     parameter integer ENT_W = 4,
-    parameter integer NENT  = 16,
     parameter integer NREQ  = 8    // rows decided and not yet requested
 ) (
     input wire clk,
@@ -12,6 +11,7 @@ module ldm_opt_wb #(
     input wire [ 7:0] cfg_dim,
     input wire [31:0] cfg_state,
     input wire        cfg_adagrad,
+    input wire        stop,         // start no further row
 
     // DECIDED ROWS
     input  wire             req_push,
@@ -42,6 +42,7 @@ module ldm_opt_wb #(
     output wire [BUS_W-1:0] orow_wdat_data,
     output wire             orow_wdat_last,
     input  wire             orow_wack_valid,
+    input  wire             orow_wack_err,
 
     // STATE WORDS, WRITE CLIENT 3
     output reg              ostate_wreq_valid,
@@ -56,9 +57,14 @@ module ldm_opt_wb #(
     output wire [BUS_W-1:0] ostate_wdat_data,
     output wire             ostate_wdat_last,
     input  wire             ostate_wack_valid,
+    input  wire             ostate_wack_err,
 
     // ACKNOWLEDGED ENTRIES
+    output wire             row_ack_valid,
+    output wire             row_ack_err,
     output wire [ENT_W-1:0] row_ack_ent,
+    output wire             state_ack_valid,
+    output wire             state_ack_err,
     output wire [ENT_W-1:0] state_ack_ent,
     output wire             state_push,
     output wire             state_room
@@ -88,34 +94,46 @@ module ldm_opt_wb #(
       .out_data (wq_out)
   );
 
-  // ROW REQUEST
-  // The row request carries more, and the next row request waits until the
-  // write engine has taken the state word's data, which it takes only while
-  // it forms the state word. The engine chooses among its queued requests
-  // as their data arrives, so this keeps the next row behind the state word
-  // and a unit is never interleaved. A row with a state word also waits for
-  // room in the state data queue, which no other push can take before its
-  // own request is taken.
+  // ROW START
+  // The next row leaves the queue only in the cycle that the last
+  // acknowledgement of the unit before it arrives, or later, so at most one
+  // row and its state word are ever written and a failed write leaves only
+  // that row undefined. The stop includes an error acknowledged in this
+  // cycle, so the row behind a failing one is never requested. After a stop
+  // the queued rows are dropped here: their data is discarded and they are
+  // acknowledged as failed, which keeps their slots.
   wire             row_fire = orow_wreq_valid && orow_wreq_ready;
   wire             st_req_fire = ostate_wreq_valid && ostate_wreq_ready;
-  wire             st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
-  reg              unit_open;
-  reg  [ENT_W-1:0] row_ent;
+  reg              row_owed;  // row of the unit in flight not yet acknowledged
+  reg              state_owed;
+  reg              data_open;  // requested row, data still to send
+  reg              drop_open;  // dropped row, data still to discard
+  reg  [ENT_W-1:0] unit_ent;
   reg  [     31:0] row_state;
   reg  [     31:0] row_state_addr;
-  wire             unit_open_next = (unit_open && !st_dat_fire) || (row_fire && orow_wreq_more);
   wire             wq_more = wq_out[32+ENT_W];
-  assign wq_pop = wq_valid && (!orow_wreq_valid || row_fire) && !unit_open_next &&
-      (!wq_more || state_room);
+  wire             unit_done = (!row_owed || orow_wack_valid) && (!state_owed || ostate_wack_valid);
+  wire             row_send = wq_pop && !stop;
+  wire             row_drop = wq_pop && stop;
+  wire             data_end;
+  wire             drop_end;
+
+  assign wq_pop = wq_valid && unit_done && !drop_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       orow_wreq_valid <= 1'b0;
-      unit_open       <= 1'b0;
+      row_owed        <= 1'b0;
+      state_owed      <= 1'b0;
+      data_open       <= 1'b0;
+      drop_open       <= 1'b0;
     end else begin
-      unit_open <= unit_open_next;
-      if (wq_pop) orow_wreq_valid <= 1'b1;
+      if (row_send) orow_wreq_valid <= 1'b1;
       else if (row_fire) orow_wreq_valid <= 1'b0;
+      row_owed   <= row_send || (row_owed && !orow_wack_valid);
+      state_owed <= (row_send && wq_more) || (state_owed && !ostate_wack_valid);
+      data_open  <= row_send || (data_open && !data_end);
+      drop_open  <= row_drop || (drop_open && !drop_end);
     end
   end
 
@@ -124,7 +142,7 @@ module ldm_opt_wb #(
       orow_wreq_addr <= wq_out[WQ_W-1-:32];
       orow_wreq_item <= {8'd0, wq_out[32+ENT_W+1+:16]};
       orow_wreq_more <= wq_more;
-      row_ent        <= wq_out[32+:ENT_W];
+      unit_ent       <= wq_out[32+:ENT_W];
       row_state      <= wq_out[31:0];
       row_state_addr <= cfg_state + {14'd0, wq_out[32+ENT_W+1+:16], 2'b00};
     end
@@ -134,6 +152,13 @@ module ldm_opt_wb #(
   assign orow_wreq_barrier = 1'b0;
 
   // ROW DATA
+  // A data word is shown to the write engine only once its row has been
+  // requested, because a shown word must be held until the engine takes it,
+  // and the row behind a failing one is dropped instead.
+  wire dq_valid;
+  wire dq_last;
+  wire dq_pop = dq_valid && (drop_open || (data_open && orow_wdat_ready));
+
   generate
     if (BUS_W > ROW_W) begin : g_pad
       assign orow_wdat_data[BUS_W-1:ROW_W] = {(BUS_W - ROW_W) {1'b0}};
@@ -149,27 +174,28 @@ module ldm_opt_wb #(
       .in_valid (dat_push),
       .in_ready (dat_room),
       .in_data  ({dat_last, dat_row}),
-      .out_valid(orow_wdat_valid),
-      .out_ready(orow_wdat_ready),
-      .out_data ({orow_wdat_last, orow_wdat_data[ROW_W-1:0]})
+      .out_valid(dq_valid),
+      .out_ready(drop_open || (data_open && orow_wdat_ready)),
+      .out_data ({dq_last, orow_wdat_data[ROW_W-1:0]})
   );
 
-  assign dat_taken = orow_wdat_valid && orow_wdat_ready;
+  assign orow_wdat_valid = dq_valid && data_open;
+  assign orow_wdat_last  = dq_last;
+  assign dat_taken       = dq_pop;
+  assign data_end        = orow_wdat_valid && orow_wdat_ready && dq_last;
+  assign drop_end        = drop_open && dq_valid && dq_last;
 
   // STATE WORD
   // The state request waits until the write engine has taken the first data
   // word of its row, which it takes only for the request it is forming. The
   // engine would otherwise choose a state word whose data is here ahead of a
-  // row whose data is still in the lanes, and split the unit. The data word
-  // waits in a queue of its own, so a late data handshake never holds the
-  // next unit.
-  reg  [ENT_W-1:0] st_ent;
-  reg              state_wait;  // row request taken, state request not yet raised
-  reg              row_begun;  // first data word of that row taken
-  reg              dat_at_start;  // the next row data word is the first of its row
+  // row whose data is still in the lanes, and split the unit.
+  reg  state_wait;  // row request taken, state request not yet raised
+  reg  row_begun;  // first data word of that row taken
+  reg  dat_at_start;  // the next row data word is the first of its row
 
-  wire             row_begin = dat_taken && dat_at_start && cfg_adagrad;
-  wire             state_raise = state_wait && (row_begun || row_begin);
+  wire row_begin = orow_wdat_valid && orow_wdat_ready && dat_at_start && cfg_adagrad;
+  wire state_raise = state_wait && (row_begun || row_begin);
 
   assign state_push = row_fire && orow_wreq_more;
 
@@ -182,7 +208,7 @@ module ldm_opt_wb #(
     end else begin
       state_wait <= (state_wait && !state_raise) || state_push;
       row_begun  <= (row_begun || row_begin) && !state_raise;
-      if (dat_taken) dat_at_start <= orow_wdat_last;
+      if (dq_pop) dat_at_start <= dq_last;
       if (state_raise) ostate_wreq_valid <= 1'b1;
       else if (st_req_fire) ostate_wreq_valid <= 1'b0;
     end
@@ -192,7 +218,6 @@ module ldm_opt_wb #(
     if (state_push) begin
       ostate_wreq_addr <= row_state_addr;
       ostate_wreq_item <= orow_wreq_item;
-      st_ent           <= row_ent;
     end
   end
 
@@ -218,36 +243,14 @@ module ldm_opt_wb #(
   assign ostate_wdat_data    = {{(BUS_W - 32) {1'b0}}, st_data};
   assign ostate_wdat_last    = 1'b1;
 
-  // ACKNOWLEDGEMENT ORDER
-  // Each client acknowledges in request order, so a queue of entry numbers
-  // per client names the entry of every acknowledgement.
-  reg [ENT_W-1:0] row_ack_q[0:NENT-1];
-  reg [ENT_W-1:0] state_ack_q[0:NENT-1];
-  reg [ENT_W:0] row_ack_wr;
-  reg [ENT_W:0] row_ack_rd;
-  reg [ENT_W:0] state_ack_wr;
-  reg [ENT_W:0] state_ack_rd;
-
-  assign row_ack_ent   = row_ack_q[row_ack_rd[ENT_W-1:0]];
-  assign state_ack_ent = state_ack_q[state_ack_rd[ENT_W-1:0]];
-
-  always @(posedge clk) begin
-    if (row_fire) row_ack_q[row_ack_wr[ENT_W-1:0]] <= row_ent;
-    if (st_req_fire) state_ack_q[state_ack_wr[ENT_W-1:0]] <= st_ent;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_ack_wr   <= {(ENT_W + 1) {1'b0}};
-      row_ack_rd   <= {(ENT_W + 1) {1'b0}};
-      state_ack_wr <= {(ENT_W + 1) {1'b0}};
-      state_ack_rd <= {(ENT_W + 1) {1'b0}};
-    end else begin
-      if (row_fire) row_ack_wr <= row_ack_wr + 1'b1;
-      if (orow_wack_valid) row_ack_rd <= row_ack_rd + 1'b1;
-      if (st_req_fire) state_ack_wr <= state_ack_wr + 1'b1;
-      if (ostate_wack_valid) state_ack_rd <= state_ack_rd + 1'b1;
-    end
-  end
+  // ACKNOWLEDGEMENTS
+  // Every acknowledgement belongs to the one unit in flight. A dropped row is
+  // acknowledged with its last discarded word, when no unit is in flight.
+  assign row_ack_valid       = orow_wack_valid || drop_end;
+  assign row_ack_err         = orow_wack_err || drop_end;
+  assign row_ack_ent         = unit_ent;
+  assign state_ack_valid     = ostate_wack_valid || (drop_end && orow_wreq_more);
+  assign state_ack_err       = ostate_wack_err || drop_end;
+  assign state_ack_ent       = unit_ent;
 
 endmodule
