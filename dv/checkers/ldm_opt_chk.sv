@@ -8,6 +8,8 @@ module ldm_opt_chk #(
     input wire rst_n,
 
     input wire        go,
+    input wire [ 3:0] job_op,
+    input wire        job_abort,
     input wire        active,
     input wire        wb_halt,
     input wire        end_seen,
@@ -57,6 +59,7 @@ module ldm_opt_chk #(
     input wire [BUS_W-1:0] orow_wdat_data,
     input wire             orow_wdat_last,
     input wire             orow_wack_valid,
+    input wire             orow_wack_err,
     input wire             ostate_wreq_valid,
     input wire             ostate_wreq_ready,
     input wire [     31:0] ostate_wreq_addr,
@@ -69,6 +72,7 @@ module ldm_opt_chk #(
     input wire [BUS_W-1:0] ostate_wdat_data,
     input wire             ostate_wdat_last,
     input wire             ostate_wack_valid,
+    input wire             ostate_wack_err,
 
     input wire [ NENT-1:0] ent_valid,
     input wire             take_group,
@@ -301,6 +305,46 @@ module ldm_opt_chk #(
                    ostate_wack_valid |-> state_acks_owed != 32'd0);
   a_no_new_row_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide && wb_halt |-> !decide_write);
+
+  // ONE ROW IN FLIGHT
+  // A row request is made only once every earlier row and state request has
+  // been acknowledged, and never after an error acknowledgement of the job or
+  // after an abort of an UPDATE.
+  reg row_req_held;  // the row request shown now was shown in the cycle before
+  reg update_job;
+  reg write_err_seen;
+  reg abort_seen;
+
+  wire write_err_ack = (orow_wack_valid && orow_wack_err) || (ostate_wack_valid && ostate_wack_err);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_req_held   <= 1'b0;
+      update_job     <= 1'b0;
+      write_err_seen <= 1'b0;
+      abort_seen     <= 1'b0;
+    end else begin
+      row_req_held <= orow_wreq_valid && !orow_wreq_ready;
+      if (go) begin
+        update_job     <= job_op == LDM_OP_UPDATE;
+        write_err_seen <= 1'b0;
+        abort_seen     <= 1'b0;
+      end else begin
+        if (write_err_ack) write_err_seen <= 1'b1;
+        if (update_job && job_abort) abort_seen <= 1'b1;
+      end
+    end
+  end
+
+  a_row_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid |-> (row_acks_owed == 32'd0) && (state_acks_owed == 32'd0) &&
+                   !unit_open);
+  a_no_row_after_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) orow_wreq_valid |-> !write_err_seen);
+  a_no_row_after_update_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid && !row_req_held |-> !abort_seen);
 
   // SLOT FREES
   a_sf_owed :
