@@ -229,8 +229,12 @@ further read but still writes back every row ahead of the failing one, and
 the failing row ends the write-backs. The error is reported only when the
 failing row leaves its entry, after every row ahead of it has been
 acknowledged, because the stop that follows the report makes the write
-engine drop the write-backs it has not issued. A write error or any other
-stop ends the decisions at once.
+engine drop the write-backs it has not issued. A write error, an abort of an
+UPDATE or any other stop ends the decisions at once. Rows already decided
+are then dropped in ``ldm_opt_wb`` without a write request. Their data is
+discarded and they are acknowledged as failed, so their slots keep the
+gradient. An UPDATE abort that may have dropped rows ahead of a failing read
+withholds the read error, and the deduplicator reports the abort.
 
 The read error that is reported is captured when the decision reaches its
 row, not when the response arrives. Row and state word responses come back
@@ -257,58 +261,60 @@ different row:
 - Lanes. A row is issued to the lanes once its parameters, its gradient and
   its old row are in, and the next row is chosen in the cycle that issues
   the last group of the current one, so the lanes see no gap between rows.
-- Write-back. A row request leaves as soon as the row is issued to the
-  lanes. For Adagrad the state request of its unit is raised only once the
-  write engine has taken the row's first data word, and the next row request
-  waits until the engine has taken the state word's data. The engine chooses
-  among its queued requests as their data arrives, so without these waits it
-  could issue a state word ahead of its row, or the next row between a row
-  and its state word, and split the unit.
+- Write-back. One row and its state word are written at a time. The next
+  row request leaves the request queue only in the cycle that the last
+  acknowledgement of the unit before it arrives, or later. Were several rows
+  in flight, a second failing row would be left partly written with its slot
+  kept, and no report would name it. The stop that ends the write-backs
+  includes an error acknowledgement of the current cycle, so the row behind
+  a failing one is never requested. While a row waits, the reads, the
+  parameter pipeline and the lanes go on until the 16-word data queue is
+  full, and a row's data is shown to the write engine only once its request
+  is. For Adagrad the state request of the unit is raised only once the
+  write engine has taken the row's first data word, because the engine
+  chooses among its queued requests as their data arrives and could
+  otherwise issue the state word ahead of its row.
 - Acknowledgements. An entry is freed, and its slot with it, when its row
   and state word are acknowledged.
 
-At dim 8 the optimizer therefore keeps up with memory. On LQ the single AHB
-carries four read and four write data phases per row, plus two for the state
-word, and ``make opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows
-per point, cycles from the doorbell to the status block) measures:
+The write-backs therefore set the UPDATE rate. Each row costs the whole
+round trip of its write: the request reaching the write engine, the burst
+that the engine collects before it shows W, the write beats, the response
+and the acknowledgement back to the optimizer. Reads and the lanes run ahead
+and are hidden behind it. On LQ the single AHB carries four read and four
+write data phases per row at dim 8, plus two for the state word, and
+``make opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows per
+point, cycles from the doorbell to the status block) measures:
 
 ========= ========= ============== =====================
 Dimension Optimizer Cycles per row AHB data-phase cycles
 ========= ========= ============== =====================
-8         SGD       8.37           97.2%
-8         Adagrad   10.40          97.5%
-128       SGD       129.48         99.3%
-128       Adagrad   131.48         99.3%
+8         SGD       15.45          52.7%
+8         Adagrad   16.54          61.3%
+128       SGD       135.16         95.1%
+128       Adagrad   137.16         95.2%
 ========= ========= ============== =====================
 
-The figures include each job's descriptor fetches and status write, which
-is most of what they hold above 8, 10, 128 and 130.
+The figures include each job's descriptor fetches and status write.
 
-LB moves a dim-8 row in two read and two write beats on separate channels,
-so its optimizer must take a row every two to three cycles. ``make opt-rate``
-runs the LB test ``update_rate_lb`` after the LQ one, with 3 cycles of write
-latency and 40 and then 4 cycles of read latency, and measures:
+LB moves a dim-8 row in two read and two write beats on separate channels.
+``make opt-rate`` runs the LB test ``update_rate_lb`` after the LQ one, with
+3 cycles of write latency and 40 and then 4 cycles of read latency, and
+measures:
 
 ========= ========= ================== ============== ================== ==============
 Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
 ========= ========= ================== ============== ================== ==============
-8         SGD       6.5                32%            2.5                83%
-8         Adagrad   12.4               25%            6.6                47%
-128       SGD       36.1               89%            34.4               94%
-128       Adagrad   40.1               83%            38.0               88%
+8         SGD       13.8               15%            13.4               15%
+8         Adagrad   14.9               20%            14.5               21%
+128       SGD       60.8               53%            59.1               55%
+128       Adagrad   62.0               54%            60.6               55%
 ========= ========= ================== ============== ================== ==============
 
-Behind 40 cycles the read engine, not the optimizer, sets the dim-8 rate.
-Every burst holds a reorder slot for a round trip of about 44 cycles, and a
-dim-8 row is one burst, plus one more for an Adagrad state word. With SGD
-the state word client is not active, so all eight slots carry rows and no
-slot is held back for it. Behind 4 cycles an SGD row at dim 8 takes
-2.5 cycles with the read channel 83% busy, which is the bus limit once the
-descriptor and status traffic is counted. An Adagrad row costs more, because
-the write engine forms the next row only after it has taken the state word,
-and the next row request only then leaves the optimizer. The order keeps a
-row and its state word together in the write engine, which takes whichever
-queued request has its data.
+The read latency changes the rate by less than a cycle and a half per row,
+because the reads of later rows overlap the write round trip of the current
+one. An Adagrad row costs about one cycle more than an SGD row, for its state
+word, which is written together with the row.
 
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
@@ -1374,8 +1380,8 @@ after ``wr_stop``. A unit that has not started when ``wr_stop`` is high is
 accepted, not issued, and acknowledged with ``wr_ack_err``. ``ldm_wr`` takes
 its queued requests in the order their data arrives and does not hold a
 unit together across the two clients, so the optimizer offers a state word
-only after ``ldm_wr`` has taken its row's first data word, and its next row
-only after the state word's data.
+only after ``ldm_wr`` has taken its row's first data word. Its next row
+follows only once the row and the state word are both acknowledged.
 
 The first failing write of a job is captured as ``wr_err_tag`` (client number
 in bits ``[27:24]``, item in ``[23:0]``) and ``wr_err_addr`` (the request's
@@ -1551,8 +1557,8 @@ Signal        Width       Meaning
 
 Slot frees (``sf_*``, optimizer to deduplicator) are one-cycle pulses, one per
 read-out row, in read-out order, once the row's write-back (and state word)
-has been acknowledged. ``sf_ok`` is low when any of those writes failed, and
-the slot then stays allocated with its gradient.
+has been acknowledged. ``sf_ok`` is low when any of those writes failed or
+the row was not written, and the slot then stays allocated with its gradient.
 
 ============= ===== ==============================================================
 Signal        Width Meaning
