@@ -41,13 +41,14 @@ module ldm_opt_report (
   // STOP AND FAILURE
   // After a stop, a write error or an UPDATE abort no further row is decided
   // and no further row write-back starts, and a row whose write-back has
-  // started completes. The stop of the write-backs takes an error
-  // acknowledged in this cycle as well, because the next row may leave in
-  // that cycle. A read error stops new reads at once and the failing row ends
-  // the decisions, while the rows ahead of it are still written back. Its
-  // report waits until that row leaves its entry, when every row ahead of it
-  // has been acknowledged, because the stop that the command processor raises
-  // for it makes the write engine drop write-backs not yet issued.
+  // started completes. A stop and an UPDATE abort also end the reads. The
+  // stop of the write-backs takes an error acknowledged in this cycle as
+  // well, because the next row may leave in that cycle. A read error stops
+  // new reads at once and the failing row ends the decisions, while the rows
+  // ahead of it are still written back. Its report waits until that row
+  // leaves its entry, when every row ahead of it has been acknowledged,
+  // because the stop that the command processor raises for it makes the
+  // write engine drop write-backs not yet issued.
   reg  fail_q;
   reg  stopped_q;
   reg  write_fail_q;
@@ -57,7 +58,7 @@ module ldm_opt_report (
   wire write_bad;
   wire abort_stop = update_q && job_abort;
 
-  assign halt      = stopped_q || job_stop || fail_q;
+  assign halt      = stopped_q || job_stop || fail_q || abort_stop;
   assign wb_halt   = stopped_q || job_stop || write_fail_q || cut_q || abort_stop;
   assign row_stop  = stopped_q || job_stop || write_fail_q || write_bad || abort_stop;
 
