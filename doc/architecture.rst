@@ -230,11 +230,12 @@ the failing row ends the write-backs. The error is reported only when the
 failing row leaves its entry, after every row ahead of it has been
 acknowledged, because the stop that follows the report makes the write
 engine drop the write-backs it has not issued. A write error, an abort of an
-UPDATE or any other stop ends the decisions at once. Rows already decided
-are then dropped in ``ldm_opt_wb`` without a write request. Their data is
-discarded and they are acknowledged as failed, so their slots keep the
-gradient. An UPDATE abort that may have dropped rows ahead of a failing read
-withholds the read error, and the deduplicator reports the abort.
+UPDATE or any other stop ends the decisions at once, and a stop or an UPDATE
+abort also ends the reads. Rows already decided are then dropped in
+``ldm_opt_wb`` without a write request. Their data is discarded and they are
+acknowledged as failed, so their slots keep the gradient. An UPDATE abort
+that may have dropped rows ahead of a failing read withholds the read error,
+and the deduplicator reports the abort.
 
 The read error that is reported is captured when the decision reaches its
 row, not when the response arrives. Row and state word responses come back
