@@ -1416,18 +1416,19 @@ std::vector<Model::RowWriteFailure> Model::row_write_failures(const train::Table
 }
 
 // Of several failed write requests the one whose error response reached the
-// engine first is reported. The candidates are the failing row's requests and
-// those of every row seen failing on the bus after it, the later victims of a
-// BACKWARD included. Without a recorded
+// engine first is reported. The candidates are the failing row's requests
+// and, with later_rows set, those of every row seen failing on the bus after
+// it, which only the later victims of a BACKWARD can be. Without a recorded
 // response order the report stays the model's own first failure.
 void Model::order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
-                                   Expect& expect) {
+                                   Expect& expect, bool later_rows) {
   if (expect.result.code != kWriteError || seen.write_errors.empty()) return;
   std::vector<RowWriteFailure> candidates = row_write_failures(table, out.item);
-  for (const auto& row : rows_written(table)) {
-    if (!row.second || row.first == out.item) continue;
-    for (const RowWriteFailure& failure : row_write_failures(table, row.first)) candidates.push_back(failure);
-  }
+  if (later_rows)
+    for (const auto& row : rows_written(table)) {
+      if (!row.second || row.first == out.item) continue;
+      for (const RowWriteFailure& failure : row_write_failures(table, row.first)) candidates.push_back(failure);
+    }
   for (uint32_t addr : seen.write_errors)
     for (const RowWriteFailure& candidate : candidates) {
       if (addr < candidate.burst.word || addr >= candidate.burst.word_end) continue;
@@ -1439,18 +1440,17 @@ void Model::order_row_write_report(const train::Table& table, const train::Outco
     }
 }
 
-// After a failure the design may complete write-backs that it had issued
-// before it saw the failure. candidates lists, in write-back order, the slots
-// whose rows may follow. Each one seen written on the bus is computed with the
+// After a failed BACKWARD the design may complete victim write-backs that it
+// had issued before it saw the failure. candidates lists, in write-back
+// order, the slots whose rows may follow. Each one seen written on the bus is computed with the
 // job's LFSR, which has stepped for every row written back before it, and the
 // first one not seen ends the list. A row written without error is freed. A
 // row whose write failed is undefined, keeps its slot and adds one to
 // *failed_writes. A row seen but not on the list is an error. Returns the
 // slots freed.
 uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
-                                  const std::vector<uint32_t>& candidates, bool flush, uint32_t* failed_writes,
+                                  const std::vector<uint32_t>& candidates, uint32_t* failed_writes,
                                   std::vector<std::string>& errors) {
-  const char* job = flush ? "UPDATE" : "BACKWARD";
   std::map<uint32_t, bool> written = rows_written(table);
   for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
   if (written.empty()) return 0;
@@ -1473,7 +1473,7 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
     train::WriteBack record;
     record.row = row;
     record.slot = slot;
-    record.flush = flush;
+    record.flush = false;
     record.gradient = slots.data[slot];
     if (slots.keep_history) record.contributions = slots.history[slot];
     record.before = values;
@@ -1499,13 +1499,10 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
       define(table.state_address(row), 4);
     }
     freed++;
-    if (flush)
-      slots.release(slot);
-    else
-      slots.release_victim(slot);
+    slots.release_victim(slot);
   }
   for (const auto& row : written)
-    errors.push_back(format("%s: row %u written back, which the model cannot explain after the failure", job,
+    errors.push_back(format("BACKWARD: row %u written back, which the model cannot explain after the failure",
                             row.first));
   if (slots.empty()) slots.owner = train::kNoTable;
   return freed;
@@ -1615,8 +1612,8 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
         shadow.release_victim(find.slot);
       }
     }
-    finish_writebacks(table, desc, out, candidates, false, &expect.err_count, errors);
-    order_row_write_report(table, out, seen, expect);
+    finish_writebacks(table, desc, out, candidates, &expect.err_count, errors);
+    order_row_write_report(table, out, seen, expect, true);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
@@ -1656,24 +1653,19 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
   train_outcome(table, out, expect);
   if (lb_)
     for (const train::WriteBack& wb : out.writebacks) train_log.push_back({history_.size(), table, wb});
-  // No row after a failed read is written back. After a failed write, rows
-  // that were issued behind it may still be.
-  if (out.code == kReadError || out.code == kWriteError) {
-    std::vector<uint32_t> candidates;
-    uint32_t failed = out.writebacks.empty() ? 0xFFFFFFFF : out.writebacks.back().slot;
-    bool after = false;
-    for (uint32_t slot : occupied) {
-      if (after && out.code == kWriteError) candidates.push_back(slot);
-      if (slot == failed) after = true;
-    }
-    result.count += finish_writebacks(table, desc, out, candidates, true, &expect.err_count, errors);
-    order_row_write_report(table, out, seen, expect);
-  } else {
-    std::map<uint32_t, bool> written = rows_written(table);
-    for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
-    for (const auto& row : written)
+  // A row starts only once the row before it is acknowledged, so nothing
+  // behind a failed read or write is written back, and of several failed
+  // requests only the failing row's own can compete for the report.
+  std::map<uint32_t, bool> written = rows_written(table);
+  for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
+  for (const auto& row : written) {
+    if (out.code == kReadError || out.code == kWriteError)
+      errors.push_back(format("job %u: UPDATE wrote row %u behind the failing row %u", result.ring_index, row.first,
+                              out.item));
+    else
       errors.push_back(format("job %u: UPDATE wrote row %u, which holds no slot", result.ring_index, row.first));
   }
+  if (out.code == kWriteError) order_row_write_report(table, out, seen, expect, false);
 }
 
 }  // namespace ldm
