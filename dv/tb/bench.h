@@ -180,6 +180,7 @@ class Bench {
   std::function<void(const axi::ReadBeat&)> read_hook;
   std::function<void(const axi::WriteBeat&)> write_hook;
   std::function<void(const axi::Request&)> request_hook;
+  std::function<void(const axi::WriteResponse&)> response_hook;
 
   // STREAM
   // Compares the packets received so far with the model's. With final set,

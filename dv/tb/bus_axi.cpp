@@ -70,6 +70,7 @@ void Bench::attach_models(uint32_t seed) {
   };
   axi.on_write_response = [this](const axi::WriteResponse& response) {
     if (response.resp != axi::kOkay) write_errors.push_back({response.cycle, response.first});
+    if (response_hook) response_hook(response);
   };
   axi.on_request = [this](const axi::Request& request) {
     if (!bus_stray_reported_ && (!bus_allowed_ || request.addr >= kMemoryLimit)) {
