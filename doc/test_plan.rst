@@ -437,8 +437,9 @@ engine took first:
   the state word. Both belong to one write-back unit, so both reach the bus
   and ERR_COUNT is 2.
 - The last burst of one row and the first burst of a row two slots later.
-  In LB both go out and ERR_COUNT is 2. In LQ the later row is not started
-  after the first error, which the test prints, and ERR_COUNT is 1.
+  The later row starts only once the earlier one is acknowledged, so after
+  the error it is not started in either build, which the test prints and
+  the model checks, and ERR_COUNT is 1. The LB hold then ends at its limit.
 
 In LB the bench's AXI4 memory holds back the BRESP of whichever failing burst
 was issued first until the master has taken the other's error response, so

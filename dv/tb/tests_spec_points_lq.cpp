@@ -44,8 +44,9 @@ void fill_slots(Bench& bench, const Table& table, uint32_t count, uint32_t seed)
 }  // namespace
 
 // LFSR STEPS AROUND A FAILED ROW
-// Rows issued behind a row whose write failed take the LFSR after that row's
-// steps. A row whose read failed takes none, and nothing behind it is written.
+// Nothing behind a row whose write or read failed is written. The UPDATE
+// after each failure starts a fresh LFSR at the failing row, and a row whose
+// read failed has taken no step.
 LDM_TEST(spec_lfsr_failed_row, 801) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(10, 2);
@@ -63,13 +64,17 @@ LDM_TEST(spec_lfsr_failed_row, 801) {
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "row write error");
   expect_write_error(bench, 2, 5, table.row_address(5), 1, "row write error");
-  bench.check(writes.written(6), "no row was written back behind the failed row 5");
+  for (uint32_t row = 6; row < 20; row++)
+    bench.check(!writes.written(row), "row %u written back behind the failed write of row 5", row);
   compare_images(bench, "after the row write error");
   restore_row(bench, table, 5);
   clear_and_resume(bench);
   write_update(bench, bench.producer(), table.number, 0x5EEE);
   run_jobs(bench, 1);
-  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write error: status 0x%08x", last_word(bench, 3));
+  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 15,
+              "UPDATE after the write error: status 0x%08x COUNT %u, expected 15 slots", last_word(bench, 3),
+              last_word(bench, 1));
+  compare_images(bench, "after the UPDATE behind the write error");
 
   // Read error on row 12
   fill_slots(bench, table, 20, 2);
@@ -197,9 +202,10 @@ LDM_TEST(spec_update_read_error_slots, 803) {
   bench.finish();
 }
 
-// ERR_COUNT OF LATER FAILING WRITE-BACKS
-// Rows 6 and 7 both fail their writes. Row 7 is issued before row 6's error
-// returns, so the job reports row 6 and counts two failed write requests.
+// ERR_COUNT WITH A LATER FAILING ROW
+// Rows 6 and 7 both carry write faults. Row 7 starts only once row 6 has been
+// acknowledged, and row 6's error starts no further row, so the job reports
+// row 6, counts one failed write request and leaves row 7 as it was.
 LDM_TEST(spec_err_count_writebacks, 804) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(10, 2);
@@ -215,11 +221,11 @@ LDM_TEST(spec_err_count_writebacks, 804) {
   write_update(bench, bench.producer(), table.number, 0x44);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "two row write errors");
-  expect_write_error(bench, 2, 6, table.row_address(6), 2, "two row write errors");
-  bench.check(writes.failed(6) && writes.failed(7), "rows 6 and 7 did not both fail on the bus");
+  expect_write_error(bench, 2, 6, table.row_address(6), 1, "two row write errors");
+  bench.check(writes.failed(6), "row 6 did not fail on the bus");
+  bench.check(!writes.written(7), "row 7 written back behind the failed row 6");
   compare_images(bench, "after the write errors");
   restore_row(bench, table, 6);
-  restore_row(bench, table, 7);
   clear_and_resume(bench);
   write_update(bench, bench.producer(), table.number, 0x45);
   run_jobs(bench, 1);

@@ -131,13 +131,9 @@ Table train_state_errors(Bench& bench) {
     run_jobs(bench, 1);
     expect_failure(bench, failure == 0 ? ldm::kWriteError : ldm::kReadError, "optimizer bus error");
 
-    // The AXI4 beat of row 40's state word holds row 41's too, which may be
-    // written back behind the failure, so ERR_COUNT is 1 or 2 on LB.
-    // expect_failure has compared it with the model's count of the failed
-    // requests on the bus.
-    if (failure == 0)
-      expect_write_error(bench, 3, row, ada.state_address(row), lb ? bench.reg_read(ldm::kRegErrCount) : 1,
-                         "state write error");
+    // The AXI4 beat of row 40's state word holds row 41's too, but row 41
+    // does not start behind the failed row, so ERR_COUNT is 1 in both builds.
+    if (failure == 0) expect_write_error(bench, 3, row, ada.state_address(row), 1, "state write error");
     bench.check(last_word(bench, 0) == row, "optimizer bus error: ITEM %u, expected row %u", last_word(bench, 0), row);
 
     restore_undefined(bench, ada);

@@ -148,9 +148,10 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
 // and the first of a later one. In LB the memory holds back the BRESP of
 // whichever of the two bursts was issued first until the other's error
 // response has been taken, and in LQ the AHB answers in bus order. ERR_TAG,
-// ERR_ADDR and ITEM name the request answered first. ERR_COUNT is 2 whenever
-// both failing bursts were issued, which the row unit ensures in the first
-// two cases.
+// ERR_ADDR and ITEM name the request answered first, and ERR_COUNT counts
+// the failing bursts issued. Both are issued in the first two cases. In the
+// third the later row does not start behind the failed one, which the model
+// checks, so only the earlier row is issued and the LB hold ends at its limit.
 namespace {
 
 enum class Burst { kFirst, kMiddle, kLast };
