@@ -79,6 +79,7 @@ builds:
 - ``status_opcode_fetch``, ``update_two_read_errors``
 - ``train_repeat_evict``, ``train_q_slots``
 - ``cmd_index_wrap``, ``upq_index_wrap``, ``update_abort_read_error``
+- ``update_write_error_recovery``, ``update_write_error_recovery_adagrad``
 - ``select_basic``, ``select_equal``, ``select_k0``, ``select_k_above``,
   ``select_invariants``, ``select_leb_boundary``, ``select_payload``,
   ``select_ring_full``, ``select_abort``, ``select_bus_error``,
@@ -260,6 +261,9 @@ UPDATE, the lowest slot
 reported
 Abort after an UPDATE read   ``update_abort_read_error``                none
 error
+Recovery from a failed       ``update_write_error_recovery``            none
+UPDATE write-back, every     ``update_write_error_recovery_adagrad``
+gradient applied once        ``update_write_error_recovery_reversed``
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -327,6 +331,7 @@ bytes at a packet boundary         ``pkt:wide_delta_boundary``
 Bus error in the middle of a row   ``train_errors``                             ``c_wr_err_orow``
 write-back, the job fails with     ``slot:eviction_write_error``                ``c_status_write_error``
 that row reported                  ``slot:flush_write_error``
+                                   ``update_write_error_recovery``
 Quiescence request with bursts in  ``q_deny_bursts``                            ``c_q_deny_bursts``
 flight
                                    ``q_inflight_resume``
@@ -479,6 +484,35 @@ issue the second request, so ERR_COUNT is 1. With packet 1 failing, COUNT must
 be 1. After each failure the residual-in array must be unchanged, and a rerun
 of the same descriptor must match the model bit for bit and give every packet
 of the failed run again under its SEQ.
+
+The recovery tests follow a failed UPDATE through to the end. A table of 16
+rows of 128 elements at STRIDE 256 holds rows 3 and 5 in slots after one
+BACKWARD of the bag {3, 5}, with the learning rate at 0.5. In LB reads answer
+after 2 cycles and write responses come 60 cycles after the last beat, and in
+LQ the AHB has no wait states. The first UPDATE meets an error on bytes 128
+to 255 of both rows, which in LB is the second burst of each. We then restore
+row 3 and its state word from the copy taken before the job, write
+CTRL.RESUME and run UPDATE again without faults.
+
+- ``update_write_error_recovery`` (SGD, both builds, seeds 981 and 982)
+  expects WRITE_ERROR with ITEM 3, COUNT 0, ERR_TAG 0xC2000003, ERR_ADDR at
+  byte 128 of row 3 and ERR_COUNT 1. Row 5 must not be written at all, and
+  every row but row 3 must equal the copy.
+- ``update_write_error_recovery_adagrad`` (both builds, seeds 983 and 984)
+  also fails the state words of rows 3 and 5. Row 3's row request and state
+  word both fail, so ERR_COUNT is 2 and the report names the one whose error
+  the engine took first.
+- ``update_write_error_recovery_reversed`` (LB, seed 986) holds back the
+  response of row 3's failing burst for up to 3,000 cycles, until row 5's
+  would have been answered. Row 5 must not start, so the hold ends at its
+  limit and row 3 is reported.
+
+After the second UPDATE the status is OK with COUNT 2 and the slot buffer is
+empty. Every row and state word of the table must then equal the copy with
+one application of its gradient, computed with the model's optimizer and the
+second job's SEED, bit for bit. In LB the test also checks that row 5's first
+write address comes after the last write response of row 3. The model and
+the memory images are compared after both jobs as in every test.
 
 Reset
 -----

@@ -1,0 +1,315 @@
+#include <cstdio>
+#include <map>
+#include <set>
+#include <vector>
+
+#include "write_error_check.h"
+
+// RECOVERY FROM A FAILED UPDATE
+// A table of 16 rows of 128 elements at STRIDE 256, so an LB row goes out as
+// two bursts of 128 bytes. One BACKWARD of the bag {3, 5} leaves rows 3 and 5
+// in slots 12 and 20, and the first UPDATE meets SLVERR on bytes 128 to 255 of
+// both rows. Reads answer after 2 cycles and write responses come 60 cycles
+// after the last beat (LB), or the AHB runs without wait states (LQ). Software
+// then restores the reported row and its state word from its own copy,
+// resumes and runs UPDATE again without faults. After that every row must hold
+// exactly one application of its gradient, computed from the copy with the
+// model's optimizer.
+
+namespace {
+
+constexpr uint32_t kRows = 16;
+constexpr uint32_t kDim = 128;
+constexpr uint32_t kStride = 256;
+constexpr uint32_t kFirstRow = 3;
+constexpr uint32_t kSecondRow = 5;
+constexpr uint32_t kHalf = 128;  // bytes 128 to 255 of a row
+
+// Write traffic of the table during one job, by row. State words count for
+// their own row, and a request that covers the state beat of two rows counts
+// for both.
+struct RowTraffic {
+  std::set<uint32_t> written;                  // a write beat strobed a byte of the row
+  std::map<uint32_t, uint64_t> first_request;  // AW handshake (LB) or address phase (LQ)
+  std::map<uint32_t, uint64_t> last_response;  // B handshake (LB)
+
+  void clear() {
+    written.clear();
+    first_request.clear();
+    last_response.clear();
+  }
+};
+
+int row_of(const Table& table, uint32_t addr) {
+  if (addr >= table.base && addr < table.base + table.rows * table.stride) {
+    uint32_t offset = addr - table.base;
+    if (offset % table.stride < 2 * table.dim) return static_cast<int>(offset / table.stride);
+    return -1;
+  }
+  if (table.optimizer == 1 && addr >= table.state && addr < table.state + 4 * table.rows)
+    return static_cast<int>((addr - table.state) / 4);
+  return -1;
+}
+
+std::set<uint32_t> rows_in(const Table& table, uint32_t addr, uint32_t bytes) {
+  std::set<uint32_t> rows;
+  for (uint32_t at = addr; at < addr + bytes; at++) {
+    int row = row_of(table, at);
+    if (row >= 0) rows.insert(static_cast<uint32_t>(row));
+  }
+  return rows;
+}
+
+// Every write beat also goes to the model, as observe_writes does.
+void watch(Bench& bench, const Table& table, RowTraffic* traffic) {
+  bench.write_hook = [&bench, table, traffic](const axi::WriteBeat& beat) {
+    for (uint32_t i = 0; i < 8; i++) {
+      if (!((beat.strb >> i) & 1)) continue;
+      bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
+      int row = row_of(table, beat.addr + i);
+      if (row >= 0) traffic->written.insert(static_cast<uint32_t>(row));
+    }
+  };
+  bench.request_hook = [table, traffic](const axi::Request& request) {
+    if (!request.write) return;
+    for (uint32_t row : rows_in(table, request.addr, 8u * (request.len + 1u)))
+      traffic->first_request.emplace(row, request.cycle);
+  };
+  bench.response_hook = [table, traffic](const axi::WriteResponse& response) {
+    for (uint32_t row : rows_in(table, response.addr, 8u * (response.len + 1u)))
+      traffic->last_response[row] = response.cycle;
+  };
+  bench.beat_hook = [&bench, table, traffic](const ahb::Beat& beat) {
+    if (!beat.write) return;
+    bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
+    for (uint32_t row : rows_in(table, beat.addr & ~((1u << beat.size) - 1), 1u << beat.size))
+      traffic->written.insert(row);
+  };
+  bench.address_hook = [table, traffic](const ahb::Address& address) {
+    if (!address.write || (address.trans != ahb::kNonseq && address.trans != ahb::kSeq)) return;
+    for (uint32_t row : rows_in(table, address.addr, 1u << address.size)) traffic->first_request.emplace(row, address.cycle);
+  };
+}
+
+void unwatch(Bench& bench) {
+  bench.write_hook = nullptr;
+  bench.request_hook = nullptr;
+  bench.response_hook = nullptr;
+  bench.beat_hook = nullptr;
+  bench.address_hook = nullptr;
+}
+
+// Software's own copy of the table
+struct Image {
+  std::vector<std::vector<uint16_t>> rows;
+  std::vector<uint32_t> states;
+};
+
+Image take_image(const Bench& bench, const Table& table) {
+  Image image;
+  for (uint32_t row = 0; row < table.rows; row++) {
+    std::vector<uint16_t> elements(table.dim);
+    for (uint32_t e = 0; e < table.dim; e++) elements[e] = bench.memory.read16(table.row_address(row) + 2 * e);
+    image.rows.push_back(elements);
+    image.states.push_back(table.optimizer == 1 ? bench.memory.read32(table.state_address(row)) : 0);
+  }
+  return image;
+}
+
+// The copy with one application of every held gradient, rows in ascending
+// slot order with the LFSR of the given seed, as one UPDATE without faults
+// would leave it
+Image once_applied(Bench& bench, const Table& table, const Image& before, uint32_t seed) {
+  uint32_t tdesc[16];
+  for (uint32_t i = 0; i < 16; i++) tdesc[i] = bench.memory.read32(kTdescBase + table.number * ldm::kDescBytes + 4 * i);
+  ldm::train::Table shape = ldm::train::table_from_descriptor(tdesc, Bench::lb());
+  const ldm::train::Slots& slots = bench.model.trainer.slots;
+  ldm::train::Lfsr lfsr(seed);
+  Image after = before;
+  for (uint32_t slot : slots.occupied()) {
+    uint32_t row = slots.tag[slot];
+    std::vector<int16_t> elements(before.rows[row].begin(), before.rows[row].end());
+    ldm::train::RowStep step =
+        ldm::train::optimize_row(shape, slots.data[slot].data(), elements.data(), before.states[row], lfsr);
+    after.rows[row].assign(elements.begin(), elements.end());
+    if (table.optimizer == 1) after.states[row] = step.state;
+  }
+  return after;
+}
+
+// Compares the design's table with the image, at most four elements a row
+void expect_image(Bench& bench, const Table& table, const Image& expected, const Image& before, const char* what) {
+  for (uint32_t row = 0; row < table.rows; row++) {
+    int reported = 0;
+    uint32_t differ = 0;
+    for (uint32_t e = 0; e < table.dim; e++) {
+      uint16_t seen = bench.memory.read16(table.row_address(row) + 2 * e);
+      uint16_t want = expected.rows[row][e];
+      if (seen == want) continue;
+      differ++;
+      if (reported++ < 4)
+        bench.fail("%s: row %u element %u is 0x%04x, expected 0x%04x (0x%04x before the first UPDATE)", what, row, e,
+                   seen, want, before.rows[row][e]);
+    }
+    if (differ > 4) bench.fail("%s: row %u differs in %u of %u elements", what, row, differ, table.dim);
+    if (table.optimizer != 1) continue;
+    uint32_t state = bench.memory.read32(table.state_address(row));
+    bench.check(state == expected.states[row], "%s: state word of row %u is 0x%08x, expected 0x%08x", what, row, state,
+                expected.states[row]);
+  }
+}
+
+// Rewrites a row and its state word from the copy in both images and marks
+// them known again.
+void restore_from(Bench& bench, const Table& table, const Image& copy, uint32_t row) {
+  for (uint32_t e = 0; e < table.dim; e++) bench.poke16(table.row_address(row) + 2 * e, copy.rows[row][e]);
+  bench.model.define(table.row_address(row), 2 * table.dim);
+  if (table.optimizer != 1) return;
+  bench.poke32(table.state_address(row), copy.states[row]);
+  bench.model.define(table.state_address(row), 4);
+}
+
+// Which of the failing row's two requests the engine took the error of
+// first, from the error responses seen since the given count: client 2 for
+// the row's upper half, 3 for its state word, 0 for neither
+uint32_t first_failed_client(const Bench& bench, const Table& table, uint32_t row, size_t since) {
+  uint32_t half = table.row_address(row) + kHalf;
+  uint32_t state_word = table.state_address(row) & ~7u;
+  for (size_t i = since; i < bench.write_errors.size(); i++) {
+    uint32_t addr = bench.write_errors[i].addr;
+    if (addr >= half && addr < half + kHalf) return 2;
+    if (table.optimizer == 1 && addr >= state_word && addr < state_word + 8) return 3;
+  }
+  return 0;
+}
+
+enum class Order { kIssue, kReversed };
+
+void recovery_case(Bench& bench, uint32_t optimizer, Order order) {
+  bool lb = Bench::lb();
+  bool adagrad = optimizer == 1;
+  standard_setup(bench, 4);
+  if (lb) {
+    bench.axi.timing.read_latency = 2;
+    bench.axi.timing.write_latency = 60;
+  } else {
+    bench.ahb.set_waits(0, 0);
+  }
+
+  // TABLE
+  Table table = train_table(bench, 2, kDim, kRows, optimizer, 0, kStride);
+  table.lr = lb ? 0x3F000000u : 0x8000u;  // 0.5
+  if (!lb && !adagrad) table.optcfg = 16;
+  fill_train(bench, table);
+  RowTraffic traffic;
+  watch(bench, table, &traffic);
+
+  // BACKWARD OF THE BAG {3, 5}
+  Gather lists = lists_in(0, table, ldm::kPoolSum);
+  bags_of_rows(bench, lists, {{kFirstRow, kSecondRow}});
+  if (!lb) write_gradients(bench, lists, table.dim, adagrad ? 1u << 20 : 1u << 11);
+  uint32_t index = bench.producer();
+  write_backward(bench, index, lists, bench.rng());
+  if (lb) send_gradients(bench, index, lists, table.dim);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+  bench.check(traffic.written.empty(), "BACKWARD wrote %zu rows of the table", traffic.written.size());
+  std::vector<uint32_t> held;
+  for (uint32_t slot : bench.model.trainer.slots.occupied()) held.push_back(bench.model.trainer.slots.tag[slot]);
+  bench.check(held == std::vector<uint32_t>({kFirstRow, kSecondRow}), "the model holds %zu rows, expected rows 3 and 5",
+              held.size());
+
+  const uint32_t second_seed = 0x5A17 + optimizer;
+  Image copy = take_image(bench, table);
+  Image once = once_applied(bench, table, copy, second_seed);
+
+  // FIRST UPDATE
+  for (uint32_t row : {kFirstRow, kSecondRow}) {
+    bench.inject_write_error(table.row_address(row) + kHalf, kHalf, axi::kSlverr);
+    if (adagrad) bench.inject_write_error(table.state_address(row), 4, axi::kSlverr);
+  }
+  if (order == Order::kReversed)
+    bench.axi.reverse_write_responses(table.row_address(kFirstRow) + kHalf, kHalf,
+                                      table.row_address(kSecondRow) + kHalf, kHalf, 3000);
+  char what[96];
+  std::snprintf(what, sizeof what, "%s UPDATE, %s", adagrad ? "Adagrad" : "SGD",
+                order == Order::kReversed ? "row 3's error held back" : "errors in issue order");
+  traffic.clear();
+  size_t errors_before = bench.write_errors.size();
+  write_update(bench, bench.producer(), table.number, 0x1234);
+  run_jobs(bench, 1);
+  if (order == Order::kReversed) {
+    bench.check(!bench.axi.hold_released_in_order(), "%s: row 5's error response was taken", what);
+    bench.axi.clear_holds();
+  }
+
+  // Report of row 3 alone: its upper half and, with Adagrad, its state word
+  uint32_t client = adagrad ? first_failed_client(bench, table, kFirstRow, errors_before) : 2;
+  bench.check(client != 0, "%s: no error response of row 3 seen", what);
+  uint32_t err_addr = client == 3 ? table.state_address(kFirstRow) : table.row_address(kFirstRow) + kHalf;
+  expect_failure(bench, ldm::kWriteError, what);
+  expect_write_error(bench, client == 0 ? 2 : client, kFirstRow, err_addr, adagrad ? 2 : 1, what);
+  bench.check(last_word(bench, 1) == 0 && last_word(bench, 2) == 0, "%s: COUNT %u LOOKUP %u, expected 0 and 0", what,
+              last_word(bench, 1), last_word(bench, 2));
+  bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusSlots) != 0, "%s: STATUS.SLOTS low", what);
+
+  // Nothing but row 3 was written, so row 5 is as before the job
+  for (uint32_t row : traffic.written)
+    bench.check(row == kFirstRow, "%s: row %u written after row 3 failed", what, row);
+  if (traffic.first_request.count(kSecondRow))
+    bench.fail("%s: write-back of row 5 started at cycle %llu", what,
+               static_cast<unsigned long long>(traffic.first_request[kSecondRow]));
+  Image left = copy;
+  for (uint32_t e = 0; e < table.dim; e++)
+    left.rows[kFirstRow][e] = bench.memory.read16(table.row_address(kFirstRow) + 2 * e);
+  if (adagrad) left.states[kFirstRow] = bench.memory.read32(table.state_address(kFirstRow));
+  expect_image(bench, table, left, copy, what);
+  compare_images(bench, what);
+
+  // RECOVERY
+  restore_from(bench, table, copy, kFirstRow);
+  clear_and_resume(bench);
+  traffic.clear();
+  write_update(bench, bench.producer(), table.number, second_seed);
+  run_jobs(bench, 1);
+  std::snprintf(what, sizeof what, "%s UPDATE after the recovery", adagrad ? "Adagrad" : "SGD");
+  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 0) == 0 && last_word(bench, 1) == 2,
+              "%s: status 0x%08x ITEM %u COUNT %u, expected OK and 2 slots", what, last_word(bench, 3),
+              last_word(bench, 0), last_word(bench, 1));
+  bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusSlots) == 0, "%s: STATUS.SLOTS high", what);
+  bench.check(!bench.model.slots_held(), "%s: the model kept slots", what);
+
+  // One row in flight: row 5's first request after row 3's last response
+  if (lb) {
+    bool seen = traffic.first_request.count(kSecondRow) && traffic.last_response.count(kFirstRow);
+    bench.check(seen, "%s: no write request of row 5 or write response of row 3 seen", what);
+    if (seen)
+      bench.check(traffic.first_request[kSecondRow] > traffic.last_response[kFirstRow],
+                  "%s: row 5's write-back started at cycle %llu, row 3's was acknowledged at cycle %llu", what,
+                  static_cast<unsigned long long>(traffic.first_request[kSecondRow]),
+                  static_cast<unsigned long long>(traffic.last_response[kFirstRow]));
+  }
+  for (uint32_t row : {kFirstRow, kSecondRow})
+    bench.check(traffic.written.count(row) != 0, "%s: row %u not written back", what, row);
+
+  // Exactly one application of every gradient
+  expect_image(bench, table, once, copy, what);
+  compare_images(bench, what);
+  bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
+  bench.finish();
+  unwatch(bench);
+}
+
+}  // namespace
+
+LDM_TEST_BOTH(update_write_error_recovery, 981, 982) { recovery_case(bench, 0, Order::kIssue); }
+
+// The same with Adagrad, whose state words of rows 3 and 5 fail as well.
+// Row 3's row request and state word form one unit and both fail, so
+// ERR_COUNT is 2 and the report names whichever error the engine took first.
+LDM_TEST_BOTH(update_write_error_recovery_adagrad, 983, 984) { recovery_case(bench, 1, Order::kIssue); }
+
+// The memory holds back the error response of row 3's upper half until it
+// has answered row 5's, for at most 3,000 cycles. Row 5 must not start before
+// row 3 is acknowledged, so the hold ends at its limit and row 3 is reported.
+LDM_TEST_LB(update_write_error_recovery_reversed, 986) { recovery_case(bench, 0, Order::kReversed); }
