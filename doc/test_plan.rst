@@ -264,6 +264,7 @@ error
 Recovery from a failed       ``update_write_error_recovery``            none
 UPDATE write-back, every     ``update_write_error_recovery_adagrad``
 gradient applied once        ``update_write_error_recovery_reversed``
+                             ``update_write_error_recovery_last_burst``
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -506,6 +507,9 @@ CTRL.RESUME and run UPDATE again without faults.
   response of row 3's failing burst for up to 3,000 cycles, until row 5's
   would have been answered. Row 5 must not start, so the hold ends at its
   limit and row 3 is reported.
+- ``update_write_error_recovery_last_burst`` (LQ, seed 987) fails only the
+  last AHB burst of each row, bytes 240 to 255, so that row 3's error
+  returns as late as it can. ERR_ADDR is byte 240 of row 3.
 
 After the second UPDATE the status is OK with COUNT 2 and the slot buffer is
 empty. Every row and state word of the table must then equal the copy with

@@ -23,7 +23,8 @@ constexpr uint32_t kDim = 128;
 constexpr uint32_t kStride = 256;
 constexpr uint32_t kFirstRow = 3;
 constexpr uint32_t kSecondRow = 5;
-constexpr uint32_t kHalf = 128;  // bytes 128 to 255 of a row
+constexpr uint32_t kHalf = 128;       // bytes 128 to 255 of a row
+constexpr uint32_t kLastBurstLq = 240;  // bytes 240 to 255, the last AHB burst of a row
 
 // Write traffic of the table during one job, by row. State words count for
 // their own row, and a request that covers the state beat of two rows counts
@@ -171,13 +172,14 @@ void restore_from(Bench& bench, const Table& table, const Image& copy, uint32_t 
 
 // Which of the failing row's two requests the engine took the error of
 // first, from the error responses seen since the given count: client 2 for
-// the row's upper half, 3 for its state word, 0 for neither
-uint32_t first_failed_client(const Bench& bench, const Table& table, uint32_t row, size_t since) {
-  uint32_t half = table.row_address(row) + kHalf;
+// the row's bytes from offset on, 3 for its state word, 0 for neither
+uint32_t first_failed_client(const Bench& bench, const Table& table, uint32_t row, uint32_t offset, size_t since) {
+  uint32_t failing = table.row_address(row) + offset;
+  uint32_t end = table.row_address(row) + 2 * table.dim;
   uint32_t state_word = table.state_address(row) & ~7u;
   for (size_t i = since; i < bench.write_errors.size(); i++) {
     uint32_t addr = bench.write_errors[i].addr;
-    if (addr >= half && addr < half + kHalf) return 2;
+    if (addr >= failing && addr < end) return 2;
     if (table.optimizer == 1 && addr >= state_word && addr < state_word + 8) return 3;
   }
   return 0;
@@ -185,7 +187,8 @@ uint32_t first_failed_client(const Bench& bench, const Table& table, uint32_t ro
 
 enum class Order { kIssue, kReversed };
 
-void recovery_case(Bench& bench, uint32_t optimizer, Order order) {
+// The row bytes from offset to the end of the row fail in both rows.
+void recovery_case(Bench& bench, uint32_t optimizer, Order order, uint32_t offset = kHalf) {
   bool lb = Bench::lb();
   bool adagrad = optimizer == 1;
   standard_setup(bench, 4);
@@ -225,14 +228,14 @@ void recovery_case(Bench& bench, uint32_t optimizer, Order order) {
 
   // FIRST UPDATE
   for (uint32_t row : {kFirstRow, kSecondRow}) {
-    bench.inject_write_error(table.row_address(row) + kHalf, kHalf, axi::kSlverr);
+    bench.inject_write_error(table.row_address(row) + offset, 2 * kDim - offset, axi::kSlverr);
     if (adagrad) bench.inject_write_error(table.state_address(row), 4, axi::kSlverr);
   }
   if (order == Order::kReversed)
     bench.axi.reverse_write_responses(table.row_address(kFirstRow) + kHalf, kHalf,
                                       table.row_address(kSecondRow) + kHalf, kHalf, 3000);
   char what[96];
-  std::snprintf(what, sizeof what, "%s UPDATE, %s", adagrad ? "Adagrad" : "SGD",
+  std::snprintf(what, sizeof what, "%s UPDATE, bytes %u to 255 failing, %s", adagrad ? "Adagrad" : "SGD", offset,
                 order == Order::kReversed ? "row 3's error held back" : "errors in issue order");
   traffic.clear();
   size_t errors_before = bench.write_errors.size();
@@ -244,9 +247,9 @@ void recovery_case(Bench& bench, uint32_t optimizer, Order order) {
   }
 
   // Report of row 3 alone: its upper half and, with Adagrad, its state word
-  uint32_t client = adagrad ? first_failed_client(bench, table, kFirstRow, errors_before) : 2;
+  uint32_t client = adagrad ? first_failed_client(bench, table, kFirstRow, offset, errors_before) : 2;
   bench.check(client != 0, "%s: no error response of row 3 seen", what);
-  uint32_t err_addr = client == 3 ? table.state_address(kFirstRow) : table.row_address(kFirstRow) + kHalf;
+  uint32_t err_addr = client == 3 ? table.state_address(kFirstRow) : table.row_address(kFirstRow) + offset;
   expect_failure(bench, ldm::kWriteError, what);
   expect_write_error(bench, client == 0 ? 2 : client, kFirstRow, err_addr, adagrad ? 2 : 1, what);
   bench.check(last_word(bench, 1) == 0 && last_word(bench, 2) == 0, "%s: COUNT %u LOOKUP %u, expected 0 and 0", what,
@@ -313,3 +316,12 @@ LDM_TEST_BOTH(update_write_error_recovery_adagrad, 983, 984) { recovery_case(ben
 // has answered row 5's, for at most 3,000 cycles. Row 5 must not start before
 // row 3 is acknowledged, so the hold ends at its limit and row 3 is reported.
 LDM_TEST_LB(update_write_error_recovery_reversed, 986) { recovery_case(bench, 0, Order::kReversed); }
+
+// LQ: only the last AHB burst of rows 3 and 5 fails, so row 3's error comes
+// back as late as it can before row 5's write-back could start.
+static void test_update_write_error_recovery_last_burst(Bench& bench) {
+  recovery_case(bench, 0, Order::kIssue, kLastBurstLq);
+}
+static TestRegistrar registrar_update_write_error_recovery_last_burst("update_write_error_recovery_last_burst", nullptr,
+                                                                      987, 0,
+                                                                      test_update_write_error_recovery_last_burst);
