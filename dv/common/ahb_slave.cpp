@@ -52,7 +52,7 @@ bool Slave::faulty(uint32_t addr, uint8_t size, bool write, uint64_t beat_number
   uint32_t first = addr & ~(bytes - 1);
   for (const Fault& fault : faults_) {
     if (fault.write != write) continue;
-    if (first < fault.addr + fault.bytes && fault.addr < first + bytes) return true;
+    if (first < uint64_t{fault.addr} + fault.bytes && fault.addr < uint64_t{first} + bytes) return true;
   }
   for (uint64_t number : beat_faults_)
     if (number == beat_number) return true;

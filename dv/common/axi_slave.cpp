@@ -22,6 +22,12 @@ bool same_aw(const MasterOut& a, const MasterOut& b) {
          a.awburst == b.awburst && a.awlock == b.awlock && a.awcache == b.awcache && a.awprot == b.awprot;
 }
 
+// Ranges are compared in 64 bits, so one that ends at the last byte of the
+// address space does not wrap to zero.
+bool ranges_overlap(uint32_t a, uint32_t a_bytes, uint32_t b, uint32_t b_bytes) {
+  return a < uint64_t{b} + b_bytes && b < uint64_t{a} + a_bytes;
+}
+
 }  // namespace
 
 void Slave::violation(const std::string& text) {
@@ -31,7 +37,7 @@ void Slave::violation(const std::string& text) {
 uint8_t Slave::fault(uint32_t addr, uint32_t bytes, bool write) const {
   for (const Fault& f : faults_) {
     if (f.write != write) continue;
-    if (addr < f.addr + f.bytes && f.addr < addr + bytes) return f.resp;
+    if (ranges_overlap(addr, bytes, f.addr, f.bytes)) return f.resp;
   }
   return kOkay;
 }
@@ -49,7 +55,7 @@ void Slave::reverse_write_responses(uint32_t addr_a, uint32_t bytes_a, uint32_t 
 
 int Slave::hold_range(uint32_t addr, uint32_t bytes) const {
   for (int i = 0; i < 2; i++)
-    if (addr < hold_.addr[i] + hold_.bytes[i] && hold_.addr[i] < addr + bytes) return i;
+    if (ranges_overlap(addr, bytes, hold_.addr[i], hold_.bytes[i])) return i;
   return -1;
 }
 

@@ -186,7 +186,7 @@ class WriteClient {
   bool pending_overlap(uint32_t addr, uint32_t bytes) const {
     for (size_t n = next_ack_; n < records.size(); n++) {
       const WriteRecord& r = records[n];
-      if (addr < r.addr + r.bytes && r.addr < addr + bytes) return true;
+      if (addr < uint64_t{r.addr} + r.bytes && r.addr < uint64_t{addr} + bytes) return true;
     }
     return false;
   }

@@ -8,12 +8,14 @@ namespace ldm {
 // One burst of a write request, cut as the interface specification's Write
 // bursts section gives it: from the request's first bus word, after four
 // words (LQ) or sixteen (LB), at the request's last word or at a 1 KB (LQ)
-// or 4 KB (LB) boundary, whichever comes first.
+// or 4 KB (LB) boundary, whichever comes first. The two ends are 64 bits
+// wide, because a burst that ends at the last byte of the address space
+// ends at 2^32.
 struct WriteBurst {
   uint32_t first = 0;     // first byte that the burst writes, its ERR_ADDR
-  uint32_t end = 0;       // one past its last byte
+  uint64_t end = 0;       // one past its last byte
   uint32_t word = 0;      // its first bus word (AWADDR in LB)
-  uint32_t word_end = 0;  // one past its last bus word
+  uint64_t word_end = 0;  // one past its last bus word
 };
 
 inline std::vector<WriteBurst> write_bursts(uint32_t addr, uint32_t bytes, bool lb) {
@@ -31,9 +33,9 @@ inline std::vector<WriteBurst> write_bursts(uint32_t addr, uint32_t bytes, bool 
     if (stop > last_word) stop = last_word;
     WriteBurst burst;
     burst.first = static_cast<uint32_t>(word > addr ? word : addr);
-    burst.end = static_cast<uint32_t>(stop < end ? stop : end);
+    burst.end = stop < end ? stop : end;
     burst.word = static_cast<uint32_t>(word);
-    burst.word_end = static_cast<uint32_t>(stop);
+    burst.word_end = stop;
     bursts.push_back(burst);
     word = stop;
   }
@@ -71,7 +73,7 @@ inline std::vector<WriteRequest> write_requests(uint32_t addr, uint32_t bytes, u
 inline bool burst_hit(const WriteBurst& burst, uint32_t fault, uint32_t fault_bytes, bool lb) {
   uint64_t low = lb ? burst.word : burst.first;
   uint64_t high = lb ? burst.word_end : burst.end;
-  return fault < high && low < static_cast<uint64_t>(fault) + fault_bytes;
+  return fault < high && low < uint64_t{fault} + fault_bytes;
 }
 
 }  // namespace ldm

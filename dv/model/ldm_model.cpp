@@ -363,14 +363,14 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
   // Write beats of this job, up to its status block
   job_writes_.clear();
   size_t taken = 0;
-  while (taken < write_log_.size() &&
-         (write_log_[taken].addr < status_addr || write_log_[taken].addr >= status_addr + 16))
-    taken++;
+  // The window is taken as an offset, so a block at the top of the address
+  // space does not wrap.
+  auto in_block = [&](uint32_t addr) { return addr - status_addr < 16; };
+  while (taken < write_log_.size() && !in_block(write_log_[taken].addr)) taken++;
   if (taken < write_log_.size()) {
     job_writes_.assign(write_log_.begin(), write_log_.begin() + taken);
     size_t end = taken;
-    while (end < write_log_.size() && write_log_[end].addr >= status_addr && write_log_[end].addr < status_addr + 16)
-      end++;
+    while (end < write_log_.size() && in_block(write_log_[end].addr)) end++;
     write_log_.erase(write_log_.begin(), write_log_.begin() + end);
   }
 
@@ -816,7 +816,7 @@ struct SelectFailure {
   // A failed write request: its bytes and the burst that reports it
   bool write_request = false;
   uint32_t request = 0;
-  uint32_t request_end = 0;
+  uint64_t request_end = 0;
   int packet = -1;  // packet number of a failed packet request
 };
 
@@ -936,7 +936,7 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
           SelectFailure* failure = add(0, kWriteError, 0xC4, item, item, burst.first, burst.first);
           failure->write_request = true;
           failure->request = request.addr;
-          failure->request_end = request.addr + request.bytes;
+          failure->request_end = uint64_t{request.addr} + request.bytes;
         }
         out_done = true;
       }
@@ -966,14 +966,14 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
         failure->count_low = failure->count_high = p;
         failure->write_request = true;
         failure->request = request.addr;
-        failure->request_end = request.addr + request.bytes;
+        failure->request_end = uint64_t{request.addr} + request.bytes;
         failure->packet = static_cast<int>(p);
       }
     }
     for (const select::Packet& packet : plan.packets) {
       for (const WriteRequest& run : select::correction_runs(packet, job.res_out)) {
         bool hit = false;
-        for (uint32_t at = run.addr; at < run.addr + run.bytes && !hit; at += 4) hit = emit_fault(at);
+        for (uint32_t offset = 0; offset < run.bytes && !hit; offset += 4) hit = emit_fault(run.addr + offset);
         WriteBurst burst;
         if (!hit || !write_burst_fault({run}, FaultKind::kEmit, &burst)) continue;
         uint32_t item = (burst.first - job.res_out) / 4;
@@ -981,7 +981,7 @@ void Model::run_select(const uint32_t* desc, const JobObservation& seen, Expect&
         failure->count_high = packets;
         failure->write_request = true;
         failure->request = run.addr;
-        failure->request_end = run.addr + run.bytes;
+        failure->request_end = uint64_t{run.addr} + run.bytes;
       }
     }
     if (write_fault(ring.paddr, 4)) {
@@ -1140,7 +1140,7 @@ struct MergeFailure {
   uint32_t item = 0;
   uint32_t reason = 0;
   uint32_t addr = 0;
-  uint32_t burst_end = 0;  // one past the failing write burst's last bus word
+  uint64_t burst_end = 0;  // one past the failing write burst's last bus word
   bool check_pass = false;
 };
 
@@ -1206,8 +1206,9 @@ void Model::run_merge(const uint32_t* desc, const JobObservation& seen, Expect& 
     for (const merge::Request& request : requests) {
       uint32_t addr = merge::snapshot_address(job, request.first);
       uint32_t low = lb_ ? addr & ~(width - 1) : addr;
-      uint32_t high = lb_ ? (addr + 2 * request.elements + width - 1) & ~(width - 1) : addr + 2 * request.elements;
-      if (!read_fault(low, high - low)) continue;
+      uint64_t end = uint64_t{addr} + 2 * request.elements;
+      uint64_t high = lb_ ? (end + width - 1) & ~uint64_t{width - 1} : end;
+      if (!read_fault(low, static_cast<uint32_t>(high - low))) continue;
       MergeFailure failure;
       failure.code = kReadError;
       failure.tag = merge::kTagReadSnap;
@@ -1343,7 +1344,8 @@ std::map<uint32_t, bool> Model::rows_written(const train::Table& table) const {
   uint64_t state_end = static_cast<uint64_t>(table.state) + 4ull * table.rows;
   for (const WriteSeen& write : job_writes_) {
     uint32_t first = write.addr & ~(write.bytes - 1);
-    for (uint32_t byte = first; byte < first + write.bytes; byte++) {
+    for (uint32_t lane = 0; lane < write.bytes; lane++) {
+      uint32_t byte = first + lane;
       if (table.adagrad() && byte >= table.state && byte < state_end) {
         uint32_t row = (byte - table.state) / 4;
         rows[row] = rows[row] || write.error;

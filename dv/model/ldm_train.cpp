@@ -393,7 +393,7 @@ uint32_t Trainer::check_update(const uint32_t* tdesc, uint32_t table_number) con
 
 bool Trainer::fault(uint32_t addr, uint32_t bytes, bool write) const {
   for (const Fault& f : faults)
-    if (f.write == write && addr < f.addr + f.bytes && f.addr < addr + bytes) return true;
+    if (f.write == write && addr < uint64_t{f.addr} + f.bytes && f.addr < uint64_t{addr} + bytes) return true;
   return false;
 }
 
@@ -437,7 +437,8 @@ bool Trainer::write_back(SparseMem& mem, const Table& table, uint32_t slot, bool
   if (table.adagrad()) mem.write32(state_addr, wb.state_after);
   // A row that takes several bursts reports the first one that fails.
   for (const WriteBurst& burst : write_bursts(row_addr, row_bytes, lb))
-    if (fault(burst.first, burst.end - burst.first, true)) return fail(kWriteError, kTagWriteRow, burst.first);
+    if (fault(burst.first, static_cast<uint32_t>(burst.end - burst.first), true))
+      return fail(kWriteError, kTagWriteRow, burst.first);
   if (table.adagrad() && fault(state_addr, 4, true)) return fail(kWriteError, kTagWriteState, state_addr);
   out.writebacks.push_back(wb);
   return true;

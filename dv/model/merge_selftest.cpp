@@ -516,9 +516,9 @@ void hook_cases(std::mt19937& rng) {
     const WriteBurst& hit = bursts.back();
     uint32_t row = (job.first + parts[5].first) / job.dim;
     uint32_t table_write[4] = {row, 0, 0, 0x80000608u};
-    errors = run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | row, hit.first, 1);
+    errors = run_hook(hook, job, {{static_cast<uint32_t>(hit.end - 2), 2, true}}, table_write, 0xC7000000u | row, hit.first, 1);
     check(errors.empty(), "%s table write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
-    check(!run_hook(hook, job, {{hit.end - 2, 2, true}}, table_write, 0xC7000000u | row, hit.first, 0).empty(),
+    check(!run_hook(hook, job, {{static_cast<uint32_t>(hit.end - 2), 2, true}}, table_write, 0xC7000000u | row, hit.first, 0).empty(),
           "%s: ERR_COUNT 0 passes after a write fault", build);
     uint32_t out_addr = merge::snap_out_address(job, parts[2].first);
     row = (job.first + parts[2].first) / job.dim;
@@ -600,7 +600,7 @@ void packed_cases(std::mt19937& rng) {
     const WriteBurst& last = bursts.back();
     row = merge::snap_out_row(job, last.first);
     uint32_t out_write[4] = {row, 0, 0, 0x80000608u};
-    errors = run_hook(hook, job, {{last.end - 2, 2, true}}, out_write, 0xC8000000u | row, last.first, 1);
+    errors = run_hook(hook, job, {{static_cast<uint32_t>(last.end - 2), 2, true}}, out_write, 0xC8000000u | row, last.first, 1);
     check(errors.empty(), "%s packed SNAP_OUT write fault: %s", build, errors.empty() ? "" : errors[0].c_str());
 
     // A snapshot read fault in the fourth row of request 3

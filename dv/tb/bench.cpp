@@ -144,6 +144,19 @@ void Bench::poke16(uint32_t addr, uint16_t value) {
   model.mem.write16(addr, value);
 }
 
+// The range is widened to whole 8-byte words, because an AXI4 request starts
+// at the bus word that holds its first byte.
+void Bench::allow_memory(uint32_t addr, uint32_t bytes) {
+  allowed_.push_back({addr & ~7u, (uint64_t{addr} + bytes + 7) & ~uint64_t{7}});
+}
+
+bool Bench::memory_set_up(uint32_t addr) const {
+  if (addr < kMemoryLimit) return true;
+  for (const auto& range : allowed_)
+    if (addr >= range.first && addr < range.second) return true;
+  return false;
+}
+
 // RING
 bool Bench::in_ring(uint32_t addr) const {
   uint32_t bytes = ldm::kDescBytes << model.regs.cmd_size;

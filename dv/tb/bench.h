@@ -40,8 +40,12 @@ void print_train_record(FILE* file, size_t job, const ldm::TrainRecord& record, 
 // models of its own build. The models of the other build stay idle.
 class Bench {
  public:
-  // Every address a test sets up lies below this limit.
+  // Every address a test sets up lies below this limit or in a range that
+  // the test names with allow_memory. A bus request that starts anywhere
+  // else fails the test.
   static constexpr uint32_t kMemoryLimit = 0x04000000;
+  void allow_memory(uint32_t addr, uint32_t bytes);
+  bool memory_set_up(uint32_t addr) const;
 
   struct StatusWrite {
     uint64_t cycle = 0;
@@ -155,7 +159,8 @@ class Bench {
   bool gradient_taken() const;    // S_AXIS_TVALID and S_AXIS_TREADY (LB)
   uint32_t slot_issue() const;    // gacc_issue_tap (LB): wait for gradient, interlock hold, issue
   // Read beats that overlap [low, high), completed from the given cycle on.
-  size_t reads_in(uint32_t low, uint32_t high, uint64_t since) const;
+  // high is 64 bits wide, so a range can end at 2^32.
+  size_t reads_in(uint32_t low, uint64_t high, uint64_t since) const;
   std::function<void()> cycle_hook;
 
   // Error responses to writes in the order the engine took them, each with a
@@ -252,6 +257,7 @@ class Bench {
   bool power_on_ = false;
   bool verbose_ = false;
   bool bus_allowed_ = false;  // a doorbell has been written since reset
+  std::vector<std::pair<uint32_t, uint64_t>> allowed_;  // ranges above kMemoryLimit, first byte and end
   bool bus_stray_reported_ = false;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = 3000000;

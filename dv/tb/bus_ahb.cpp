@@ -46,7 +46,7 @@ void Bench::attach_models(uint32_t seed) {
     if (beat_hook) beat_hook(beat);
   };
   ahb.on_address = [this](const ahb::Address& address) {
-    if (!bus_stray_reported_ && (!bus_allowed_ || address.addr >= kMemoryLimit)) {
+    if (!bus_stray_reported_ && (!bus_allowed_ || !memory_set_up(address.addr))) {
       fail("%s at 0x%08x %s", address.write ? "write" : "read", address.addr,
            bus_allowed_ ? "outside the memory the test set up" : "before any doorbell since reset");
       bus_stray_reported_ = true;
@@ -161,7 +161,7 @@ void Bench::observe_job(size_t, const StatusWrite& write, uint64_t since, ldm::J
 
 void Bench::job_synced(size_t, const ldm::JobResult&, const StatusWrite&) {}
 
-size_t Bench::reads_in(uint32_t low, uint32_t high, uint64_t since) const {
+size_t Bench::reads_in(uint32_t low, uint64_t high, uint64_t since) const {
   size_t count = 0;
   for (const ahb::Beat& beat : read_beats)
     if (beat.cycle >= since && beat.addr >= low && beat.addr < high) count++;

@@ -72,7 +72,7 @@ void Bench::attach_models(uint32_t seed) {
     if (response.resp != axi::kOkay) write_errors.push_back({response.cycle, response.first});
   };
   axi.on_request = [this](const axi::Request& request) {
-    if (!bus_stray_reported_ && (!bus_allowed_ || request.addr >= kMemoryLimit)) {
+    if (!bus_stray_reported_ && (!bus_allowed_ || !memory_set_up(request.addr))) {
       fail("%s at 0x%08x %s", request.write ? "write" : "read", request.addr,
            bus_allowed_ ? "outside the memory the test set up" : "before any doorbell since reset");
       bus_stray_reported_ = true;
@@ -272,8 +272,8 @@ void Bench::observe_job(size_t job, const StatusWrite& write, uint64_t since, ld
     uint32_t offsets = model.mem.read32(desc_entry + 16);
     uint32_t bags = model.mem.read32(desc_entry + 8) & 0xFFFF;
     for (const ReadSeen& read : reads)
-      if (read.cycle > since && read.cycle <= write.cycle && read.addr + 8 > offsets &&
-          read.addr < offsets + 4 * (bags + 1)) {
+      if (read.cycle > since && read.cycle <= write.cycle && uint64_t{read.addr} + 8 > offsets &&
+          read.addr < uint64_t{offsets} + 4 * (bags + 1)) {
         owed.list_read = read.cycle;
         break;
       }
@@ -302,10 +302,10 @@ void Bench::job_synced(size_t job, const ldm::JobResult& result, const StatusWri
   job_sent_.push_back(sent);
 }
 
-size_t Bench::reads_in(uint32_t low, uint32_t high, uint64_t since) const {
+size_t Bench::reads_in(uint32_t low, uint64_t high, uint64_t since) const {
   size_t count = 0;
   for (const ReadSeen& read : reads)
-    if (read.cycle >= since && read.addr + 8 > low && read.addr < high) count++;
+    if (read.cycle >= since && uint64_t{read.addr} + 8 > low && read.addr < high) count++;
   return count;
 }
 

@@ -700,7 +700,7 @@ void expect_failure(Bench& bench, uint32_t code, const char* what) {
 }
 
 // BUS OBSERVATION
-uint64_t first_read_request(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+uint64_t first_read_request(const Bench& bench, uint32_t low, uint64_t high, uint64_t since) {
   if (Bench::lb()) {
     for (const axi::Request& request : bench.requests)
       if (!request.write && request.cycle > since && request.addr >= low && request.addr < high) return request.cycle;
@@ -711,7 +711,7 @@ uint64_t first_read_request(const Bench& bench, uint32_t low, uint32_t high, uin
   return 0;
 }
 
-uint64_t last_read_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until) {
+uint64_t last_read_beat(const Bench& bench, uint32_t low, uint64_t high, uint64_t since, uint64_t until) {
   uint64_t last = 0;
   if (Bench::lb()) {
     for (const Bench::ReadSeen& read : bench.reads)
@@ -723,10 +723,10 @@ uint64_t last_read_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_
   return last;
 }
 
-uint64_t first_read_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since) {
+uint64_t first_read_error(const Bench& bench, uint32_t low, uint64_t high, uint64_t since) {
   if (Bench::lb()) {
     for (const Bench::ReadSeen& read : bench.reads)
-      if (read.cycle > since && read.error && read.addr + 8 > low && read.addr < high) return read.cycle;
+      if (read.cycle > since && read.error && uint64_t{read.addr} + 8 > low && read.addr < high) return read.cycle;
     return 0;
   }
   for (const ahb::Beat& beat : bench.read_beats)

@@ -268,12 +268,12 @@ void train_eviction_error(Bench& bench);
 // BUS OBSERVATION
 // Cycle of the first read request (AHB address phase or AXI4 AR handshake)
 // into [low, high) after the given cycle, or zero
-uint64_t first_read_request(const Bench& bench, uint32_t low, uint32_t high, uint64_t since);
+uint64_t first_read_request(const Bench& bench, uint32_t low, uint64_t high, uint64_t since);
 // Cycle of the last read beat into [low, high) between the given cycles, or zero
-uint64_t last_read_beat(const Bench& bench, uint32_t low, uint32_t high, uint64_t since, uint64_t until);
+uint64_t last_read_beat(const Bench& bench, uint32_t low, uint64_t high, uint64_t since, uint64_t until);
 // Cycle of the first failed read beat that overlaps [low, high) after the
 // given cycle, or zero
-uint64_t first_read_error(const Bench& bench, uint32_t low, uint32_t high, uint64_t since);
+uint64_t first_read_error(const Bench& bench, uint32_t low, uint64_t high, uint64_t since);
 
 // REGISTRY
 using TestFunction = std::function<void(Bench&)>;

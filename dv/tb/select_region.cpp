@@ -345,19 +345,20 @@ void check_residual_in(Bench& bench, const SelectJob& job, const Inputs& in) {
 
 // READS AFTER A CYCLE
 size_t region_reads(Bench& bench, const SelectTable& table, const SelectJob& job, uint64_t since) {
-  uint32_t rows_high = table.base + table.rows * table.stride;
-  uint32_t snap_high = table.snap + table.rows * table.stride;
+  uint64_t rows_high = uint64_t{table.base} + table.rows * table.stride;
+  uint64_t snap_high = uint64_t{table.snap} + table.rows * table.stride;
+  uint64_t res_in_high = uint64_t{job.res_in} + 4 * job.count;
+  uint64_t res_out_high = uint64_t{job.res_out} + 4 * job.count;
   if (Bench::lb())
     return bench.reads_in(table.base, rows_high, since) + bench.reads_in(table.snap, snap_high, since) +
-           bench.reads_in(job.res_in, job.res_in + 4 * job.count, since) +
-           bench.reads_in(job.res_out, job.res_out + 4 * job.count, since);
+           bench.reads_in(job.res_in, res_in_high, since) + bench.reads_in(job.res_out, res_out_high, since);
 
   size_t count = 0;
   for (const ahb::Address& address : bench.read_addresses) {
     if (address.cycle < since || address.trans != ahb::kNonseq) continue;
     uint32_t a = address.addr;
     if ((a >= table.base && a < rows_high) || (a >= table.snap && a < snap_high) ||
-        (a >= job.res_in && a < job.res_in + 4 * job.count) || (a >= job.res_out && a < job.res_out + 4 * job.count)) {
+        (a >= job.res_in && a < res_in_high) || (a >= job.res_out && a < res_out_high)) {
       if (count++ < 3) bench.note("read of 0x%08x at cycle %" PRIu64, a, address.cycle);
     }
   }
@@ -375,7 +376,7 @@ void check_residual_write_error(Bench& bench, const SelectJob& job, const Run& f
   uint32_t err_addr = 0;
   for (const ldm::WriteRequest& request :
        ldm::write_requests(job.res_out, 4 * job.count, ldm::kResidualRequestBytes))
-    if (fault >= request.addr && fault < request.addr + request.bytes)
+    if (fault - request.addr < request.bytes)
       err_addr = failing_burst_address(request.addr, request.bytes, fault, 4);
   bench.check(err_addr != 0, "element %u is in no residual-out request", element);
   expect_write_error(bench, 4, (err_addr - job.res_out) / 4, err_addr, 1, "residual-out, delta pass");

@@ -123,7 +123,7 @@ Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const Run
   };
   bench.address_hook = [&, address_before](const ahb::Address& address) {
     if (address_before) address_before(address);
-    if (address.write && address.addr >= block && address.addr < block + 16 && block_start < 0)
+    if (address.write && address.addr - block < 16 && block_start < 0)
       block_start = static_cast<int64_t>(address.cycle);
   };
   bench.write_hook = [&, write_before](const axi::WriteBeat& beat) {
@@ -134,7 +134,8 @@ Run run_select(Bench& bench, Consumer& consumer, const SelectJob& job, const Run
   };
   bench.request_hook = [&, request_before](const axi::Request& request) {
     if (request_before) request_before(request);
-    if (request.write && request.addr + 8u * (request.len + 1u) > block && request.addr < block + 16 && block_start < 0)
+    if (request.write && uint64_t{request.addr} + 8u * (request.len + 1u) > block && request.addr < uint64_t{block} + 16 &&
+        block_start < 0)
       block_start = static_cast<int64_t>(request.cycle);
   };
   bench.read_hook = [&, read_before](const axi::ReadBeat& beat) {

@@ -121,8 +121,8 @@ class PairWatch {
 
  private:
   void issue(uint32_t addr, uint32_t span) {
-    for (uint32_t at = addr; at < addr + span; at += 4) {
-      int member = pair_member(pair_, at);
+    for (uint32_t offset = 0; offset < span; offset += 4) {
+      int member = pair_member(pair_, addr + offset);
       if (member < 0) continue;
       if (std::find(issued.begin(), issued.end(), member) == issued.end()) issued.push_back(member);
       return;
