@@ -158,6 +158,8 @@ void Slave::clock(const MasterOut& master, bool rst_n) {
   if (phase_.valid) {
     data_phase_cycles_++;
     if (phase_.waits > 0) {
+      if (phase_.end_pending && master.htrans != kSeq && master.htrans != kBusy) phase_.waits += last_write_waits_;
+      phase_.end_pending = false;
       phase_.waits--;
     } else if (phase_.error && phase_.error_stage == 0) {
       phase_.error_stage = 1;
@@ -195,6 +197,11 @@ void Slave::clock(const MasterOut& master, bool rst_n) {
       phase_.burst = master.hburst;
       if (wait_percent_ > 0 && max_waits_ > 0 && static_cast<int>(rng_() % 100) < wait_percent_)
         phase_.waits = 1 + static_cast<int>(rng_() % static_cast<uint32_t>(max_waits_));
+      if (!master.hwrite) phase_.waits += read_waits_;
+      if (master.hwrite && last_write_waits_ > 0) {
+        phase_.waits++;
+        phase_.end_pending = true;
+      }
       phase_.error = faulty(master.haddr, master.hsize, master.hwrite, accepted_);
       accepted_++;
       if (on_address)

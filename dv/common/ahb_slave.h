@@ -71,6 +71,16 @@ class Slave {
     wait_percent_ = percent;
     max_waits_ = max_waits;
   }
+  // Wait states on every read data phase, and on the last write transfer of
+  // every burst, added to those of set_waits. A write transfer is last when
+  // the address phase that the master holds in its first data cycle is
+  // neither SEQ nor BUSY. This is the nearest that an AHB-Lite slave comes to
+  // a write response that follows the last data beat late, and it costs
+  // every write transfer one wait state.
+  void set_fixed_waits(int read_waits, int last_write_waits) {
+    read_waits_ = read_waits;
+    last_write_waits_ = last_write_waits;
+  }
   void inject_read_error(uint32_t addr, uint32_t bytes) { faults_.push_back({addr, bytes, false}); }
   void inject_write_error(uint32_t addr, uint32_t bytes) { faults_.push_back({addr, bytes, true}); }
   void inject_beat_error(uint64_t beat_number) { beat_faults_.push_back(beat_number); }
@@ -112,6 +122,7 @@ class Slave {
     uint8_t size = 0;
     uint8_t burst = 0;
     int waits = 0;
+    bool end_pending = false;  // whether the write is the last of its burst is not decided yet
     bool error = false;
     int error_stage = 0;  // 0 before the response, 1 first ERROR cycle, 2 second
   };
@@ -137,6 +148,8 @@ class Slave {
   std::mt19937 rng_{1};
   int wait_percent_ = 0;
   int max_waits_ = 0;
+  int read_waits_ = 0;
+  int last_write_waits_ = 0;
   std::vector<Fault> faults_;
   std::vector<uint64_t> beat_faults_;
 
