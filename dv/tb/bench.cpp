@@ -219,9 +219,13 @@ void Bench::wait_jobs(size_t total, uint64_t max_cycles) {
   wait_until([&] { return status_writes_.size() >= total; }, max_cycles,
              "status block of job " + std::to_string(total));
   sync_model();
+  // CMD_CONS follows the acknowledgement of the status block, which a slow
+  // memory gives long after the block's data, so the poll also runs for a
+  // number of cycles.
   uint32_t expected = model.regs.cmd_cons;
   uint32_t seen = 0;
-  for (int poll = 0; poll < 64; poll++) {
+  uint64_t polled_from = cycle_;
+  for (int poll = 0; poll < 64 || cycle_ - polled_from < kConsumerWait; poll++) {
     seen = reg_read(ldm::kRegCmdCons);
     if (seen == expected) break;
   }

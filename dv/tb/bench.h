@@ -135,6 +135,7 @@ class Bench {
   // Waits until the design has written the given number of status blocks in
   // all and CMD_CONS shows it, then runs the model over those jobs.
   void wait_jobs(size_t total, uint64_t max_cycles = 400000);
+  static constexpr uint64_t kConsumerWait = 4096;  // cycles from the last status beat to CMD_CONS
   void abort_job();
   void resume();
   size_t status_count() const { return status_writes_.size(); }
