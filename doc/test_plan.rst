@@ -84,6 +84,8 @@ builds:
   ``select_ring_full``, ``select_abort``, ``select_bus_error``,
   ``select_emit_read_error``, ``select_reset``, ``select_gating``,
   ``select_bad_fields``, ``select_cost``, ``spec_select_word14``
+- ``addr_top_select``, ``addr_top_select_control``, ``addr_top_prod_word``,
+  ``addr_top_ring``
 
 Some shared bodies run under a name per build, because the release targets,
 the gate-level runs or the mutation table name them:
@@ -306,7 +308,35 @@ Clock gate per job           ``gate_per_job``                           none
 Idle power                   ``idle_power``                             none
 Idle power of the LB netlist ``power_windows_lb`` (``make power-lb``)   none
 Gather bandwidth             ``bw_lq``                                  none
+Requests that end at the     ``addr_top_select``                        none
+last byte of the address     ``addr_top_select_control``
+space                        ``addr_top_prod_word`` ``addr_top_ring``
 ============================ ========================================== =============================
+
+The four ``addr_top`` tests place the memory of one kind of request in the
+last bytes of the address space, with reads that answer in 4 cycles and
+writes that complete 400 cycles after their last data beat (LB), or 3 wait
+states on every read transfer and 400 on the last write transfer of every
+burst (LQ). Every result is compared with the model.
+
+- ``addr_top_select`` runs a SELECT_PACK of INT8 values, FIRST 0, N 16, k 5
+  and PAYLOAD 64 with RES_OUT at 0xFFFFFFC0, so that the delta pass writes
+  the last 64 bytes and every later pass reads them back. It checks the
+  packets, the residual-out words, the error feedback, UPQ_PROD, the
+  published word and the status block. On LB it also checks that no AR
+  handshake overlaps a write whose BRESP is still owed, and that the passes
+  read the words back.
+- ``addr_top_select_control`` runs the same job with RES_OUT at an ordinary
+  address.
+- ``addr_top_prod_word`` publishes UPQ_PROD at 0xFFFFFFFC after two
+  SELECT_PACK jobs, each behind the write barrier.
+- ``addr_top_ring`` runs GATHER, SELECT_PACK, FENCE and GATHER in a ring of
+  two entries at 0xFFFFFF80, whose second entry writes its status block to
+  0xFFFFFFF0 to 0xFFFFFFFF, and then a SELECT_PACK that fails its checks in
+  that entry and the job after it in entry 0.
+
+Every one of them also fails on a request below the set-up memory, where a
+burst that wrapped past the top would land.
 
 Corner cases of the requirements
 --------------------------------
