@@ -641,7 +641,7 @@ feature that is not built, with its reason.
   bench.
 - Seven modules have more than 600 lines that are neither blank nor
   comments, port lists included: `ldm_dfb.v` (786, with the MERGE report and
-  the shared snapshot client beside the delta pass), `ldm_opt.v` (706),
+  the shared snapshot client beside the delta pass), `ldm_opt.v` (720),
   `ldm_cmd.v` (682), `ldm_wr.v` (671, with the row of a failing MERGE burst
   added), `ldm_idx_dedup.v` (619), `ldm_gacc.v` (615) and `ldm_dfb_merge.v`
   (601). The requirements split a module past about 600 lines of logic,
@@ -662,8 +662,13 @@ feature that is not built, with its reason.
 - `tests_select.cpp` still repeats some of its own setup blocks inside the
   file, as each build's file did before (`duplicates` lists them). They are
   not repeats between the builds.
-- The layout times each unit alone with port budgets of 30% of the period
-  (60% for the bus responses of either build). The glue of `ldm_core` and of
+- The layout times each unit alone. A unit port wired to a port of its top
+  takes the delays of the top's constraints, and every other port 30% of
+  the period (`syn/pnr/README.rst`, Constraints). A path from a top-level
+  input through one unit into another, such as PSEL through the APB slave to
+  the register block's clock gate, is timed whole only by the full-size
+  synthesis, and each unit times its ports from its own clock pin, without
+  the clock gate and the top's clock tree. The glue of `ldm_core` and of
   both tops is not laid out, and the PDK's DRC and LVS decks were run on no
   unit but the LQ upload queue (DRC only). Hold repair adds many input
   buffers, because the minimum input delay is taken from an ideal clock
@@ -681,13 +686,17 @@ feature that is not built, with its reason.
 - 60% of the LB idle power is the AXI4-Lite slave's 149 registers on the
   free-running clock. The target is met, and a clock gate that opens on a
   register access would remove most of it.
-- An LB Adagrad UPDATE at dim 8 takes 6.6 cycles per row behind 4 cycles of
-  read latency, with the read channel 47% busy, so it is not bus-bound. The
-  write engine takes whichever queued request already has its data, so the
-  optimizer keeps a row and its state word together by holding the next row
-  until the state word has been taken. The write engine's checker asserts
-  that a row and its state word leave as one unit, but the engine itself
-  does not enforce it.
+- UPDATE writes back one row, with its state word, at a time, so that a bus
+  error leaves only the reported row undefined (interface specification,
+  UPDATE). Each row then costs a whole write round trip, and `make opt-rate`
+  went from 2.5 to 13.4 cycles per row (LB, dim 8, SGD, 4 cycles of read
+  latency) and from 34.4 to 59.1 at dim 128, with the read channel 15% to
+  55% busy. The reads of later rows still run ahead, as design review R13
+  planned, but the write round trip, not the read channel, now sets the rate.
+  No requirement sets an UPDATE rate. A write engine that forms the next
+  row's bursts ahead and holds only their issue would win back part of it.
+  The write engine's checker asserts that a row and its state word leave as
+  one unit, but the engine itself does not enforce it.
 - The LB selection cost counts read and write beats together. On the read
   channel alone, points from N 8,192 up would exceed the allowance.
 - With bags of one or two lookups the LB lanes stall between bags, because
@@ -707,16 +716,19 @@ feature that is not built, with its reason.
   closed (the flush points were moved to the top's clock for this reason).
 - `update_abort_read_error` accepts ABORTED with any prefix of at most the
   rows below the failing one written back, because the ports do not show
-  when a row starts. Two failing write requests answered out of order on
-  AXI4 are tested in UPDATE, BACKWARD (a row and its state word), SELECT_PACK
-  and MERGE, but on LQ the second request of SELECT_PACK, of MERGE and of two
-  evicted rows never reaches the bus after the first error, so the report
-  between two requests is checked on LB only there. The engine lets one
-  eviction write-back finish before the next, so two failing victims are
-  never in flight together. A fault on an LB bus word that two requests
-  share is not tested, and
-  `train_state_errors_lb` takes its expected ERR_COUNT from the register for
-  the first round, where the specification allows 1 or 2.
+  when a row starts. Since an UPDATE abort also stops the optimizer's reads,
+  every run of it on both builds ends ABORTED, so the READ_ERROR outcome that
+  the specification also allows there is no longer seen. Two failing write
+  requests answered out of order on AXI4 are tested in UPDATE (a row and its
+  state word), BACKWARD (a row and its state word), SELECT_PACK and MERGE,
+  but on LQ the second request of SELECT_PACK and of MERGE never reaches the
+  bus after the first error, so the report between two requests is checked
+  on LB only there. UPDATE and BACKWARD write back one row at a time, so two
+  failing rows are never in flight together. A fault on an LB bus word that
+  two requests share is not tested.
+- The specification does not say what a region, a ring or an array that
+  would run past the top of the address space does. The tests place the
+  last byte of a request at 0xFFFFFFFF (`addr_top_*`) but never across it.
 - The deduplication window is smaller than 256 rows for rows of more than 32
   elements: it is min(256, 8192 / P) rows with P the dimension rounded up to a
   power of two, so 128 rows at 64 elements and 64 rows at 128. The slot
