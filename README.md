@@ -315,14 +315,18 @@ and lays the shared definitions and the first unit of clipping and noise:
   the specification says so for every job.
 - The core's cover points are bound in both builds.
 - Two failing write requests of one job are tested on both builds, answered
-  out of order on AXI4, in UPDATE, BACKWARD, SELECT_PACK and MERGE.
+  out of order on AXI4, in UPDATE and BACKWARD (a row and its state word),
+  SELECT_PACK and MERGE.
 - The CLIP and NOISE options of SELECT_PACK are specified (interface
   specification, Clipping and noise; Loudi-EMB arithmetic, Clipping and
   noise; review rows N1 to N5) and are still refused with BAD_FIELD. The
   AES-128 unit `ldm_aes` is built with its unit bench and the model's own
   AES-128, and nothing instantiates it yet.
 
-| Figure | Target | Measured on this tree | Make target |
+The figures below were measured before the repairs of the next section, on
+commit `334ee2d` and the commits that the notes under the table name.
+
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MERGE cycles against 1.1 x memory beats of its two passes + 500, dims 8, 16, 64 and 128, N from 1 to 2^20 (2^19 at dim 8), one entry to every element, INT8 and raw, padded rows of dim 8 | ratio at most 1.0 under the selection cost's memory | 116 points a build, every one passes: LQ worst 0.909 (dim 8, N 2^19, every element named); LB worst 0.906 (dim 16, N 2^20, every element named, INT8) | `make merge-cost` |
 | The same points behind 40 cycles of read latency (LB), as the bandwidth runs set it | reported, no target | packed rows worst 0.906; padded rows of dim 8 up to 1.244 (three points above 1.0, listed in Known issues) | `make merge-cost` |
@@ -342,8 +346,8 @@ documents changed. `make synth` and `make synth-lb` ran on the final tree.
 The AES unit is in the synthesis file lists but nothing instantiates it, so
 the two netlists do not contain it (`make synth-aes` gives +5.97 ns and
 44,013 cells at the LQ parameters, +6.33 ns and 75,250 cells at LB's). The
-unit layouts, the gate-level runs and the power run were not repeated,
-although several units' RTL changed since release 4.0.
+unit layouts, the gate-level runs and the power run were not repeated on
+that tree. They were made on the repaired tree (next section).
 
 `make merge-cost` ran on commit `8d51752`, which has the packed MERGE
 requests but not yet the removal of the units' unused write reports. Ten
@@ -595,6 +599,79 @@ padded rows.
 | LB | 128 | 256 | 10 | 50% | raw | 64 | 31 | 126 | 0.236 | 270 | 0.506 |
 | LB | 128 | 256 | 1 | one | int8 | 64 | 25 | 118 | 0.224 | 262 | 0.497 |
 | LB | 128 | 256 | 1 | one | raw | 1024 | 265 | 358 | 0.452 | 520 | 0.657 |
+
+### Repairs after release 4.0
+
+The current tree repairs four faults of the tree after release 4.0 and is
+not a release either:
+
+- A request whose last byte is 0xFFFFFFFF had an end address of zero, so a
+  read never waited for such a write. The write engine's hazard entries and
+  the read engine's ranges now hold the last byte of a request.
+- UPDATE wrote back later rows while earlier ones still waited for their
+  responses, so a second failing row was left partly written and
+  unreported. A row's write-back, with its state word, now starts only once
+  the row before it has been acknowledged, and BACKWARD writes back one
+  victim at a time as before. A failed write leaves only the reported row
+  undefined, and software restores it before the next UPDATE (interface
+  specification, UPDATE). An UPDATE abort now also stops the optimizer's
+  reads. The cost in UPDATE rate is listed in Known issues.
+- The unit layouts gave every port 30% of the period. A unit port wired to
+  a port of its top now takes the delays of the top's constraints, and
+  `make pnr-table` checks the lists of such ports against the tops.
+- Lint waivers on the core's client handshakes, kept from before every
+  client unit was built, are gone.
+
+Every figure below was measured on this tree, whose RTL is that of commit
+`7cedcb1`.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Unit-by-unit layout of both builds, with the tops' port delays on every unit port wired to a top-level port | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 34 units pass (16 LQ, 18 LB); worst setup slack 1.914 ns (LQ APB slave, PRDATA at the top's 50% output budget, slow corner), worst hold slack 0.084 ns (LB accumulator, fast corner); every routed netlist proved equal to its RTL | `make pnr` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.59 ns in the timing report, 0.13 ns to spare in the layout estimate; 359,313 cells, 66,812 registers, 16 SRAM macros | `make synth` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.38 ns in the timing report, 0.015 ns to spare in the layout estimate; 580,546 cells, 98,720 registers, 24 SRAM macros | `make synth-lb` |
+| LQ synthesized netlist: six rounds of all five jobs, and every control output known after reset from an unknown start | pass | both pass (157,383 cycles; every control output known in the 404 cycles after reset) | `make gls` |
+| LB synthesized netlist: the same | pass | both pass (51,365 cycles; every control output known in the 406 cycles after reset) | `make gls-lb` |
+| LB idle power against a gather window (report_power on the synthesized netlist, typical corner) | under 3% | 0.40% (idle 0.373 mW, gather 94.03 mW) | `make power-lb` |
+| AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
+| AXI R-channel cycles with a beat, LB GATHER of the same bags, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned | `make bw-lb` |
+| LB gradient stream, 24 bags of 32 lookups of 64-element rows, a beat offered every cycle | every offered beat taken but for the slot pipeline's stalls | 384 of 384 beats; 12,925 cycles; no idle pipeline cycle | `make stream-rate-lb` |
+| UPDATE cycles per row, 256 rows | no target in the requirements | LQ zero-wait: 15.45 (dim 8 SGD), 16.54 (dim 8 Adagrad), 135.16 and 137.16 (dim 128). LB behind 4 cycles of read latency: 13.4 and 14.5 at dim 8, 59.1 and 60.6 at dim 128; behind 40 cycles at most 1.7 more | `make opt-rate` |
+@@CI_ROW@@
+
+The layouts ran two at a time with two cores each, about 25 minutes for
+all 34 units. The synthesized netlists of the gate-level and power runs
+are those of `make synth` and `make synth-lb` above. `make cost-lq`,
+`make cost-lb`, `make merge-cost`, `make index-wrap` and `make regions-lq`
+were not run on this tree. @@ROUNDS@@
+
+#### Unit layouts
+
+Worst setup slack at the slow corner and worst hold slack at the fast
+corner of each unit, from `make pnr`:
+
+| Unit | LQ cells | LQ setup / hold (ns) | LB cells | LB setup / hold (ns) |
+|---|---|---|---|---|
+| `ldm_apb_slv` | 437 | 1.914 / 0.208 | | |
+| `ldm_axil_slv` | | | 941 | 5.133 / 0.186 |
+| `ldm_ahb_mst` | 6,218 | 4.200 / 0.188 | | |
+| `ldm_axi_mst` | | | 2,785 | 3.974 / 0.189 |
+| `ldm_axis_in` | | | 2,527 | 4.317 / 0.197 |
+| `ldm_axis_out` | | | 2,469 | 3.841 / 0.196 |
+| `ldm_pwr` | 155 | 4.233 / 0.207 | 155 | 4.233 / 0.207 |
+| `ldm_regs` | 1,946 | 4.873 / 0.194 | 1,941 | 4.834 / 0.201 |
+| `ldm_cmd` | 19,295 | 4.613 / 0.149 | 19,466 | 4.814 / 0.141 |
+| `ldm_idx` | 86,752 | 3.139 / 0.163 | 89,750 | 3.353 / 0.174 |
+| `ldm_pool` | 67,201 | 7.509 / 0.186 | 116,109 | 6.137 / 0.177 |
+| `ldm_gacc` | 32,384 | 4.393 / 0.108 | 66,880 | 2.234 / 0.084 |
+| `ldm_opt` | 63,866 | 4.014 / 0.187 | 201,292 | 2.988 / 0.115 |
+| `ldm_dfb` | 46,293 | 4.087 / 0.172 | 95,718 | 3.466 / 0.171 |
+| `ldm_dnl` | 15,952 | 4.908 / 0.168 | 17,808 | 4.694 / 0.166 |
+| `ldm_topk` | 15,558 | 4.652 / 0.152 | 19,822 | 4.149 / 0.170 |
+| `ldm_pkt` | 33,876 | 5.308 / 0.156 | 36,613 | 5.577 / 0.185 |
+| `ldm_upq` | 1,859 | 4.366 / 0.194 | 1,879 | 4.287 / 0.194 |
+| `ldm_gather` | 64,425 | 2.918 / 0.189 | 50,772 | 2.751 / 0.186 |
+| `ldm_wr` | 25,924 | 4.909 / 0.152 | 34,174 | 5.274 / 0.167 |
 
 ## Known issues
 
