@@ -927,10 +927,10 @@ abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
 For a read, ERR_ADDR holds the start address of the failing request, as in
-GATHER, and a failed write reports as given in Write bursts. When reads or
-write-backs of several victims fail, the report follows the rule of UPDATE,
-with the victims in the order of the lookups that evict them in place of the
-slot order.
+GATHER, and a failed write reports as given in Write bursts. One victim is
+read and written back at a time, so at most one victim fails. A bus error on
+the write-back of a victim gives WRITE_ERROR also when an abort came first, as
+in UPDATE.
 
 Deduplication
 -------------
@@ -1013,7 +1013,8 @@ it has been acknowledged, so at most one row, with its state word, is being
 written at any time. An abort or a bus error on a write starts no further
 row. An abort after the last row has started has no effect, and the job
 completes with OK. A row whose write-back had started is completed and freed
-when acknowledged without error.
+when acknowledged without error. A bus error on it gives WRITE_ERROR also when
+an abort came first, so the report names the row left undefined.
 
 A bus error on a write therefore leaves exactly one row undefined, the
 reported one. Its contents and state word are undefined and its slot keeps
@@ -1623,7 +1624,9 @@ Ordering
   A refused write changes nothing.
 - An abort during a FENCE wait ends the FENCE as above. An abort that meets
   the job's own failure reports the failure that came first, except that in
-  UPDATE the order between an abort and a read error is free (see UPDATE).
+  UPDATE the order between an abort and a read error is free, and in UPDATE
+  and BACKWARD a bus error on a row write-back is reported even after an
+  abort (see UPDATE).
 - Software must not change the memory a running job reads or writes.
 - BACKWARD: a row evicted again in the same job is read for its next update
   only after the write-back of the previous update has been acknowledged,
