@@ -1418,19 +1418,14 @@ std::vector<Model::RowWriteFailure> Model::row_write_failures(const train::Table
 }
 
 // Of several failed write requests the one whose error response reached the
-// engine first is reported. The candidates are the failing row's requests
-// and, with later_rows set, those of every row seen failing on the bus after
-// it, which only the later victims of a BACKWARD can be. Without a recorded
-// response order the report stays the model's own first failure.
+// engine first is reported. Rows are written back one at a time, so the
+// candidates are the failing row's own requests, its row bursts and its state
+// word. Without a recorded response order the report stays the model's own
+// first failure.
 void Model::order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
-                                   Expect& expect, bool later_rows) {
+                                   Expect& expect) {
   if (expect.result.code != kWriteError || seen.write_errors.empty()) return;
   std::vector<RowWriteFailure> candidates = row_write_failures(table, out.item);
-  if (later_rows)
-    for (const auto& row : rows_written(table)) {
-      if (!row.second || row.first == out.item) continue;
-      for (const RowWriteFailure& failure : row_write_failures(table, row.first)) candidates.push_back(failure);
-    }
   for (uint32_t addr : seen.write_errors)
     for (const RowWriteFailure& candidate : candidates) {
       if (addr < candidate.burst.word || addr >= candidate.burst.word_end) continue;
@@ -1593,13 +1588,15 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     for (const train::WriteBack& wb : out.writebacks) train_log.push_back({history_.size(), table, wb});
 
   // Victims of the lookups from the first one not applied on, in lookup
-  // order. When that lookup's own victim failed, the list starts after it.
+  // order. A victim is read only once the write-back of the one before it
+  // has been acknowledged, so after a failed victim no other victim may
+  // follow, and the list stays empty.
   if (out.code == kReadError || out.code == kWriteError || out.code == kStreamError) {
     std::vector<uint32_t> candidates;
     train::Slots shadow = trainer.slots;
     bool victim_failed = !out.writebacks.empty() && !out.writebacks.back().ok;
-    uint32_t b = out.count;
-    uint32_t position = victim_failed ? out.lookup + 1 : out.lookup;
+    uint32_t b = victim_failed ? bags : out.count;
+    uint32_t position = out.lookup;
     for (uint32_t scanned = 0; b < bags && scanned < 64; b++, position = 0) {
       uint32_t first = mem.read32(desc[4] + 4 * b);
       uint32_t lookups = mem.read32(desc[4] + 4 * b + 4) - first;
@@ -1615,7 +1612,7 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
       }
     }
     finish_writebacks(table, desc, out, candidates, &expect.err_count, errors);
-    order_row_write_report(table, out, seen, expect, true);
+    order_row_write_report(table, out, seen, expect);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
@@ -1667,7 +1664,7 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
     else
       errors.push_back(format("job %u: UPDATE wrote row %u, which holds no slot", result.ring_index, row.first));
   }
-  if (out.code == kWriteError) order_row_write_report(table, out, seen, expect, false);
+  if (out.code == kWriteError) order_row_write_report(table, out, seen, expect);
 }
 
 }  // namespace ldm

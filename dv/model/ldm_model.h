@@ -289,7 +289,7 @@ class Model {
   };
   std::vector<RowWriteFailure> row_write_failures(const train::Table& table, uint32_t row) const;
   void order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
-                              Expect& expect, bool later_rows);
+                              Expect& expect);
   std::map<uint32_t, bool> rows_written(const train::Table& table) const;
   uint32_t finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
                              const std::vector<uint32_t>& candidates, uint32_t* failed_writes,
