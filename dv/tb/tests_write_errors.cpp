@@ -150,8 +150,9 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
 // response has been taken, and in LQ the AHB answers in bus order. ERR_TAG,
 // ERR_ADDR and ITEM name the request answered first, and ERR_COUNT counts
 // the failing bursts issued. Both are issued in the first two cases. In the
-// third the later row does not start behind the failed one, which the model
-// checks, so only the earlier row is issued and the LB hold ends at its limit.
+// third the later row does not start behind the failed one, so only the
+// earlier row is issued, which the test and the model check, and the LB hold
+// ends at its limit.
 namespace {
 
 enum class Burst { kFirst, kMiddle, kLast };
@@ -173,8 +174,8 @@ PairMember state_member(const Table& table, uint32_t row, Bench& bench) {
 }
 
 // Runs the job with the pair watched, and checks the report of the burst
-// answered first and, with both_issued set, that both bursts were issued
-void pair_case(Bench& bench, const Table& table, const PairMember* pair, const char* noun, bool both_issued,
+// answered first and the number of failing bursts issued
+void pair_case(Bench& bench, const Table& table, const PairMember* pair, const char* noun, size_t issued,
                bool backward, const std::function<void()>& run) {
   char what[160];
   std::snprintf(what, sizeof what, "%s %u %s and %s %u %s", noun, pair[0].row, pair[0].name, noun, pair[1].row,
@@ -182,8 +183,8 @@ void pair_case(Bench& bench, const Table& table, const PairMember* pair, const c
   PairWatch watch(bench, pair);
   run();
   if (!watch.finish(what)) return;
-  bench.check(!both_issued || watch.issued.size() == 2, "%s: %zu of the two failing bursts issued", what,
-              watch.issued.size());
+  bench.check(watch.issued.size() == issued, "%s: %zu of the two failing bursts issued, expected %zu", what,
+              watch.issued.size(), issued);
 
   const PairMember& first = watch.first();
   expect_row_write_error(bench, table, first.client, first.row, first.err_addr,
@@ -206,7 +207,7 @@ LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
       pair[0] = row_member(table, bag[2], Burst::kLast, bench);
       pair[1] = row_member(table, bag[4], Burst::kFirst, bench);
     }
-    pair_case(bench, table, pair, "row", round < 2, false, [&] {
+    pair_case(bench, table, pair, "row", round < 2 ? 2 : 1, false, [&] {
       write_update(bench, bench.producer(), table.number, bench.rng());
       run_jobs(bench, 1);
     });
@@ -496,9 +497,9 @@ PairMember request_member(const char* name, uint32_t client, uint32_t request, u
 // Two victims at once in BACKWARD. An Adagrad victim whose middle row burst
 // and state word both fail, which leave as one unit. Then the victims of two
 // consecutive lookups in two sets, the first failing on its last row burst
-// and the second on its first. The specification lets the second victim's
-// write-back go out before the first is acknowledged, and it need not, so
-// one or two failing requests may be issued in that case.
+// and the second on its first. A victim is read only once the write-back of
+// the one before it has been acknowledged, so the second victim never reaches
+// the bus and one failing request is issued in that case.
 LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
   Table table = filled_table(bench, 2, 1024, 1, 6, 2 * 128 + 8);
   for (uint32_t round = 0; round < 2; round++) {
@@ -515,7 +516,7 @@ LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
       pair[1] = row_member(table, high[0], Burst::kFirst, bench);
       bags = {{low[0], low[1], low[2], low[3], high[0], high[1], high[2], high[3]}, {low[4], high[4]}};
     }
-    pair_case(bench, table, pair, "victim", round == 0, true,
+    pair_case(bench, table, pair, "victim", round == 0 ? 2 : 1, true,
               [&] { backward_rows(bench, table, round, bags); });
   }
   bench.finish();
