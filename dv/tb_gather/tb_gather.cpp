@@ -1152,6 +1152,10 @@ void test_hazard_top(Bench& bench) {
       {0xFFFFFF80u, 128, 0xFFFFFE00u, 0xFFFFFF00u, false},        // entry below the read
       {0x00000100u, 64, 0xFFFFFFC0u, top, false},                 // low read, entry at the top
       {0xFFFFFFC0u, 64, 0x00000000u, 0x00000040u, false},         // read at the top, entry at 0
+      {0xFFFFFF40u, 64, 0xFFFFFF80u, top, false},                 // read ends one byte below the entry
+      {0xFFFFFFC0u, 64, 0xFFFFFF80u, 0xFFFFFFC0u, false},         // entry ends one byte below the read
+      {0xFFFFFF40u, 64, 0xFFFFFF7Fu, top, true},                  // one byte shared, the read's last
+      {0xFFFFFFC0u, 64, 0xFFFFFF80u, 0xFFFFFFC1u, true},          // one byte shared, the read's first
   };
   const unsigned hold = 300;
   for (const Case& test : cases) {
