@@ -267,6 +267,8 @@ Recovery from a failed       ``update_write_error_recovery``            none
 UPDATE write-back, every     ``update_write_error_recovery_adagrad``
 gradient applied once        ``update_write_error_recovery_reversed``
                              ``update_write_error_recovery_last_burst``
+Abort ahead of a failing     ``update_abort_write_error``               none
+row write-back               ``backward_abort_write_error``
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -343,6 +345,16 @@ burst (LQ). Every result is compared with the model.
 
 Every one of them also fails on a request below the set-up memory, where a
 burst that wrapped past the top would land.
+
+The read engine bench's ``hazard_top`` holds one hazard entry near the top of
+the address space for 300 cycles and issues one read against it. A read that
+overlaps the entry must wait until the entry drops, and one that does not
+must finish within 120 cycles. Besides overlaps where either end lies at
+2^32, it has the exact neighbours that must not wait: a read of 64 bytes at
+0xFFFFFF40 below an entry from 0xFFFFFF80 to the top, and a read of the last
+64 bytes above an entry that ends at 0xFFFFFFBF. The same two pairs must wait
+when they share one byte, with the entry starting at 0xFFFFFF7F or ending at
+0xFFFFFFC0.
 
 Corner cases of the requirements
 --------------------------------
@@ -474,8 +486,8 @@ engine took first:
   and ERR_COUNT is 2.
 - The last burst of one row and the first burst of a row two slots later.
   The later row starts only once the earlier one is acknowledged, so after
-  the error it is not started in either build, which the test prints and
-  the model checks, and ERR_COUNT is 1. The LB hold then ends at its limit.
+  the error it is not started in either build, which the test and the model
+  check, and ERR_COUNT is 1. The LB hold then ends at its limit.
 
 In LB the bench's AXI4 memory holds back the BRESP of whichever failing burst
 was issued first until the master has taken the other's error response, so
@@ -500,11 +512,10 @@ and the rerun must merge exactly.
   as one unit, so both reach the bus and ERR_COUNT is 2. In LB the state word
   is answered first and reported.
 - The last row burst of one victim and the first row burst of the victim of
-  the next lookup, in another set. The specification allows the second
-  write-back to go out before the first is acknowledged but does not require
-  it. The design holds every lookup behind an eviction until the victim is
-  acknowledged, so in both builds only the first victim is written, the test
-  prints this, and ERR_COUNT is 1. The LB hold then ends at its limit.
+  the next lookup, in another set. A victim is read only once the write-back
+  of the one before it has been acknowledged, so only the first victim is
+  written, which the test and the model check, and ERR_COUNT is 1. The LB
+  hold then ends at its limit.
 
 ``werr_select_two_requests`` fails two write requests of one SELECT_PACK of
 2,048 elements with k = N: the second burst of residual-out request 3 and the
@@ -547,6 +558,28 @@ one application of its gradient, computed with the model's optimizer and the
 second job's SEED, bit for bit. In LB the test also checks that row 5's first
 write address comes after the last write response of row 3. The model and
 the memory images are compared after both jobs as in every test.
+
+Two tests write CTRL.ABORT while a row write-back that will fail is on the
+bus. The specification reports WRITE_ERROR for that row also after an abort,
+because the row is left undefined. Both tests use the bus timing of the
+recovery tests and fail only the last burst of the row (bytes 128 to 255 in
+LB, 240 to 255 in LQ). The abort is written 5 cycles after the row's first
+write address, and the test fails unless the abort write completes before
+the row's error response.
+
+- ``update_abort_write_error`` (both builds, seeds 991 and 992) uses the
+  rows 3 and 5 of the recovery tests with SGD. It expects WRITE_ERROR with
+  ITEM 3, COUNT 0, ERR_TAG 0xC2000003, ERR_ADDR at the last burst and
+  ERR_COUNT 1, STATUS.SLOTS high and no write of row 5. Row 3 is then
+  restored from the copy and a second UPDATE must leave every row equal to
+  the copy with one application of its gradient.
+- ``backward_abort_write_error`` (both builds, seeds 993 and 994) fills one
+  set with s0 to s3 in bag 0 and looks up row 8 and then s4 in bag 1, so s4
+  evicts s0. It expects WRITE_ERROR for s0 with COUNT 1 and LOOKUP 1, no
+  table write but s0's, and s0 undefined and still in its slot. After s0 is
+  restored, the BACKWARD continues from bag 1 lookup 1 and an UPDATE
+  follows. The images must match the model, and in LB every lookup must
+  reach its row exactly once over the logged write-backs.
 
 Reset
 -----
