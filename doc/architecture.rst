@@ -1342,8 +1342,7 @@ visible in the cycle after it accepts the write request, so a read requested
 in any cycle after a write was accepted always sees that write. The
 request's range runs from the first byte of its first bus word to the last
 byte of its last bus word, and it is compared with the entry's bounds in
-32 bits with both ends included, so a request or an entry that ends at
-2^32 needs no carry. The comparison is registered, so a request that has
+32 bits with both ends included. The comparison is registered, so a request that has
 just reached the head of its queue, or an entry that has just become valid,
 holds issue for one cycle.
 This relies on the write engine changing an entry's bounds only while the

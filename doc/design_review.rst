@@ -173,9 +173,9 @@ First review
      - medium
      - 512-word row buffers cut into spans of the rounded dimension, so
        LQ holds four to eight rows and LB four to 32, with 16 and 32
-       entries from read-out to slot free. Since UPDATE writes back one row
-       at a time (R7), these rows are read ahead, but the write round trip
-       of each row sets the UPDATE rate.
+       entries from read-out to slot free. UPDATE writes back one row at a
+       time (R7), so these rows are read ahead and the write round trip of
+       each row sets the UPDATE rate.
      - ``make opt-rate``: LQ ``update_rate`` (one window per point in
        ``make test``), then LB ``update_rate_lb`` (256 slots behind 40
        cycles, with the R-channel occupancy, also in ``make test-lb``).

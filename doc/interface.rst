@@ -876,8 +876,8 @@ the lookup's row, so the victim's gradient stays in the slot buffer until it
 is in memory. Victims are written back in the order of the lookups that evict
 them, each only once the write-back of the one before it has been
 acknowledged, so a bus error leaves at most one victim undefined, the
-reported one. A row evicted and looked up again in the same job gets a new slot, and
-its next update starts from the row as written.
+reported one. A row evicted and looked up again in the same job gets a new
+slot, and its next update starts from the row as written.
 
 BACKWARD results and failures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

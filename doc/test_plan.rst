@@ -338,8 +338,8 @@ burst (LQ). Every result is compared with the model.
   SELECT_PACK jobs, each behind the write barrier.
 - ``addr_top_ring`` runs GATHER, SELECT_PACK, FENCE and GATHER in a ring of
   two entries at 0xFFFFFF80, whose second entry writes its status block to
-  0xFFFFFFF0 to 0xFFFFFFFF, and then a SELECT_PACK that fails its checks in
-  that entry and the job after it in entry 0.
+  0xFFFFFFF0 to 0xFFFFFFFF, and then a FENCE, a SELECT_PACK that fails its
+  checks in that entry and the job after it in entry 0.
 
 Every one of them also fails on a request below the set-up memory, where a
 burst that wrapped past the top would land.

@@ -208,8 +208,8 @@ LDM_TEST_BOTH(addr_top_prod_word, 2103, 2203) {
 // Entry 1 of a two-entry ring sits at 0xFFFFFFC0, and its status block at
 // 0xFFFFFFF0 takes the last 16 bytes. The ring runs GATHER, SELECT_PACK,
 // FENCE and GATHER, so that each entry is used twice and the consumer wraps
-// from the last entry back to 0xFFFFFF80. A SELECT_PACK that fails its checks
-// in the last entry then halts the ring, and the job after it runs in entry 0
+// from the last entry back to 0xFFFFFF80. After a FENCE in entry 0, a
+// SELECT_PACK that fails its checks in the last entry halts the ring, and the job after it runs in entry 0
 // once the ring is resumed.
 LDM_TEST_BOTH(addr_top_ring, 2104, 2204) {
   UploadRing ring;

@@ -766,11 +766,10 @@ feature that is not built, with its reason.
 - UPDATE writes back one row, with its state word, at a time, so that a bus
   error leaves only the reported row undefined (interface specification,
   UPDATE). Each row then costs a whole write round trip, and `make opt-rate`
-  went from 2.5 to 13.4 cycles per row (LB, dim 8, SGD, 4 cycles of read
-  latency) and from 34.4 to 59.1 at dim 128, with the read channel 15% to
-  55% busy. The reads of later rows still run ahead, as design review R13
-  planned, but the write round trip, not the read channel, now sets the rate.
-  No requirement sets an UPDATE rate. A write engine that forms the next
+  gives 13.4 cycles per row (LB, dim 8, SGD, 4 cycles of read latency) and
+  59.1 at dim 128, with the read channel 15% to 55% busy. The reads of later
+  rows run ahead (design review R13), but the write round trip sets the
+  rate. No requirement sets an UPDATE rate. A write engine that forms the next
   row's bursts ahead and holds only their issue would win back part of it.
   The write engine's checker asserts that a row and its state word leave as
   one unit, but the engine itself does not enforce it.
@@ -793,9 +792,9 @@ feature that is not built, with its reason.
   closed (the flush points were moved to the top's clock for this reason).
 - `update_abort_read_error` accepts ABORTED with any prefix of at most the
   rows below the failing one written back, because the ports do not show
-  when a row starts. Since an UPDATE abort also stops the optimizer's reads,
-  every run of it on both builds ends ABORTED, so the READ_ERROR outcome that
-  the specification also allows there is no longer seen. Two failing write
+  when a row starts. An UPDATE abort also stops the optimizer's reads, and
+  every run of the test on both builds ends ABORTED, so the READ_ERROR
+  outcome that the specification also allows there is not seen. Two failing write
   requests answered out of order on AXI4 are tested in UPDATE (a row and its
   state word), BACKWARD (a row and its state word), SELECT_PACK and MERGE,
   but on LQ the second request of SELECT_PACK and of MERGE never reaches the
