@@ -685,3 +685,37 @@ not built yet, and no test of these rows exists.
        the residual, and the residual identity of N4 holds exactly.
      - Not yet written. Planned: the LQ residual identity with noise checked
        per element, which covers an element sent as zero.
+
+Review of the repairs after release 4.0
+---------------------------------------
+
+Writing back one UPDATE row at a time changed when rows reach memory. A
+reviewer who had no part in the repairs read the requirements, the changed
+specification and the change itself, and worked the case below through it.
+The design already gave the outcome that software needs, and the
+specification said otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - W1
+     - LB UPDATE with rows 3 and 5 in slots. The last burst of row 3's
+       write-back answers SLVERR, and CTRL.ABORT is written five cycles
+       after row 3's first write address. The Ordering rule reported the
+       failure that came first, which is the abort, so ABORTED would name
+       no row while row 3 is left undefined, and the next UPDATE would
+       apply its gradient to a broken row.
+     - medium
+     - A bus error on a row write-back that had started is reported as
+       WRITE_ERROR also when an abort came first, in UPDATE and in
+       BACKWARD (Loudi-EMB interface specification, UPDATE, BACKWARD
+       results and failures, and Ordering).
+     - ``update_abort_write_error`` and ``backward_abort_write_error`` on
+       both builds, each followed by the recovery that restores the
+       reported row and checked against the model.
