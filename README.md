@@ -119,11 +119,12 @@ under `build/pydeps`), runs the same steps and then `make coverage`,
 `make formal` and `make mutants`. In CI the two top-level test steps run on
 the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
-of the top-level tests uses the team's simulator. On the tree after release
-4.0 (Work after release 4.0 below), in a fresh clone with an empty HOME on
-the eight-core build machine, it reported 637 passed, 0 failed, in 33
-minutes of wall time and 120 minutes of user CPU time. The mutants step builds each mutant in a kept
-copy per worker and takes about 9 minutes of it.
+of the top-level tests uses the team's simulator. On the current tree
+(Repairs after release 4.0 below), in a fresh clone with an empty HOME on
+the eight-core build machine, it reported 657 passed, 0 failed, in 19
+minutes of wall time and 70 minutes of user CPU time. The mutants step
+builds each mutant in a kept copy per worker and takes about 5 minutes of
+it.
 Other targets are listed by `make help`; `make model` needs the `rumur`
 package, which CI does not install.
 The synthesis, layout, simulation and equivalence tools are named only in
@@ -637,13 +638,21 @@ Every figure below was measured on this tree, whose RTL is that of commit
 | AXI R-channel cycles with a beat, LB GATHER of the same bags, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned | `make bw-lb` |
 | LB gradient stream, 24 bags of 32 lookups of 64-element rows, a beat offered every cycle | every offered beat taken but for the slot pipeline's stalls | 384 of 384 beats; 12,925 cycles; no idle pipeline cycle | `make stream-rate-lb` |
 | UPDATE cycles per row, 256 rows | no target in the requirements | LQ zero-wait: 15.45 (dim 8 SGD), 16.54 (dim 8 Adagrad), 135.16 and 137.16 (dim 128). LB behind 4 cycles of read latency: 13.4 and 14.5 at dim 8, 59.1 and 60.6 at dim 128; behind 40 cycles at most 1.7 more | `make opt-rate` |
-@@CI_ROW@@
+| Seeded LQ rounds of GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.18 million cycles) | `make rounds` |
+| Seeded LB rounds of the same five jobs, bit-exact, packets recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.44 million cycles); NumPy check of 200 jobs and 149 packets, 0 differ | `make rounds-lb` |
+| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.5% lines, 98.8% branches, 134 plan points hit, 3 excluded with reasons; LB 95.4% lines, 99.3% branches, 168 plan points hit, 4 excluded with reasons | `make coverage` |
+| Formal proofs and bounded checks | pass | 35 tasks pass, the read and write engines' environments now with requests in the top address window | `make formal` |
+| One-line RTL faults | every row killed or settled, at most two waived | 68 rows: 56 killed, 5 killed by another or an added test, 5 proved equivalent, 2 waived (M08, M18), none open | `make mutants` |
+| CI in a fresh clone with an empty HOME | all pass | 657 passed, 0 failed, in 19 minutes of wall time and 70 minutes of user CPU time on eight cores | `.ci/run` |
 
 The layouts ran two at a time with two cores each, about 25 minutes for
 all 34 units. The synthesized netlists of the gate-level and power runs
 are those of `make synth` and `make synth-lb` above. `make cost-lq`,
 `make cost-lb`, `make merge-cost`, `make index-wrap` and `make regions-lq`
-were not run on this tree. @@ROUNDS@@
+were not run on this tree. `make rounds`, `make rounds-lb` and the
+equivalence proofs of the settled mutants (`make mutants-equiv`, all five
+hold) ran on commit `e1faca6`, whose RTL is that of this tree, and only
+tests, the model and documents changed after it.
 
 #### Unit layouts
 
@@ -712,7 +721,8 @@ feature that is not built, with its reason.
   because the exclusion list cannot name a line range.
 - The LB rounds check their MERGE jobs against the model only; the SoftFloat
   merge check takes the dumps of the MERGE tests.
-- `duplicates` pairs the LB merge check's dump reader with the selection
+- `duplicates` pairs the recovery steps of the UPDATE recovery and abort
+  tests with each other, the LB merge check's dump reader with the selection
   check's, the merge datapath's table and SNAP_OUT write blocks with each
   other, and setup blocks inside `tests_merge_errors.cpp` and the decoder
   bench.
@@ -802,6 +812,10 @@ feature that is not built, with its reason.
   on LB only there. UPDATE and BACKWARD write back one row at a time, so two
   failing rows are never in flight together. A fault on an LB bus word that
   two requests share is not tested.
+- After a BACKWARD failure that no victim caused (a bag-list read error or
+  a stream error), the model still accepts write-backs of several later
+  victims in lookup order, although one victim is written back at a time.
+  After a failed victim it accepts none.
 - The specification does not say what a region, a ring or an array that
   would run past the top of the address space does. The tests place the
   last byte of a request at 0xFFFFFFFF (`addr_top_*`) but never across it.
