@@ -620,8 +620,14 @@ not a release either:
 - The unit layouts gave every port 30% of the period. A unit port wired to
   a port of its top now takes the delays of the top's constraints, and
   `make pnr-table` checks the lists of such ports against the tops.
-- Lint waivers on the core's client handshakes, kept from before every
-  client unit was built, are gone.
+- Lint no longer waives unused handshakes of the core's clients.
+
+The interface specification also now states several rules that the design
+keeps but the text gave otherwise or left open: the bag charged for a
+bag-list error, a late MERGE abort, the reads left after a SELECT_PACK
+abort, the gradient stream flush after a failed check, the opcode field of
+the status block, FENCE counts, the region check, and aborts around the
+command ring.
 
 Every figure below was measured on this tree, whose RTL is that of commit
 `7cedcb1`.
