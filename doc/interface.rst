@@ -453,7 +453,10 @@ word and the state word's error response is taken first, the state word is
 reported. In LQ the AHB-Lite slave answers the transfers in bus order, so
 the failing burst issued first is reported. This rule decides between write
 failures in every job, and the rules of each job below decide only between a
-write failure and a failure of another kind. ERR_COUNT counts a request
+write failure and a failure of another kind. In BACKWARD and UPDATE a failed row
+or state word write-back, and a held row that the job reaches, is reported
+whatever failure of another kind came first. A held row's report (UPDATE, Held rows) gives the start address of
+the request that had failed instead of a burst's. ERR_COUNT counts a request
 once, however many of its bursts fail, so a row whose row burst and state
 word both fail counts two. Which requests still reach the bus after the
 first failure depends on how far they had got when the job stopped, so
@@ -909,6 +912,11 @@ has been applied exactly once, and none from it on. Software continues with
   with its state word, and keeps its slot and gradient. Software restores the
   row and state word before it continues, and the next write-back of the slot
   applies the kept gradient to them.
+- A lookup that would evict a held row (see UPDATE, Held rows) is not
+  applied. The victim is neither read nor written, and the job fails with
+  WRITE_ERROR for that row, with the values given there, unless a victim
+  write-back of the job failed before. The row is then no longer held, and
+  software restores it before it continues, as for a failed victim.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -922,15 +930,20 @@ bus error reading victim row r              READ_ERROR     r     0x84
 bus error reading the state word of r       READ_ERROR     r     0x85
 bus error writing victim row r              WRITE_ERROR    r     0xC2
 bus error writing the state word of r       WRITE_ERROR    r     0xC3
+lookup evicts held row r, its row failed    WRITE_ERROR    r     0xC2
+lookup evicts held row r, its state failed  WRITE_ERROR    r     0xC3
 gradient packet of bag b malformed (LB)     STREAM_ERROR   b     0x00
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
 For a read, ERR_ADDR holds the start address of the failing request, as in
 GATHER, and a failed write reports as given in Write bursts. One victim is
-read and written back at a time, so at most one victim fails. A bus error on
-the write-back of a victim gives WRITE_ERROR also when an abort came first, as
-in UPDATE.
+read and written back at a time, so at most one victim fails. A victim whose
+write-back was issued before another failure of the job can still fail after
+it. A bus error on the write-back of a victim therefore gives WRITE_ERROR
+with that victim's row and burst whatever failure came first, an abort, a
+failed check, a read error or a stream error, so the report names the row
+left undefined. COUNT and LOOKUP still name the first lookup not applied.
 
 Deduplication
 -------------
@@ -1008,26 +1021,62 @@ arithmetic, sections LQ optimizer and LB optimizer. SGD reads and writes no
 state word. A slot is freed when its write-back is acknowledged without
 error, and COUNT is the number of slots freed.
 
-The write-back of a row starts only once the write-back of the row before
-it has been acknowledged, so at most one row, with its state word, is being
-written at any time. An abort or a bus error on a write starts no further
-row. An abort after the last row has started has no effect, and the job
-completes with OK. A row whose write-back had started is completed and freed
-when acknowledged without error. A bus error on it gives WRITE_ERROR also when
-an abort came first, so the report names the row left undefined.
+Up to eight rows, each with its state word, are written back at a time, less
+one for every held row (below): a row's write-back starts only while fewer
+than 8 - H rows are being written, with H the number of held rows. An abort
+or a bus error on a write starts no further row. An abort after the last row
+has started has no effect, and the job completes with OK. A row whose
+write-back had started is completed, and freed when acknowledged without
+error.
 
-A bus error on a write therefore leaves exactly one row undefined, the
-reported one. Its contents and state word are undefined and its slot keeps
-the gradient. Every other slot not freed keeps its gradient, and its row and
-state word are as before the job. Software restores the reported row and,
-with Adagrad, its state word from its own copy, writes CTRL.RESUME and runs
-UPDATE again, which writes back every slot not freed. Every gradient then
-reaches its row exactly once.
+A bus error on a write gives WRITE_ERROR for the burst whose error response
+the engine took first, as in Write bursts, also when an abort came first.
+The row of that burst is the reported row. Its contents and state word are
+undefined and its slot keeps the gradient. Any other row whose write-back had
+started and met a bus error is undefined in the same way, keeps its slot and
+gradient, and becomes a held row. Every other slot not freed keeps its
+gradient, and its row and state word are as before the job.
+
+Held rows
+~~~~~~~~~
+
+A held row is one whose write-back failed and that no job has reported yet.
+A job that reaches the slot of a held row, an UPDATE as it visits the slot or
+a BACKWARD lookup that evicts it, reads and writes neither the row nor its
+state word and fails as for a failed read of that row, described below for
+UPDATE and under BACKWARD results and failures, with these values:
+
+- The code is WRITE_ERROR and ITEM is the row number r.
+- ERR_TAG[27:24] is 2 when the row's own write request had failed, also when
+  its state word had failed as well, and 3 when only its state word had.
+- ERR_ADDR is the start address of that request, ``BASE + r * STRIDE`` for
+  the row and ``STATE + r * 4`` for the state word.
+
+The row is then reported and no longer held. When a write-back of the same
+job fails, the job reports that write error instead and the row stays held.
+An UPDATE abort and a held row of the same UPDATE behave as an abort and a
+read error: the job reports either WRITE_ERROR for the held row, which is then
+no longer held, or ABORTED, and the row stays held. ERR_COUNT counts the
+write requests of the job that failed, so it is zero when the held row's
+report is the job's only failure. At most seven rows are held at any time,
+because a job writes at most 8 - H rows at once and reports one of those
+that fail. Reset clears the held rows together with the slot buffer.
+
+Recovering from a write error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software restores the reported row and, with Adagrad, its state word from its
+own copy, writes CTRL.RESUME and runs UPDATE again, and repeats these steps
+while UPDATE ends with WRITE_ERROR. Each run writes back every slot not freed
+up to the next held row, which it reports, so every held row is reported in
+turn and every gradient reaches its row exactly once.
 
 A bus error on the row or state word read of a row leaves the row and its
 state word untouched. Every row visited before it is still written back,
 unless a write error stops the job first, and is freed when acknowledged
-without error. No row from the failing one on is written back. So the failing
+without error. No row from the failing one on is written back. A held row
+that the visit reaches ends the write-backs in the same way, and of a held
+row and a failed read the one in the lower slot is reported. So the failing
 row's slot and every valid slot above it stay occupied, and COUNT is the
 number of slots below it that were freed. The failing row takes no LFSR step.
 
@@ -1055,9 +1104,10 @@ lowest c slots are written back and freed, and every other slot keeps its
 gradient, so a further UPDATE writes the rest.
 
 A failed write-back always belongs to a row in a lower slot than the first
-failing read, because no row from that one on is written back. The job then
-reports WRITE_ERROR for the first write burst that failed, as in the table
-below and in Write bursts, and none of its read errors.
+failing read or held row, because no row from that one on is written back.
+The job then reports WRITE_ERROR for the first write burst that failed, as in
+the table below and in Write bursts, and none of its read errors. The failing
+rows that it does not report become held rows.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -1066,6 +1116,8 @@ bus error reading row r                     READ_ERROR     r     0x84
 bus error reading the state word of r       READ_ERROR     r     0x85
 bus error writing row r                     WRITE_ERROR    r     0xC2
 bus error writing the state word of r       WRITE_ERROR    r     0xC3
+held row r reached, its row request failed  WRITE_ERROR    r     0xC2
+held row r reached, its state word failed   WRITE_ERROR    r     0xC3
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
 
