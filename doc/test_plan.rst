@@ -269,6 +269,9 @@ gradient applied once        ``update_write_error_recovery_reversed``
                              ``update_write_error_recovery_last_burst``
 Abort ahead of a failing     ``update_abort_write_error``               none
 row write-back               ``backward_abort_write_error``
+Victim write-back failing    ``victim_late_error_index_read``           none
+after another failure of     ``victim_late_error_short_packet``
+its BACKWARD                 ``victim_late_error_short_packet_late``
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -580,6 +583,34 @@ the row's error response.
   restored, the BACKWARD continues from bag 1 lookup 1 and an UPDATE
   follows. The images must match the model, and in LB every lookup must
   reach its row exactly once over the logged write-backs.
+
+The late victim tests fail a victim write-back after another failure of the
+same BACKWARD, while the victim is on the bus. The specification reports
+WRITE_ERROR for the victim whatever failure came first, because the row is
+left undefined. A table of 256 rows of 128 elements at STRIDE 256 uses SGD
+with LR 0.5 and POOL sum, and rows 0x00, 0x11, 0x22, 0x33 and 0x44 fall into
+set 0. In LB reads answer after 2 cycles and write responses come 300 cycles
+after the last beat. A first BACKWARD of the bag {0x00, 0x11, 0x22, 0x33}
+fills set 0. A second one of the bags {0x44}, {0x01 to 0x21 without 0x11}
+and {0x40} evicts row 0x00 in its first lookup, and the last burst of row
+0x00 (bytes 128 to 255) answers SLVERR. Each test expects WRITE_ERROR with
+ITEM 0, ERR_TAG 0xC2000000, ERR_ADDR at byte 128 of row 0x00, COUNT 0,
+LOOKUP 0 and ERR_COUNT 1, and no table write but row 0x00's. It fails unless
+the victim's failing burst reached the bus and the other failure came before
+its error response. Software then restores the row that a WRITE_ERROR names,
+ends the flush, continues the BACKWARD from COUNT and LOOKUP with the same
+gradients and runs UPDATE. Both jobs must end OK, and every row of the table
+must equal the copy taken before the second BACKWARD with one SGD update by
+its bag's gradient, computed with the model's LB optimizer, bit for bit.
+
+- ``victim_late_error_index_read`` (LB, seed 995) fails the read of bag 2's
+  index word. The reads accepted within 16 cycles after the one that carries
+  index word 31 answer after 165 cycles, so the error returns about 30 cycles
+  after the victim's first write address.
+- ``victim_late_error_short_packet`` (LB, seed 996) ends bag 1's packet one
+  beat early and offers it 160 cycles after the doorbell, after bag 0's
+  packet. ``victim_late_error_short_packet_late`` (LB, seed 997) offers it
+  280 cycles after the doorbell, once the victim is on the bus.
 
 Reset
 -----
