@@ -272,6 +272,10 @@ row write-back               ``backward_abort_write_error``
 Victim write-back failing    ``victim_late_error_index_read``           none
 after another failure of     ``victim_late_error_short_packet``
 its BACKWARD                 ``victim_late_error_short_packet_late``
+                             ``victim_late_error_index_range``
+                             ``victim_late_error_bag_too_long``
+                             ``victim_late_error_abort``
+                             ``victim_late_error_gradient_read``
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -611,6 +615,34 @@ its bag's gradient, computed with the model's LB optimizer, bit for bit.
   beat early and offers it 160 cycles after the doorbell, after bag 0's
   packet. ``victim_late_error_short_packet_late`` (LB, seed 997) offers it
   280 cycles after the doorbell, once the victim is on the bus.
+
+The same set-up runs further failures of the job, on both builds unless
+noted. In LQ the AHB has no wait states, the victim's last burst is bytes 240
+to 255, and the images are compared with the model's alone, because the LQ
+update rounds with the job's LFSR.
+
+- ``victim_late_error_index_range`` (seeds 998 and 999) puts row 256, out of
+  range, in bag 2. In LB the index returns while the victim is on the bus,
+  as in the read error test. In LQ the whole bag list is read before the
+  victim is written, and the check takes effect only once bag 0 is applied.
+- ``victim_late_error_bag_too_long`` (seeds 1000 and 1001) gives bag 2
+  33 lookups, which the offsets show before the victim is written.
+- In both check tests software restores the reported row and rewrites bag 2
+  as {0x40} before it continues.
+- ``victim_late_error_abort`` (seeds 1002 and 1003) writes CTRL.ABORT 5
+  cycles after the victim's first write address.
+- ``victim_late_error_gradient_read`` (LQ, seed 1004) fails the read of the
+  pooled gradient of bag 2 at byte 256, which LQ reads while the victim is
+  written. The last transfer of every write burst takes 40 wait states, so
+  the victim stays on the bus for about 800 cycles.
+
+In LQ we found no way to fail a bag list read while a victim is on the bus.
+In every run the engine read the index list ahead and then paused, and it
+read again only after lookups had been applied, which none is while one waits
+for its victim. We tried 8 more bags of 32 hits behind bag 2, bag 0 led by
+31 hits, none, 2 or 6 wait states on every read and none or 40 on the last
+write transfer of a burst. The last index read always came before the
+victim's first write address, and so did the read of bag 1's gradient.
 
 Reset
 -----

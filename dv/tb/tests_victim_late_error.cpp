@@ -7,9 +7,9 @@
 #include "write_error_check.h"
 
 // VICTIM WRITE-BACK THAT FAILS AFTER ANOTHER FAILURE
-// A BACKWARD evicts a victim, and another failure of the job (a bag list read
-// error or a malformed gradient packet) arrives while the victim's write-back
-// is on the bus. The victim's last burst then fails. The row is left
+// A BACKWARD evicts a victim, and another failure of the job (a read error, a
+// malformed gradient packet, a failed check or an abort) arrives while the
+// victim's write-back is on the bus. The victim's last burst then fails. The row is left
 // undefined, so the job must report WRITE_ERROR for it whatever came first.
 // Software restores the reported row, continues the BACKWARD from COUNT and
 // LOOKUP and runs UPDATE, after which every row must carry its gradient
@@ -175,15 +175,15 @@ void late_victim_error(Bench& bench, const LateCase& late) {
   uint64_t short_taken = 0;
   // LB reads answer after 2 cycles, except those accepted shortly after the
   // read of index word 31, which carry the rest of the bag list. They answer
-  // late, so that the error on bag 2's index word comes back while the
-  // victim is on the bus.
+  // late, so that bag 2's index word, failing or out of range, comes back
+  // while the victim is on the bus.
   const uint32_t word31 = second.indices + 4 * 31;
   uint64_t slow_from = 0;
   size_t requests_before = bench.requests.size();
   if (lb)
     bench.cycle_hook = [&] {
       if (short_taken == 0 && bench.source.beats_taken() >= short_end) short_taken = bench.cycle();
-      if (other != Other::kIndexRead) return;
+      if (other != Other::kIndexRead && other != Other::kIndexRange) return;
       for (size_t i = requests_before; i < bench.requests.size() && slow_from == 0; i++) {
         const axi::Request& request = bench.requests[i];
         if (!request.write && request.addr <= word31 && word31 < request.addr + 8u * (request.len + 1u))
@@ -327,5 +327,39 @@ LDM_TEST_LB(victim_late_error_short_packet, 996) {
 LDM_TEST_LB(victim_late_error_short_packet_late, 997) {
   LateCase late{Other::kShortPacket, "short packet of bag 1 offered late"};
   late.short_packet_at = 280;
+  late_victim_error(bench, late);
+}
+
+// A failed check of bag 2 takes effect once bags 0 and 1 are applied, and
+// bag 0 waits for the victim, whose write-back fails. In LB the out-of-range
+// index returns while the victim is on the bus, and the over-long bag is seen
+// in the offsets before the victim is written. Software mends the bag list
+// before it continues.
+LDM_TEST_BOTH(victim_late_error_index_range, 998, 999) {
+  LateCase late{Other::kIndexRange, "index out of range in bag 2"};
+  late.between = Bench::lb();
+  late_victim_error(bench, late);
+}
+
+LDM_TEST_BOTH(victim_late_error_bag_too_long, 1000, 1001) {
+  LateCase late{Other::kBagTooLong, "bag 2 too long"};
+  late.between = false;
+  late_victim_error(bench, late);
+}
+
+// CTRL.ABORT written 5 cycles after the victim's first write address
+LDM_TEST_BOTH(victim_late_error_abort, 1002, 1003) {
+  LateCase late{Other::kAbort, "abort"};
+  late_victim_error(bench, late);
+}
+
+// LQ reads the pooled gradient of bag 2 while the victim is written, so a
+// read error on it meets the victim on the bus. Wait states on the last
+// transfer of every write burst keep the victim there longer.
+LATE_TEST_LQ(victim_late_error_gradient_read, 1004) {
+  LateCase late{Other::kGradientRead, "bag 2 gradient read error"};
+  late.last_write_waits = 40;
+  late.gradient_bag = 2;
+  late.gradient_offset = 0x100;
   late_victim_error(bench, late);
 }
