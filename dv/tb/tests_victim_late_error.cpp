@@ -244,7 +244,7 @@ void late_victim_error(Bench& bench, const LateCase& late) {
   bench.check(victim_issued != 0, "%s: the victim was not written", what);
   bench.check(victim_failed != 0, "%s: no error response for the victim's burst at 0x%08x", what, err_addr);
   bench.check(other_at != 0, "%s: the %s was not seen", what, name);
-  if (late.between)
+  if (late.between && victim_failed != 0)
     bench.check(other_at < victim_failed, "%s: the %s at cycle %llu does not come before the victim's error response",
                 what, name, static_cast<unsigned long long>(other_at));
 
