@@ -342,7 +342,10 @@ the status block is still written. Its opcode field is zero when the beat
 that carries word 0 returned the error. A bus error on the status block write
 fails the job with WRITE_ERROR and replaces any earlier failure of the job:
 ERR_TAG is 0xC0000000 plus the block's ITEM and ERR_ADDR is the descriptor
-address plus 48. The entry is consumed and the ring halts.
+address plus 48. The entry is consumed and the ring halts. The ERR registers
+then no longer tell which failure the block reported. When that was a row
+write error of BACKWARD or UPDATE, the row is undefined and no later job names
+it, so software cannot tell which row to restore.
 
 An abort written while an entry is being fetched applies to that job. It has
 no effect on a FENCE without WAIT, on an UPDATE of an empty slot buffer or on
@@ -371,8 +374,9 @@ Number Read client                           Number  Write client
 ====== ===================================== ======= ============================
 
 A bus error sets ERR_TAG.BUS, sets ERR_TAG.WRITE for a write client and
-puts the client's number in ERR_TAG[27:24]. Any other failure leaves bits
-[31:24] zero and ERR_ADDR zero. ERR_TAG[23:0] always equals the status block's
+puts the client's number in ERR_TAG[27:24], and so does the report of a held
+row (UPDATE, Held rows) for the write that had failed. Any other failure
+leaves bits [31:24] zero and ERR_ADDR zero. ERR_TAG[23:0] always equals the status block's
 ITEM.
 
 Write bursts
@@ -453,10 +457,10 @@ word and the state word's error response is taken first, the state word is
 reported. In LQ the AHB-Lite slave answers the transfers in bus order, so
 the failing burst issued first is reported. This rule decides between write
 failures in every job, and the rules of each job below decide only between a
-write failure and a failure of another kind. In BACKWARD and UPDATE a failed row
-or state word write-back, and a held row that the job reaches, is reported
-whatever failure of another kind came first. A held row's report (UPDATE, Held rows) gives the start address of
-the request that had failed instead of a burst's. ERR_COUNT counts a request
+write failure and a failure of another kind. In BACKWARD and UPDATE a failed
+row or state word write-back is reported whatever failure of another kind
+came first, so the report names the row that it left undefined. ERR_COUNT
+counts a request
 once, however many of its bursts fail, so a row whose row burst and state
 word both fail counts two. Which requests still reach the bus after the
 first failure depends on how far they had got when the job stopped, so
@@ -912,11 +916,9 @@ has been applied exactly once, and none from it on. Software continues with
   with its state word, and keeps its slot and gradient. Software restores the
   row and state word before it continues, and the next write-back of the slot
   applies the kept gradient to them.
-- A lookup that would evict a held row (see UPDATE, Held rows) is not
-  applied. The victim is neither read nor written, and the job fails with
-  WRITE_ERROR for that row, with the values given there, unless a victim
-  write-back of the job failed before. The row is then no longer held, and
-  software restores it before it continues, as for a failed victim.
+- A lookup that would evict a held row is not applied, and the job fails
+  with WRITE_ERROR for that row as given in UPDATE, Held rows. Software
+  restores the row before it continues, as for a failed victim.
 
 =========================================== ============== ===== ===============
 Failure                                     Code           ITEM  ERR_TAG[31:24]
@@ -940,10 +942,9 @@ For a read, ERR_ADDR holds the start address of the failing request, as in
 GATHER, and a failed write reports as given in Write bursts. One victim is
 read and written back at a time, so at most one victim fails. A victim whose
 write-back was issued before another failure of the job can still fail after
-it. A bus error on the write-back of a victim therefore gives WRITE_ERROR
-with that victim's row and burst whatever failure came first, an abort, a
-failed check, a read error or a stream error, so the report names the row
-left undefined. COUNT and LOOKUP still name the first lookup not applied.
+it. Its bus error is then reported, as Write bursts gives, in place of the
+abort, failed check, read error or stream error that came first, and COUNT
+and LOOKUP still name the first lookup not applied.
 
 Deduplication
 -------------
@@ -1021,13 +1022,13 @@ arithmetic, sections LQ optimizer and LB optimizer. SGD reads and writes no
 state word. A slot is freed when its write-back is acknowledged without
 error, and COUNT is the number of slots freed.
 
-Up to eight rows, each with its state word, are written back at a time, less
-one for every held row (below): a row's write-back starts only while fewer
-than 8 - H rows are being written, with H the number of held rows. An abort
-or a bus error on a write starts no further row. An abort after the last row
-has started has no effect, and the job completes with OK. A row whose
-write-back had started is completed, and freed when acknowledged without
-error.
+Up to eight rows, each with its state word, are written back at a time, and
+one fewer for every held row (see Held rows below). So a row's write-back
+starts only while fewer than 8 - H rows are being written, with H the number
+of held rows. An abort or a bus error on a write starts no further row. An
+abort after the last row has started has no effect, and the job completes
+with OK. A row whose write-back had started is completed, and freed when
+acknowledged without error.
 
 A bus error on a write gives WRITE_ERROR for the burst whose error response
 the engine took first, as in Write bursts, also when an abort came first.
@@ -1036,40 +1037,6 @@ undefined and its slot keeps the gradient. Any other row whose write-back had
 started and met a bus error is undefined in the same way, keeps its slot and
 gradient, and becomes a held row. Every other slot not freed keeps its
 gradient, and its row and state word are as before the job.
-
-Held rows
-~~~~~~~~~
-
-A held row is one whose write-back failed and that no job has reported yet.
-A job that reaches the slot of a held row, an UPDATE as it visits the slot or
-a BACKWARD lookup that evicts it, reads and writes neither the row nor its
-state word and fails as for a failed read of that row, described below for
-UPDATE and under BACKWARD results and failures, with these values:
-
-- The code is WRITE_ERROR and ITEM is the row number r.
-- ERR_TAG[27:24] is 2 when the row's own write request had failed, also when
-  its state word had failed as well, and 3 when only its state word had.
-- ERR_ADDR is the start address of that request, ``BASE + r * STRIDE`` for
-  the row and ``STATE + r * 4`` for the state word.
-
-The row is then reported and no longer held. When a write-back of the same
-job fails, the job reports that write error instead and the row stays held.
-An UPDATE abort and a held row of the same UPDATE behave as an abort and a
-read error: the job reports either WRITE_ERROR for the held row, which is then
-no longer held, or ABORTED, and the row stays held. ERR_COUNT counts the
-write requests of the job that failed, so it is zero when the held row's
-report is the job's only failure. At most seven rows are held at any time,
-because a job writes at most 8 - H rows at once and reports one of those
-that fail. Reset clears the held rows together with the slot buffer.
-
-Recovering from a write error
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Software restores the reported row and, with Adagrad, its state word from its
-own copy, writes CTRL.RESUME and runs UPDATE again, and repeats these steps
-while UPDATE ends with WRITE_ERROR. Each run writes back every slot not freed
-up to the next held row, which it reports, so every held row is reported in
-turn and every gradient reaches its row exactly once.
 
 A bus error on the row or state word read of a row leaves the row and its
 state word untouched. Every row visited before it is still written back,
@@ -1120,6 +1087,55 @@ held row r reached, its row request failed  WRITE_ERROR    r     0xC2
 held row r reached, its state word failed   WRITE_ERROR    r     0xC3
 abort                                       ABORTED        0     0x00
 =========================================== ============== ===== ===============
+
+Held rows
+~~~~~~~~~
+
+A held row is one whose write-back failed and that no report has named yet.
+Only UPDATE makes held rows, because BACKWARD writes back one victim at a
+time and reports the one that fails. An UPDATE reaches a held row when its
+visit comes to the row's slot, and a BACKWARD when a lookup would evict it.
+The job then reads and writes neither the row nor its state word, takes no
+LFSR step for it and fails as for a failed read of that row. In UPDATE every
+row visited before it is still written back and none from it on, and in
+BACKWARD the lookup is not applied and the set's pointer does not advance.
+The report has these values:
+
+- The code is WRITE_ERROR and ITEM is the row number r.
+- ERR_TAG[27:24] is 2 when the row's own write request had failed, also when
+  its state word had failed as well, and 3 when only its state word had.
+  ERR_TAG.BUS and ERR_TAG.WRITE are set as for that write.
+- ERR_ADDR is the start address of that request, ``BASE + r * STRIDE`` for
+  the row and ``STATE + r * 4`` for the state word.
+- ERR_COUNT counts the write requests of this job that failed, so it is zero
+  when the held row is the job's only failure.
+
+The row is then no longer held. A held row counts as a failed write-back for
+the choice between failures (Write bursts), with two exceptions. When a
+write-back of the same job fails, the job reports that write error and the
+row stays held. An UPDATE abort and a held row of the same UPDATE behave as
+an abort and a read error, so the job reports either WRITE_ERROR for the held
+row or ABORTED, and with ABORTED the row stays held. In UPDATE a held row and
+a failed read both end the visit, so the one in the lower slot is reported.
+
+At most seven rows are held at any time, because a job writes at most 8 - H
+rows at once and reports one of those that fail. Reset clears the held rows
+together with the slot buffer and its gradients.
+
+Recovering from a write error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software keeps its own copy of every row and state word of the slot buffer,
+as they were before the UPDATE, until an UPDATE completes with OK, because a
+held row can be reported several jobs after the one whose write failed. After
+WRITE_ERROR it restores the reported row and, with Adagrad, its state word
+from that copy, writes CTRL.RESUME and runs UPDATE again. It repeats these
+steps until an UPDATE completes with OK, and after READ_ERROR or ABORTED it
+also resumes and runs UPDATE again. Each run writes back every slot not freed
+up to the next held row and reports that row, so every held row is reported
+in turn and every gradient reaches its row exactly once. Software runs no
+GATHER, SELECT_PACK or MERGE of the table in the meantime, because those jobs
+do not look for held rows and would read or overwrite undefined rows.
 
 SELECT_PACK
 -----------
@@ -1676,14 +1692,14 @@ Ordering
   A refused write changes nothing.
 - An abort during a FENCE wait ends the FENCE as above. An abort that meets
   the job's own failure reports the failure that came first, except that in
-  UPDATE the order between an abort and a read error is free, and in UPDATE
-  and BACKWARD a bus error on a row write-back is reported even after an
-  abort (see UPDATE).
+  UPDATE the order between an abort and a read error or a held row is free,
+  and in UPDATE and BACKWARD a bus error on a row write-back is reported even
+  after an abort (see UPDATE).
 - Software must not change the memory a running job reads or writes.
 - BACKWARD: a row evicted again in the same job is read for its next update
   only after the write-back of the previous update has been acknowledged,
-  because the optimizer holds a row from its read until that
-  acknowledgement and never holds one row twice.
+  because the optimizer keeps a row in its entries from its read until that
+  acknowledgement and never takes one row twice.
 - SELECT_PACK: every histogram pass after the delta pass and the emit pass
   read residual-out words that an earlier pass wrote, and the emit pass
   rewrites words that it has read. The rule for engine reads after engine
