@@ -301,62 +301,64 @@ module ldm_cmd #(
   wire [31:0] cap_addr;
   wire cap_gradient;
   wire cap_packet;
+  wire cap_row_write;
   wire stop_event;
 
   ldm_cmd_report u_report (
-      .cur_op      (cur_op),
-      .job_go      (job_go),
-      .wr_err_clear(wr_err_clear),
-      .idx_done    (idx_done),
-      .idx_fail    (idx_fail),
-      .idx_code    (idx_code),
-      .idx_item    (idx_item),
-      .idx_addr    (idx_addr),
-      .pool_done   (pool_done),
-      .pool_fail   (pool_fail),
-      .pool_code   (pool_code),
-      .pool_item   (pool_item),
-      .pool_addr   (pool_addr),
-      .dd_done     (dd_done),
-      .dd_fail     (dd_fail),
-      .dd_code     (dd_code),
-      .dd_item     (dd_item),
-      .gr_fail     (gr_fail),
-      .gr_stream   (gr_stream),
-      .opt_fail    (opt_fail),
-      .opt_code    (opt_code),
-      .opt_item    (opt_item),
-      .opt_addr    (opt_addr),
-      .opt_client  (opt_client),
-      .dnl_done    (dnl_done),
-      .dnl_fail    (dnl_fail),
-      .dnl_code    (dnl_code),
-      .dnl_item    (dnl_item),
-      .dnl_addr    (dnl_addr),
-      .dnl_client  (dnl_client),
-      .dfb_done    (dfb_done),
-      .dfb_fail    (dfb_fail),
-      .dfb_code    (dfb_code),
-      .dfb_item    (dfb_item),
-      .dfb_addr    (dfb_addr),
-      .dfb_client  (dfb_client),
-      .topk_done   (topk_done),
-      .topk_fail   (topk_fail),
-      .topk_code   (topk_code),
-      .topk_item   (topk_item),
-      .wr_err_valid(wr_err_valid),
-      .wr_err_tag  (wr_err_tag),
-      .wr_err_addr (wr_err_addr),
-      .cap_valid   (cap_valid),
-      .cap_code    (cap_code),
-      .cap_item    (cap_item),
-      .cap_bus     (cap_bus),
-      .cap_write   (cap_write),
-      .cap_client  (cap_client),
-      .cap_addr    (cap_addr),
-      .cap_gradient(cap_gradient),
-      .cap_packet  (cap_packet),
-      .stop_event  (stop_event)
+      .cur_op       (cur_op),
+      .job_go       (job_go),
+      .wr_err_clear (wr_err_clear),
+      .idx_done     (idx_done),
+      .idx_fail     (idx_fail),
+      .idx_code     (idx_code),
+      .idx_item     (idx_item),
+      .idx_addr     (idx_addr),
+      .pool_done    (pool_done),
+      .pool_fail    (pool_fail),
+      .pool_code    (pool_code),
+      .pool_item    (pool_item),
+      .pool_addr    (pool_addr),
+      .dd_done      (dd_done),
+      .dd_fail      (dd_fail),
+      .dd_code      (dd_code),
+      .dd_item      (dd_item),
+      .gr_fail      (gr_fail),
+      .gr_stream    (gr_stream),
+      .opt_fail     (opt_fail),
+      .opt_code     (opt_code),
+      .opt_item     (opt_item),
+      .opt_addr     (opt_addr),
+      .opt_client   (opt_client),
+      .dnl_done     (dnl_done),
+      .dnl_fail     (dnl_fail),
+      .dnl_code     (dnl_code),
+      .dnl_item     (dnl_item),
+      .dnl_addr     (dnl_addr),
+      .dnl_client   (dnl_client),
+      .dfb_done     (dfb_done),
+      .dfb_fail     (dfb_fail),
+      .dfb_code     (dfb_code),
+      .dfb_item     (dfb_item),
+      .dfb_addr     (dfb_addr),
+      .dfb_client   (dfb_client),
+      .topk_done    (topk_done),
+      .topk_fail    (topk_fail),
+      .topk_code    (topk_code),
+      .topk_item    (topk_item),
+      .wr_err_valid (wr_err_valid),
+      .wr_err_tag   (wr_err_tag),
+      .wr_err_addr  (wr_err_addr),
+      .cap_valid    (cap_valid),
+      .cap_code     (cap_code),
+      .cap_item     (cap_item),
+      .cap_bus      (cap_bus),
+      .cap_write    (cap_write),
+      .cap_client   (cap_client),
+      .cap_addr     (cap_addr),
+      .cap_gradient (cap_gradient),
+      .cap_packet   (cap_packet),
+      .cap_row_write(cap_row_write),
+      .stop_event   (stop_event)
   );
 
   // WORK END
@@ -392,6 +394,12 @@ module ldm_cmd #(
       cur_training ? {16'd0, dd_count} : {16'd0, pool_count};
   wire status_err_now = wc_ack_valid && wc_ack_err;
   wire ack_end = status_acked || wc_ack_valid;
+
+  // FAILURE CAPTURE
+  // The first failure of the job is kept, except that in BACKWARD and UPDATE a
+  // row or state word write error replaces one of another kind, because only
+  // its report names the row left undefined. Between write errors the first stays.
+  wire cap_take = cap_valid && (!res_fail || (cap_row_write && !res_write));
 
   // The index fetcher's failure only reaches the report at its done, which
   // waits for the pooling unit to take the bags before it.
@@ -523,7 +531,7 @@ module ldm_cmd #(
           if (cfg_abort) job_abort <= 1'b1;
           if (cur_select && select_parts_now) job_stop <= 1'b0;
           else if (stop_event) job_stop <= 1'b1;
-          if (cap_valid && !res_fail) begin
+          if (cap_take) begin
             res_fail   <= 1'b1;
             res_code   <= cap_code;
             res_item   <= cap_item;
@@ -536,7 +544,7 @@ module ldm_cmd #(
           end
 
           // The accumulator names the failing bag and request at its done.
-          if (gacc_claim && gacc_done && gacc_fail) begin
+          if (gacc_claim && gacc_done && gacc_fail && !cap_take) begin
             res_item <= gacc_item;
             res_addr <= gacc_addr;
           end

@@ -57,8 +57,9 @@ module ldm_cmd_report (
     output reg         cap_write,
     output reg  [ 3:0] cap_client,
     output reg  [31:0] cap_addr,
-    output reg         cap_gradient,  // item and address follow with the accumulator's report
-    output reg         cap_packet,    // status word 14 takes the decoder's reason code
+    output reg         cap_gradient,   // item and address follow with the accumulator's report
+    output reg         cap_packet,     // status word 14 takes the decoder's reason code
+    output reg         cap_row_write,  // a row or state word write error of BACKWARD or UPDATE
     output wire        stop_event
 );
 
@@ -67,9 +68,9 @@ module ldm_cmd_report (
   // REPORT TIMING
   // GATHER, SELECT_PACK and MERGE units report at their done. In BACKWARD and UPDATE
   // the fetcher and the optimizer hold their failure from the cycle it is
-  // reported, so the job stops at once. The optimizer reports a read error only
-  // once the rows ahead of the failing one are written back. Those levels
-  // still show the previous job's failure in the job_go cycle.
+  // reported, so the job stops at once. The optimizer reports a read error or a
+  // held row only once the rows ahead of the failing one are written back. Those
+  // levels still show the previous job's failure in the job_go cycle.
   wire backward = (cur_op == LDM_OP_BACKWARD);
   wire training = backward || (cur_op == LDM_OP_UPDATE);
 
@@ -85,9 +86,20 @@ module ldm_cmd_report (
 
   wire idx_bus = (idx_code == LDM_ST_READ_ERROR);
   wire pool_bus = (pool_code == LDM_ST_READ_ERROR) || (pool_code == LDM_ST_WRITE_ERROR);
-  wire opt_bus = (opt_code == LDM_ST_READ_ERROR);
+  wire opt_held = (opt_code == LDM_ST_WRITE_ERROR);
+  wire opt_bus = (opt_code == LDM_ST_READ_ERROR) || opt_held;
   wire dnl_bus = (dnl_code == LDM_ST_READ_ERROR);
   wire dfb_bus = (dfb_code == LDM_ST_READ_ERROR);
+
+  // ROW WRITE ERRORS
+  // A victim or row write-back issued before another failure can still fail
+  // after it, so in BACKWARD and UPDATE its capture, or a held row that the
+  // optimizer reaches, goes ahead of every other report.
+  wire [LDM_CLIW-1:0] wr_err_client = wr_err_tag[LDM_TAGW-1:LDM_ITEMW];
+  wire wr_row_client = (wr_err_client == LDM_WC_OROW[LDM_CLIW-1:0]) ||
+      (wr_err_client == LDM_WC_OSTATE[LDM_CLIW-1:0]);
+  wire wr_row_failed = wr_failed && training && wr_row_client;
+  wire opt_held_failed = opt_failed && opt_held;
 
   wire bus_event = (idx_failed && idx_bus) || (pool_failed && pool_bus) || gr_failed ||
       (opt_failed && opt_bus) || (dnl_failed && dnl_bus) || (dfb_failed && dfb_bus) ||
@@ -97,19 +109,39 @@ module ldm_cmd_report (
   // does not wait for entries that will never come.
   assign stop_event = bus_event || dnl_failed;
 
-  // FIRST FAILURE
-  // Within one cycle the units come in job order, then the write engine's own capture.
+  // REPORT SELECT
+  // A row write error comes first, the write engine's capture ahead of a held
+  // row. Then the units in job order, then the write engine's other captures.
   always @(*) begin
-    cap_valid    = 1'b0;
-    cap_code     = LDM_ST_OK;
-    cap_item     = 24'd0;
-    cap_bus      = 1'b0;
-    cap_write    = 1'b0;
-    cap_client   = 4'd0;
-    cap_addr     = 32'd0;
-    cap_gradient = 1'b0;
-    cap_packet   = 1'b0;
-    if (idx_failed) begin
+    cap_valid     = 1'b0;
+    cap_code      = LDM_ST_OK;
+    cap_item      = 24'd0;
+    cap_bus       = 1'b0;
+    cap_write     = 1'b0;
+    cap_client    = 4'd0;
+    cap_addr      = 32'd0;
+    cap_gradient  = 1'b0;
+    cap_packet    = 1'b0;
+    cap_row_write = 1'b0;
+    if (wr_row_failed) begin
+      cap_valid     = 1'b1;
+      cap_code      = LDM_ST_WRITE_ERROR;
+      cap_item      = wr_err_tag[LDM_ITEMW-1:0];
+      cap_bus       = 1'b1;
+      cap_write     = 1'b1;
+      cap_client    = wr_err_client;
+      cap_addr      = wr_err_addr;
+      cap_row_write = 1'b1;
+    end else if (opt_held_failed) begin
+      cap_valid     = 1'b1;
+      cap_code      = LDM_ST_WRITE_ERROR;
+      cap_item      = opt_item;
+      cap_bus       = 1'b1;
+      cap_write     = 1'b1;
+      cap_client    = opt_client;
+      cap_addr      = opt_addr;
+      cap_row_write = 1'b1;
+    end else if (idx_failed) begin
       cap_valid = 1'b1;
       cap_code  = idx_code;
       cap_item  = idx_item;
@@ -181,7 +213,7 @@ module ldm_cmd_report (
       cap_item   = wr_err_tag[LDM_ITEMW-1:0];
       cap_bus    = 1'b1;
       cap_write  = 1'b1;
-      cap_client = wr_err_tag[LDM_TAGW-1:LDM_ITEMW];
+      cap_client = wr_err_client;
       cap_addr   = wr_err_addr;
     end
   end
