@@ -44,6 +44,12 @@ module ldm_cmd_chk #(
     input wire [NRC-1:0] job_rd_active,
     input wire wr_err_clear,
     input wire wr_busy,
+    input wire wr_err_valid,
+    input wire [27:0] wr_err_tag,
+    input wire [31:0] wr_err_addr,
+    input wire opt_fail,
+    input wire [7:0] opt_code,
+    input wire [3:0] opt_client,
 
     input wire [3:0] cur_op,
     input wire dfb_seen,
@@ -53,7 +59,15 @@ module ldm_cmd_chk #(
     input wire dnl_seen,
     input wire dnl_done,
     input wire dnl_fail,
-    input wire [2:0] state
+    input wire [2:0] state,
+
+    input wire res_fail,
+    input wire [7:0] res_code,
+    input wire [23:0] res_item,
+    input wire res_bus,
+    input wire res_write,
+    input wire [3:0] res_client,
+    input wire [31:0] res_addr
 );
 
   `include "ldm_defs.vh"
@@ -218,6 +232,47 @@ module ldm_cmd_chk #(
       job_go && (job_op == LDM_OP_UPDATE) |-> job_rd_active == update_clients);
   a_active_in_job :
   assert property (@(posedge clk) disable iff (!past_valid) (job_rd_active != 0) |-> job_open || job_go);
+
+  // ROW WRITE ERROR REPORT
+  // In BACKWARD and UPDATE the status block names the write engine's capture
+  // of a row or state word whatever failed before it. The capture is cleared
+  // in the cycle after wr_err_clear, and the status block write fails only
+  // after its request, so the request cycles see the job's own report.
+  wire training = (cur_op == LDM_OP_BACKWARD) || (cur_op == LDM_OP_UPDATE);
+  wire [3:0] wr_err_client = wr_err_tag[27:24];
+  wire row_capture = wr_err_valid && !wr_err_clear &&
+      ((wr_err_client == LDM_WC_OROW[3:0]) || (wr_err_client == LDM_WC_OSTATE[3:0]));
+  wire held_report = (state == J_RUN) && training && !job_go && opt_fail &&
+      (opt_code == LDM_ST_WRITE_ERROR);
+
+  a_row_write_report :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wc_req_valid && training && row_capture |-> res_fail && res_bus && res_write &&
+      (res_code == LDM_ST_WRITE_ERROR) && (res_client == wr_err_client) &&
+      (res_item == wr_err_tag[23:0]) && (res_addr == wr_err_addr));
+  a_row_write_kept :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      (state == J_RUN) && training && res_write |=> res_write &&
+      (res_code == LDM_ST_WRITE_ERROR) && $stable(
+      res_item
+  ) && $stable(
+      res_addr
+  ) && $stable(
+      res_client
+  ));
+  a_held_client :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      held_report |-> (opt_client == LDM_WC_OROW[3:0]) || (opt_client == LDM_WC_OSTATE[3:0]));
+  // The optimizer reports a held row only once every write-back ahead of it is
+  // acknowledged without error.
+  a_held_alone :
+  assert property (@(posedge clk) disable iff (!past_valid) held_report |-> !row_capture);
+  a_held_report :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      held_report && !row_capture && !res_write |=> res_fail && res_bus && res_write &&
+      (res_code == LDM_ST_WRITE_ERROR) && (res_client == $past(
+      opt_client
+  )));
 
   // QUIESCENCE AND HALT
   a_no_start_stopped :
