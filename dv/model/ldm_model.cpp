@@ -1380,11 +1380,8 @@ void Model::train_outcome(const train::Table& table, const train::Outcome& out, 
   // A failed optimizer read reports the start of the reported row's read,
   // BASE + r * STRIDE or STATE + r * 4, whichever of its requests failed.
   // A failed write-back counts its row and its state word as two requests
-  // when both fail.
-  if (out.code == kWriteError) {
-    size_t requests = row_write_failures(table, out.item).size();
-    expect.err_count = requests > 0 ? static_cast<uint32_t>(requests) : 1;
-  }
+  // when both fail. A held row's report counts no request.
+  if (out.code == kWriteError && !out.held) expect.err_count = failed_requests(table, out.item);
 
   for (const train::WriteBack& wb : out.writebacks) {
     if (wb.after.empty()) continue;
@@ -1417,37 +1414,75 @@ std::vector<Model::RowWriteFailure> Model::row_write_failures(const train::Table
   return failures;
 }
 
-// Of several failed write requests the one whose error response reached the
-// engine first is reported. Rows are written back one at a time, so the
-// candidates are the failing row's own requests, its row bursts and its state
-// word. Without a recorded response order the report stays the model's own
-// first failure.
-void Model::order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
-                                   Expect& expect) {
-  if (expect.result.code != kWriteError || seen.write_errors.empty()) return;
-  std::vector<RowWriteFailure> candidates = row_write_failures(table, out.item);
-  for (uint32_t addr : seen.write_errors)
-    for (const RowWriteFailure& candidate : candidates) {
-      if (addr < candidate.burst.word || addr >= candidate.burst.word_end) continue;
-      expect.result.item = candidate.row;
-      expect.tag_high = candidate.tag;
-      expect.err_addr_low = candidate.burst.first;
-      expect.err_addr_high = candidate.burst.first;
-      return;
-    }
+// Whether an error response that the testbench recorded belongs to the
+// burst. In LB it names the burst's first written byte, and on the AHB the
+// failing transfer, which can lie anywhere in the burst.
+bool Model::response_in(const WriteBurst& burst, uint32_t addr) const {
+  if (lb_) return addr == burst.first;
+  return addr >= burst.first && addr < burst.end;
 }
 
-// After a failed BACKWARD the design may complete victim write-backs that it
-// had issued before it saw the failure. candidates lists, in write-back
-// order, the slots whose rows may follow. Each one seen written on the bus is computed with the
+uint32_t Model::failed_requests(const train::Table& table, uint32_t row) const {
+  size_t requests = row_write_failures(table, row).size();
+  return requests > 0 ? static_cast<uint32_t>(requests) : 1;
+}
+
+// A row whose row request failed reports the row client, also when its
+// state word failed as well.
+uint32_t Model::held_tag(const train::Table& table, uint32_t row) const {
+  std::vector<RowWriteFailure> failures = row_write_failures(table, row);
+  return failures.empty() ? train::kTagWriteRow : failures.front().tag;
+}
+
+void Model::report_row_write(const RowWriteFailure& failure, Expect& expect) const {
+  expect.result.code = kWriteError;
+  expect.result.item = failure.row;
+  expect.tag_high = failure.tag;
+  expect.err_addr_low = failure.burst.first;
+  expect.err_addr_high = failure.burst.first;
+}
+
+// Of several failed write requests the one whose error response reached the
+// engine first is reported. The candidates are the failed requests of the
+// given rows. Without a recorded response order the report stays the
+// model's own first failure. Returns the row reported.
+uint32_t Model::order_row_write_report(const train::Table& table, const std::vector<uint32_t>& rows,
+                                       const JobObservation& seen, Expect& expect) {
+  if (expect.result.code != kWriteError || seen.write_errors.empty()) return expect.result.item;
+  std::vector<RowWriteFailure> candidates;
+  for (uint32_t row : rows)
+    for (const RowWriteFailure& failure : row_write_failures(table, row)) candidates.push_back(failure);
+  for (uint32_t addr : seen.write_errors)
+    for (const RowWriteFailure& candidate : candidates) {
+      if (!response_in(candidate.burst, addr)) continue;
+      report_row_write(candidate, expect);
+      return candidate.row;
+    }
+  return expect.result.item;
+}
+
+// Whether the bus shows the write-back of the row in this job
+bool Model::row_on_bus(const train::Table& table, uint32_t row, const JobObservation& seen) const {
+  if (rows_written(table).count(row)) return true;
+  for (uint32_t addr : seen.write_errors)
+    for (const RowWriteFailure& failure : row_write_failures(table, row))
+      if (response_in(failure.burst, addr)) return true;
+  return false;
+}
+
+// After a failure the design may complete write-backs that it had issued
+// before it saw the failure. candidates lists, in write-back order, the slots
+// whose rows may follow. Each one seen written on the bus is computed with the
 // job's LFSR, which has stepped for every row written back before it, and the
 // first one not seen ends the list. A row written without error is freed. A
-// row whose write failed is undefined, keeps its slot and adds one to
-// *failed_writes. A row seen but not on the list is an error. Returns the
-// slots freed.
+// row whose write failed is undefined, keeps its slot and is added to
+// *failed. BACKWARD reads a victim only once the one before it has been
+// acknowledged, so there a failed victim also ends the list. A row seen but
+// not on the list is an error. Returns the slots freed.
 uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
-                                  const std::vector<uint32_t>& candidates, uint32_t* failed_writes,
+                                  const std::vector<uint32_t>& candidates, bool flush, std::vector<uint32_t>* failed,
                                   std::vector<std::string>& errors) {
+  const char* job = flush ? "UPDATE" : "BACKWARD";
   std::map<uint32_t, bool> written = rows_written(table);
   for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
   if (written.empty()) return 0;
@@ -1470,23 +1505,23 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
     train::WriteBack record;
     record.row = row;
     record.slot = slot;
-    record.flush = false;
+    record.flush = flush;
     record.gradient = slots.data[slot];
     if (slots.keep_history) record.contributions = slots.history[slot];
     record.before = values;
     record.state_before = state;
     train::RowStep step = train::optimize_row(table, slots.data[slot].data(), values.data(), state, lfsr);
-    bool failed = seen->second;
+    bool row_failed = seen->second;
     written.erase(seen);
-    record.ok = !failed;
+    record.ok = !row_failed;
     record.after = values;
     record.state_after = table.adagrad() ? step.state : 0;
     if (lb_) train_log.push_back({history_.size(), table, record});
-    if (failed) {
+    if (row_failed) {
       set_undefined(row_addr, 2 * table.dim);
       if (table.adagrad()) set_undefined(table.state_address(row), 4);
-      size_t requests = row_write_failures(table, row).size();
-      *failed_writes += requests > 0 ? static_cast<uint32_t>(requests) : 1;
+      failed->push_back(row);
+      if (!flush) break;
       continue;
     }
     for (uint32_t e = 0; e < table.dim; e++) mem.write16(row_addr + 2 * e, static_cast<uint16_t>(values[e]));
@@ -1496,11 +1531,14 @@ uint32_t Model::finish_writebacks(const train::Table& table, const uint32_t* des
       define(table.state_address(row), 4);
     }
     freed++;
-    slots.release_victim(slot);
+    if (flush)
+      slots.release(slot);
+    else
+      slots.release_victim(slot);
   }
   for (const auto& row : written)
-    errors.push_back(format("BACKWARD: row %u written back, which the model cannot explain after the failure",
-                            row.first));
+    errors.push_back(format("job %u: %s wrote row %u, which the model cannot explain after the failure",
+                            regs.cmd_cons, job, row.first));
   if (slots.empty()) slots.owner = train::kNoTable;
   return freed;
 }
@@ -1543,6 +1581,7 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     SparseMem scratch = mem;
     natural = copy.backward(scratch, desc, tdesc, table_number);
   }
+  train::Outcome base = natural;
   if (seen.abort_requested && seen_code == kAborted) {
     // In LB an abort that cuts the stream before the packet of bag B - 1 fails
     // a job whose lookups were all applied, with COUNT = B.
@@ -1562,11 +1601,33 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
                               abort_bag, start, high));
       abort_bag = start;
     }
-  } else if ((seen_code == kReadError || seen_code == kWriteError || seen_code == kStreamError) &&
-             natural.code == seen_code) {
+  } else if (seen_code == kReadError || seen_code == kWriteError || seen_code == kStreamError) {
+    // A failure of another kind that the model meets only behind its own
+    // first failure can reach the design first. It is found by a run without
+    // write faults and held rows.
+    bool other = false;
+    if (seen_code != natural.code && seen_code != kWriteError) {
+      train::Trainer copy = trainer;
+      copy.faults.clear();
+      for (const train::Fault& fault : trainer.faults)
+        if (!fault.write) copy.faults.push_back(fault);
+      copy.slots.held.assign(copy.slots.held.size(), 0);
+      SparseMem scratch = mem;
+      train::Outcome first_other = copy.backward(scratch, desc, tdesc, table_number);
+      if (first_other.code == seen_code) {
+        base = first_other;
+        other = true;
+      }
+    }
     uint32_t at = (seen.status[1] << 8) | (seen.status[2] & 0xFF);
     uint32_t natural_at = (natural.count << 8) | natural.lookup;
-    if (at < natural_at && seen.status[1] >= start) cut = at;
+    // The lookup of the model's own first failure, a failed victim or a held
+    // row, may not have been reached when the other failure stopped the job.
+    // A victim whose write-back the bus shows was reached.
+    bool unreached = at == natural_at && other && natural.code == kWriteError &&
+                     (natural.held || !row_on_bus(table, natural.item, seen));
+    bool fits = base.code == seen_code || seen_code == kWriteError;
+    if (fits && (at < natural_at || unreached) && seen.status[1] >= start) cut = at;
   }
 
   train::Outcome out =
@@ -1578,10 +1639,15 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     out.lookup = 0;
   }
   if (out.code == train::kCut) {
-    out.code = natural.code;
-    out.item = natural.item;
-    out.tag = natural.tag;
-    out.addr = natural.addr;
+    out.code = base.code;
+    out.item = base.item;
+    out.tag = base.tag;
+    out.addr = base.addr;
+    out.held = base.held;
+    // A held row named by the report is no longer held.
+    if (base.held)
+      for (uint32_t slot : trainer.slots.occupied())
+        if (trainer.slots.tag[slot] == base.item) trainer.slots.held[slot] = 0;
   }
   train_outcome(table, out, expect);
   if (lb_)
@@ -1589,15 +1655,16 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
 
   // Victims of the lookups from the first one not applied on, in lookup
   // order. A victim is read only once the write-back of the one before it
-  // has been acknowledged, so after a failed victim no other victim may
-  // follow, and the list stays empty.
+  // has been acknowledged, so after a failed victim or a held one no other
+  // victim may follow, and the list stays empty.
   if (out.code == kReadError || out.code == kWriteError || out.code == kStreamError) {
     std::vector<uint32_t> candidates;
     train::Slots shadow = trainer.slots;
-    bool victim_failed = !out.writebacks.empty() && !out.writebacks.back().ok;
+    bool victim_failed = (!out.writebacks.empty() && !out.writebacks.back().ok) || out.held;
     uint32_t b = victim_failed ? bags : out.count;
     uint32_t position = out.lookup;
-    for (uint32_t scanned = 0; b < bags && scanned < 64; b++, position = 0) {
+    bool held_met = false;
+    for (uint32_t scanned = 0; b < bags && scanned < 64 && !held_met; b++, position = 0) {
       uint32_t first = mem.read32(desc[4] + 4 * b);
       uint32_t lookups = mem.read32(desc[4] + 4 * b + 4) - first;
       if (lookups > kMaxBag) break;
@@ -1607,12 +1674,29 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
       for (; position < lookups && scanned < 64; position++, scanned++) {
         train::Find find = shadow.find(mem.read32(desc[5] + 4 * (first + position)));
         if (find.kind != train::Find::kEvict) continue;
+        if (shadow.held[find.slot]) {
+          held_met = true;
+          break;
+        }
         candidates.push_back(find.slot);
         shadow.release_victim(find.slot);
       }
     }
-    finish_writebacks(table, desc, out, candidates, &expect.err_count, errors);
-    order_row_write_report(table, out, seen, expect);
+    std::vector<uint32_t> failed;
+    finish_writebacks(table, desc, out, candidates, false, &failed, errors);
+    // A victim whose write-back fails after a failure of another kind is
+    // reported instead, with COUNT and LOOKUP kept.
+    if (!failed.empty()) {
+      uint32_t row = failed.front();
+      std::vector<RowWriteFailure> failures = row_write_failures(table, row);
+      if (failures.empty())
+        report_row_write({row, train::kTagWriteRow, write_bursts(table.row_address(row), 2 * table.dim, lb_).front()},
+                         expect);
+      else
+        report_row_write(failures.front(), expect);
+      expect.err_count = failed_requests(table, row);
+    }
+    order_row_write_report(table, {result.item}, seen, expect);
   } else {
     std::map<uint32_t, bool> written = rows_written(table);
     for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
@@ -1636,7 +1720,9 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
     result.code = code;
     return;
   }
-  std::vector<uint32_t> occupied = trainer.slots.occupied();
+  train::Slots& slots = trainer.slots;
+  std::vector<uint32_t> occupied = slots.occupied();
+  uint32_t held_before = slots.held_count();
   uint32_t seen_code = seen.status[3] & 0xFF;
   uint32_t abort_row = 0xFFFFFFFF;
   if (seen.abort_requested && seen_code == kAborted) {
@@ -1652,19 +1738,61 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
   train_outcome(table, out, expect);
   if (lb_)
     for (const train::WriteBack& wb : out.writebacks) train_log.push_back({history_.size(), table, wb});
-  // A row starts only once the row before it is acknowledged, so nothing
-  // behind a failed read or write is written back, and of several failed
-  // requests only the failing row's own can compete for the report.
-  std::map<uint32_t, bool> written = rows_written(table);
-  for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
-  for (const auto& row : written) {
-    if (out.code == kReadError || out.code == kWriteError)
-      errors.push_back(format("job %u: UPDATE wrote row %u behind the failing row %u", result.ring_index, row.first,
-                              out.item));
-    else
-      errors.push_back(format("job %u: UPDATE wrote row %u, which holds no slot", result.ring_index, row.first));
+
+  // Nothing from a failed read, a held row or an abort on is written back.
+  if (out.code != kWriteError || out.held) {
+    std::map<uint32_t, bool> written = rows_written(table);
+    for (const train::WriteBack& wb : out.writebacks) written.erase(wb.row);
+    for (const auto& row : written) {
+      if (out.code == kOk)
+        errors.push_back(format("job %u: UPDATE wrote row %u, which holds no slot", result.ring_index, row.first));
+      else
+        errors.push_back(format("job %u: UPDATE wrote row %u at or behind the failing row %u", result.ring_index,
+                                row.first, out.item));
+    }
+    return;
   }
-  if (out.code == kWriteError) order_row_write_report(table, out, seen, expect);
+
+  // Rows behind the failing one in visit order may have started before its
+  // error returned, up to the first row whose read fails or that is held.
+  uint32_t failing_slot = out.writebacks.back().slot;
+  std::vector<uint32_t> candidates;
+  bool behind = false;
+  for (uint32_t slot : occupied) {
+    if (behind) {
+      if (slots.held[slot] || trainer.read_fails(table, slots.tag[slot])) break;
+      candidates.push_back(slot);
+    }
+    if (slot == failing_slot) behind = true;
+  }
+  std::vector<uint32_t> failed;
+  uint32_t freed = finish_writebacks(table, desc, out, candidates, true, &failed, errors);
+  result.count += freed;
+
+  // The failing row was being written while each of them started, so they
+  // fit in the window of 8 - H rows beside it.
+  uint32_t started = freed + static_cast<uint32_t>(failed.size());
+  uint32_t window = held_before < 7 ? 7 - held_before : 0;
+  if (started > window)
+    errors.push_back(format("job %u: UPDATE started %u rows behind the failing row %u, more than the %u that "
+                            "8 - H rows in flight allow with H = %u held rows",
+                            result.ring_index, started, out.item, window, held_before));
+
+  // Every failed request counts, the first error response taken is
+  // reported, and every other failing row becomes held.
+  std::vector<uint32_t> rows = {out.item};
+  rows.insert(rows.end(), failed.begin(), failed.end());
+  expect.err_count = 0;
+  for (uint32_t row : rows) expect.err_count += failed_requests(table, row);
+  uint32_t reported = order_row_write_report(table, rows, seen, expect);
+  for (uint32_t slot : occupied) {
+    uint32_t row = slots.tag[slot];
+    if (!slots.valid[slot] || row == reported) continue;
+    if (std::find(rows.begin(), rows.end(), row) != rows.end()) slots.held[slot] = held_tag(table, row);
+  }
+  if (slots.held_count() > 7)
+    errors.push_back(format("job %u: the model holds %u rows after UPDATE, more than seven", result.ring_index,
+                            slots.held_count()));
 }
 
 }  // namespace ldm

@@ -288,11 +288,16 @@ class Model {
     WriteBurst burst;
   };
   std::vector<RowWriteFailure> row_write_failures(const train::Table& table, uint32_t row) const;
-  void order_row_write_report(const train::Table& table, const train::Outcome& out, const JobObservation& seen,
-                              Expect& expect);
+  bool response_in(const WriteBurst& burst, uint32_t addr) const;
+  uint32_t failed_requests(const train::Table& table, uint32_t row) const;
+  uint32_t held_tag(const train::Table& table, uint32_t row) const;
+  void report_row_write(const RowWriteFailure& failure, Expect& expect) const;
+  uint32_t order_row_write_report(const train::Table& table, const std::vector<uint32_t>& rows,
+                                  const JobObservation& seen, Expect& expect);
+  bool row_on_bus(const train::Table& table, uint32_t row, const JobObservation& seen) const;
   std::map<uint32_t, bool> rows_written(const train::Table& table) const;
   uint32_t finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
-                             const std::vector<uint32_t>& candidates, uint32_t* failed_writes,
+                             const std::vector<uint32_t>& candidates, bool flush, std::vector<uint32_t>* failed,
                              std::vector<std::string>& errors);
 
   // Freedom left in the ERR registers by the last failure

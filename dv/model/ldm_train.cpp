@@ -274,12 +274,14 @@ void Slots::configure(uint32_t new_dim) {
   pointer.assign(capacity / kWays, 0);
   data.assign(capacity, std::vector<int32_t>(dim, 0));
   history.assign(capacity, {});
+  held.assign(capacity, 0);
   owner = kNoTable;
 }
 
 void Slots::reset() {
   valid.assign(valid.size(), false);
   pointer.assign(pointer.size(), 0);
+  held.assign(held.size(), 0);
   owner = kNoTable;
 }
 
@@ -311,15 +313,31 @@ Find Slots::find(uint32_t row) const {
 void Slots::allocate(uint32_t slot, uint32_t row) {
   valid[slot] = true;
   tag[slot] = row;
+  held[slot] = 0;
 }
 
 void Slots::release_victim(uint32_t slot) {
   valid[slot] = false;
+  held[slot] = 0;
   uint32_t set = slot / kWays;
   pointer[set] = (pointer[set] + 1) % kWays;
 }
 
-void Slots::release(uint32_t slot) { valid[slot] = false; }
+void Slots::release(uint32_t slot) {
+  valid[slot] = false;
+  held[slot] = 0;
+}
+
+uint32_t Slots::held_count() const {
+  uint32_t count = 0;
+  for (uint32_t slot = 0; slot < held.size(); slot++)
+    if (valid[slot] && held[slot]) count++;
+  return count;
+}
+
+uint32_t held_address(const Table& table, uint32_t row, uint32_t tag) {
+  return tag == kTagWriteState ? table.state_address(row) : table.row_address(row);
+}
 
 void Slots::clear_pointers() { pointer.assign(pointer.size(), 0); }
 
@@ -389,6 +407,11 @@ uint32_t Trainer::check_update(const uint32_t* tdesc, uint32_t table_number) con
   if (uint32_t code = table_check(tdesc, lb)) return code;
   if (!slots.empty() && slots.owner != table_number) return kTableMismatch;
   return kOk;
+}
+
+bool Trainer::read_fails(const Table& table, uint32_t row) const {
+  if (fault(table.row_address(row), table.dim * 2, false)) return true;
+  return table.adagrad() && fault(table.state_address(row), 4, false);
 }
 
 bool Trainer::fault(uint32_t addr, uint32_t bytes, bool write) const {
@@ -525,6 +548,13 @@ Outcome Trainer::backward(SparseMem& mem, const uint32_t* desc, const uint32_t* 
         c[e] = lb ? static_cast<int32_t>(contribution_lb(pool, static_cast<uint32_t>(gradient[e]), n, bag.weights[pos]))
                   : contribution(pool, gradient[e], n, bag.weights[pos]);
       Find f = slots.find(row);
+      // A held victim is neither read nor written, and the job reports it.
+      if (f.kind == Find::kEvict && slots.held[f.slot]) {
+        stop(kWriteError, f.victim, b, pos, slots.held[f.slot], held_address(table, f.victim, slots.held[f.slot]));
+        out.held = true;
+        slots.held[f.slot] = 0;
+        return out;
+      }
       if (f.kind == Find::kEvict) {
         if (!write_back(mem, table, f.slot, false, lfsr, out)) {
           out.count = b;
@@ -577,6 +607,17 @@ Outcome Trainer::update(SparseMem& mem, const uint32_t* desc, const uint32_t* td
   for (uint32_t slot : slots.occupied()) {
     if (out.count >= abort_row) {
       out.code = kAborted;
+      return out;
+    }
+    // A held row ends the job as a failed read does, and is reported.
+    if (uint32_t tag = slots.held[slot]) {
+      uint32_t row = slots.tag[slot];
+      out.code = kWriteError;
+      out.item = row;
+      out.tag = tag;
+      out.addr = held_address(table, row, tag);
+      out.held = true;
+      slots.held[slot] = 0;
       return out;
     }
     if (!write_back(mem, table, slot, true, lfsr, out)) return out;

@@ -165,6 +165,7 @@ class Slots {
   void release_victim(uint32_t slot);
   // UPDATE flush of one slot acknowledged.
   void release(uint32_t slot);
+  uint32_t held_count() const;
   void clear_pointers();
   void add(uint32_t slot, const int32_t* contribution, bool first);
   void note(uint32_t slot, const Contribution& contribution, bool first);
@@ -184,7 +185,14 @@ class Slots {
   bool lb = false;
   bool keep_history = false;
   std::vector<std::vector<Contribution>> history;  // per slot, since its allocation
+  // A held row's ERR_TAG[31:24], the row client's when its row request
+  // failed and the state word client's when only its state word did. Zero
+  // for a slot that is not held.
+  std::vector<uint32_t> held;
 };
+
+// Start address of the request that a held row's report names
+uint32_t held_address(const Table& table, uint32_t row, uint32_t tag);
 
 // JOBS
 struct Fault {
@@ -224,6 +232,7 @@ struct Outcome {
   uint32_t lookup = 0;
   uint32_t tag = 0;   // ERR_TAG[31:24]
   uint32_t addr = 0;  // ERR_ADDR
+  bool held = false;  // the report names a held row that the job reached
   std::vector<WriteBack> writebacks;
   std::vector<Applied> applied;
 };
@@ -258,6 +267,8 @@ class Trainer {
   // Job checks in the specification's order, kOk when they pass.
   uint32_t check_backward(const uint32_t* desc, const uint32_t* tdesc, uint32_t table_number) const;
   uint32_t check_update(const uint32_t* tdesc, uint32_t table_number) const;
+  // Whether the row read or, with Adagrad, the state word read of the row fails
+  bool read_fails(const Table& table, uint32_t row) const;
 
  private:
   bool fault(uint32_t addr, uint32_t bytes, bool write) const;
