@@ -1,11 +1,14 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
+#include <cstdio>
 #include <map>
 #include <set>
 #include <vector>
 
 #include "scenario.h"
+#include "write_error_check.h"
 
 // ROW TRAFFIC AND SOFTWARE COPIES
 
@@ -14,13 +17,26 @@
 // for both.
 struct RowTraffic {
   std::set<uint32_t> written;                  // a write beat strobed a byte of the row
+  std::set<uint32_t> row_failed;               // a beat of the row's own bytes failed
+  std::set<uint32_t> state_failed;             // a beat of its state word failed
   std::map<uint32_t, uint64_t> first_request;  // AW handshake (LB) or address phase (LQ)
   std::map<uint32_t, uint64_t> last_response;  // B handshake (LB)
 
   void clear() {
     written.clear();
+    row_failed.clear();
+    state_failed.clear();
     first_request.clear();
     last_response.clear();
+  }
+
+  bool failed(uint32_t row) const { return row_failed.count(row) || state_failed.count(row); }
+  // Rows written without an error response, which the job freed
+  std::set<uint32_t> freed() const {
+    std::set<uint32_t> rows;
+    for (uint32_t row : written)
+      if (!failed(row)) rows.insert(row);
+    return rows;
   }
 };
 
@@ -33,6 +49,21 @@ inline int row_of(const Table& table, uint32_t addr) {
   if (table.optimizer == 1 && addr >= table.state && addr < table.state + 4 * table.rows)
     return static_cast<int>((addr - table.state) / 4);
   return -1;
+}
+
+inline bool in_state(const Table& table, uint32_t addr) {
+  return table.optimizer == 1 && addr >= table.state && addr < table.state + 4 * table.rows;
+}
+
+inline void note_beat(RowTraffic* traffic, const Table& table, uint32_t addr, bool error) {
+  int row = row_of(table, addr);
+  if (row < 0) return;
+  traffic->written.insert(static_cast<uint32_t>(row));
+  if (!error) return;
+  if (in_state(table, addr))
+    traffic->state_failed.insert(static_cast<uint32_t>(row));
+  else
+    traffic->row_failed.insert(static_cast<uint32_t>(row));
 }
 
 inline std::set<uint32_t> rows_in(const Table& table, uint32_t addr, uint32_t bytes) {
@@ -50,8 +81,7 @@ inline void watch_rows(Bench& bench, const Table& table, RowTraffic* traffic) {
     for (uint32_t i = 0; i < 8; i++) {
       if (!((beat.strb >> i) & 1)) continue;
       bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
-      int row = row_of(table, beat.addr + i);
-      if (row >= 0) traffic->written.insert(static_cast<uint32_t>(row));
+      note_beat(traffic, table, beat.addr + i, beat.resp != axi::kOkay);
     }
   };
   bench.request_hook = [table, traffic](const axi::Request& request) {
@@ -66,8 +96,8 @@ inline void watch_rows(Bench& bench, const Table& table, RowTraffic* traffic) {
   bench.beat_hook = [&bench, table, traffic](const ahb::Beat& beat) {
     if (!beat.write) return;
     bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
-    for (uint32_t row : rows_in(table, beat.addr & ~((1u << beat.size) - 1), 1u << beat.size))
-      traffic->written.insert(row);
+    uint32_t first = beat.addr & ~((1u << beat.size) - 1);
+    for (uint32_t at = first; at < first + (1u << beat.size); at++) note_beat(traffic, table, at, beat.error);
   };
   bench.address_hook = [table, traffic](const ahb::Address& address) {
     if (!address.write || (address.trans != ahb::kNonseq && address.trans != ahb::kSeq)) return;
@@ -151,4 +181,123 @@ inline void restore_from(Bench& bench, const Table& table, const Image& copy, ui
   if (table.optimizer != 1) return;
   bench.poke32(table.state_address(row), copy.states[row]);
   bench.model.define(table.state_address(row), 4);
+}
+
+// RECOVERY LOOP
+
+// The rows whose gradients the slot buffer holds, in visit order, with their
+// gradients, as software's copy was taken
+struct PendingRows {
+  std::vector<uint32_t> rows;
+  std::vector<std::vector<int32_t>> gradients;
+};
+
+inline PendingRows take_pending(const Bench& bench) {
+  PendingRows pending;
+  const ldm::train::Slots& slots = bench.model.trainer.slots;
+  for (uint32_t slot : slots.occupied()) {
+    pending.rows.push_back(slots.tag[slot]);
+    pending.gradients.push_back(slots.data[slot]);
+  }
+  return pending;
+}
+
+// Applies to the expected image the rows that one UPDATE freed, each once
+// from the copy. The job's LFSR starts from its seed and steps for every row
+// it computed, which are the pending rows in visit order up to the last one
+// it wrote. Freed rows leave the pending list.
+inline void apply_update(Bench& bench, const Table& table, PendingRows& pending, const Image& copy, uint32_t seed,
+                         const std::set<uint32_t>& freed, Image* expected, const char* what) {
+  uint32_t tdesc[16];
+  for (uint32_t i = 0; i < 16; i++) tdesc[i] = bench.memory.read32(kTdescBase + table.number * ldm::kDescBytes + 4 * i);
+  ldm::train::Table shape = ldm::train::table_from_descriptor(tdesc, Bench::lb());
+  ldm::train::Lfsr lfsr(seed);
+  size_t left = freed.size();
+  PendingRows rest;
+  for (size_t i = 0; i < pending.rows.size(); i++) {
+    uint32_t row = pending.rows[i];
+    if (left == 0 || !freed.count(row)) {
+      if (left != 0) {
+        std::vector<int16_t> skipped(copy.rows[row].begin(), copy.rows[row].end());
+        ldm::train::optimize_row(shape, pending.gradients[i].data(), skipped.data(), copy.states[row], lfsr);
+      }
+      rest.rows.push_back(row);
+      rest.gradients.push_back(pending.gradients[i]);
+      continue;
+    }
+    std::vector<int16_t> elements(copy.rows[row].begin(), copy.rows[row].end());
+    ldm::train::RowStep step =
+        ldm::train::optimize_row(shape, pending.gradients[i].data(), elements.data(), copy.states[row], lfsr);
+    expected->rows[row].assign(elements.begin(), elements.end());
+    if (table.optimizer == 1) expected->states[row] = step.state;
+    left--;
+  }
+  for (uint32_t row : freed)
+    bench.check(std::find(pending.rows.begin(), pending.rows.end(), row) != pending.rows.end(),
+                "%s: row %u written back without a pending gradient", what, row);
+  pending = rest;
+}
+
+// Rows that failed on the bus and have not been reported, each with the
+// client its report names: 2 when its row request failed, 3 when only its
+// state word did
+using HeldRows = std::map<uint32_t, uint32_t>;
+
+inline void hold_failed(const RowTraffic& traffic, uint32_t reported, HeldRows* held) {
+  for (uint32_t row : traffic.written) {
+    if (row == reported || !traffic.failed(row)) continue;
+    (*held)[row] = traffic.row_failed.count(row) ? 2 : 3;
+  }
+}
+
+// Software's recovery after a failed UPDATE: it restores the reported row and
+// state word from its copy, resumes and runs UPDATE again, while UPDATE ends
+// with WRITE_ERROR. The faults are cleared first, so a WRITE_ERROR of the loop
+// must report a held row: one that failed before and was not reported, with
+// ERR_ADDR at the start of its failed request and ERR_COUNT zero. COUNT is the
+// number of rows that the job wrote. Returns the number of UPDATE jobs run.
+inline int recover_updates(Bench& bench, const Table& table, const Image& copy, PendingRows& pending, HeldRows& held,
+                           RowTraffic* traffic, Image* expected, uint32_t seed, const char* what) {
+  int runs = 0;
+  while (last_code(bench) == ldm::kWriteError) {
+    if (runs == 8) {
+      bench.fail("%s: UPDATE still ends with WRITE_ERROR after %d runs of the recovery", what, runs);
+      break;
+    }
+    restore_from(bench, table, copy, last_word(bench, 0));
+    clear_and_resume(bench);
+    traffic->clear();
+    write_update(bench, bench.producer(), table.number, seed + runs);
+    run_jobs(bench, 1);
+    std::set<uint32_t> freed = traffic->freed();
+    apply_update(bench, table, pending, copy, seed + runs, freed, expected, what);
+    runs++;
+
+    char step[160];
+    std::snprintf(step, sizeof step, "%s, UPDATE %d of the recovery", what, runs);
+    bench.check(freed.size() == traffic->written.size(), "%s: %zu rows failed without a fault", step,
+                traffic->written.size() - freed.size());
+    bench.check(last_word(bench, 1) == freed.size(), "%s: COUNT %u, %zu rows written", step, last_word(bench, 1),
+                freed.size());
+    if (last_code(bench) == ldm::kOk) {
+      bench.check(last_word(bench, 0) == 0, "%s: ITEM %u on success", step, last_word(bench, 0));
+      break;
+    }
+    uint32_t row = last_word(bench, 0);
+    auto entry = held.find(row);
+    if (entry == held.end()) {
+      bench.fail("%s: status 0x%08x ITEM %u, expected OK or a held row", step, last_word(bench, 3), row);
+      expect_failure(bench, last_code(bench), step);
+      if (last_code(bench) != ldm::kWriteError) break;
+      continue;
+    }
+    uint32_t client = entry->second;
+    held.erase(entry);
+    expect_failure(bench, ldm::kWriteError, step);
+    expect_write_error(bench, client, row, client == 2 ? table.row_address(row) : table.state_address(row), 0, step);
+    bench.check(!traffic->written.count(row), "%s: held row %u written", step, row);
+  }
+  for (const auto& entry : held) bench.fail("%s: held row %u never reported", what, entry.first);
+  for (uint32_t row : pending.rows) bench.fail("%s: the gradient of row %u never reached it", what, row);
+  return runs;
 }

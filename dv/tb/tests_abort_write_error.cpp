@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "row_recovery.h"
@@ -9,9 +10,9 @@
 // A row write-back of UPDATE or a victim write-back of BACKWARD has started
 // when CTRL.ABORT is written, and the last burst of that row fails after the
 // abort. The job must report WRITE_ERROR for the row, because the row is left
-// undefined, and start no further row. Software then restores the row from
-// its own copy, resumes and finishes the work, after which every gradient
-// must have reached its row exactly once.
+// undefined, and start no further row after the abort. Software then restores
+// the row from its own copy, resumes and finishes the work, after which every
+// gradient must have reached its row exactly once.
 
 namespace {
 
@@ -72,9 +73,11 @@ void expect_abort_first(Bench& bench, uint64_t abort_done, size_t errors_before,
 // Rows 3 and 5 of a table of 16 rows hold slots 12 and 20 after one
 // BACKWARD. The first UPDATE writes row 3 and fails on its last burst (LB
 // SLVERR on bytes 128 to 255, LQ ERROR on bytes 240 to 255), with CTRL.ABORT
-// written while row 3 is in flight. The job reports WRITE_ERROR with ITEM 3
-// and ERR_TAG 0xC2000003, COUNT 0, and row 5 never reaches the bus. After row
-// 3 is restored, UPDATE writes both rows once.
+// written while row 3 is in flight. The job reports WRITE_ERROR with ITEM 3,
+// ERR_TAG 0xC2000003 and ERR_COUNT 1. Row 5 may have started before the abort
+// and the error, and is then written and freed, so COUNT is 0 or 1. After row
+// 3 is restored, the recovery's UPDATE writes what is left, and every row
+// holds one application of its gradient.
 LDM_TEST_BOTH(update_abort_write_error, 991, 992) {
   bool lb = Bench::lb();
   const uint32_t failing = 3;
@@ -97,40 +100,49 @@ LDM_TEST_BOTH(update_abort_write_error, 991, 992) {
   if (lb) send_gradients(bench, index, lists, table.dim);
   run_jobs(bench, 1);
   bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
+  const uint32_t first_seed = 0x1234;
   const uint32_t second_seed = 0x6B29;
   Image copy = take_image(bench, table);
-  Image once = once_applied(bench, table, copy, second_seed);
+  Image expected = copy;
+  PendingRows pending = take_pending(bench);
 
   // FIRST UPDATE, ABORTED WHILE ROW 3 IS IN FLIGHT
   const char* what = "UPDATE aborted during the failing write-back of row 3";
   uint32_t err_addr = fail_last_burst(bench, table, failing);
   traffic.clear();
   size_t errors_before = bench.write_errors.size();
-  write_update(bench, bench.producer(), table.number, 0x1234);
+  write_update(bench, bench.producer(), table.number, first_seed);
   uint64_t abort_done = abort_after_write(bench, traffic, failing, what);
   expect_abort_first(bench, abort_done, errors_before, what);
   expect_failure(bench, ldm::kWriteError, what);
   expect_write_error(bench, 2, failing, err_addr, 1, what);
-  bench.check(last_word(bench, 1) == 0 && last_word(bench, 2) == 0, "%s: COUNT %u LOOKUP %u, expected 0 and 0", what,
-              last_word(bench, 1), last_word(bench, 2));
+  std::set<uint32_t> freed = traffic.freed();
+  bench.check(last_word(bench, 1) == freed.size() && last_word(bench, 2) == 0,
+              "%s: COUNT %u LOOKUP %u, expected %zu and 0", what, last_word(bench, 1), last_word(bench, 2),
+              freed.size());
   bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusSlots) != 0, "%s: STATUS.SLOTS low", what);
-  for (uint32_t row : traffic.written) bench.check(row == failing, "%s: row %u written", what, row);
-  bench.check(traffic.first_request.count(other) == 0, "%s: write-back of row 5 started", what);
+  for (uint32_t row : traffic.written) bench.check(row == failing || row == other, "%s: row %u written", what, row);
+  bench.check(traffic.failed(failing), "%s: row 3 did not fail on the bus", what);
+  bench.check(!traffic.failed(other), "%s: row 5 failed without a fault", what);
+  // A bus error starts no further row
+  if (traffic.first_request.count(other) && errors_before < bench.write_errors.size())
+    bench.check(traffic.first_request[other] < bench.write_errors[errors_before].cycle,
+                "%s: write-back of row 5 started at cycle %llu, after row 3's error response at cycle %llu", what,
+                static_cast<unsigned long long>(traffic.first_request[other]),
+                static_cast<unsigned long long>(bench.write_errors[errors_before].cycle));
+  bench.note("%s: row 5 %s", what, freed.count(other) ? "written and freed" : "not started");
   compare_images(bench, what);
 
   // RECOVERY
-  restore_from(bench, table, copy, failing);
-  clear_and_resume(bench);
-  traffic.clear();
-  write_update(bench, bench.producer(), table.number, second_seed);
-  run_jobs(bench, 1);
+  HeldRows held;
+  hold_failed(traffic, failing, &held);
+  apply_update(bench, table, pending, copy, first_seed, freed, &expected, what);
   what = "UPDATE after the recovery";
-  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 2, "%s: status 0x%08x COUNT %u, expected OK and 2",
-              what, last_word(bench, 3), last_word(bench, 1));
+  int runs = recover_updates(bench, table, copy, pending, held, &traffic, &expected, second_seed, what);
+  bench.check(runs == 1 && last_code(bench) == ldm::kOk, "%s: %d runs, status 0x%08x, expected one run and OK", what,
+              runs, last_word(bench, 3));
   bench.check(!bench.model.slots_held(), "%s: the model kept slots", what);
-  for (uint32_t row : {failing, other})
-    bench.check(traffic.written.count(row) != 0, "%s: row %u not written back", what, row);
-  expect_image(bench, table, once, copy, what);
+  expect_image(bench, table, expected, copy, what);
   compare_images(bench, what);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
   bench.finish();

@@ -11,11 +11,14 @@
 // two bursts of 128 bytes. One BACKWARD of the bag {3, 5} leaves rows 3 and 5
 // in slots 12 and 20, and the first UPDATE meets SLVERR on bytes 128 to 255 of
 // both rows. Reads answer after 2 cycles and write responses come 60 cycles
-// after the last beat (LB), or the AHB runs without wait states (LQ). Software
-// then restores the reported row and its state word from its own copy,
-// resumes and runs UPDATE again without faults. After that every row must hold
+// after the last beat (LB), or the AHB runs without wait states (LQ). Row 5's
+// write-back starts while row 3's is in flight, so both rows fail. The job
+// reports the request whose error response came first, and the other row is
+// held. Software then restores the reported row and its state word from its
+// own copy, resumes and runs UPDATE again while UPDATE ends with WRITE_ERROR,
+// so a later UPDATE reports the held row. After that every row must hold
 // exactly one application of its gradient, computed from the copy with the
-// model's optimizer.
+// model's optimizer and the LFSR of the UPDATE that wrote it.
 
 namespace {
 
@@ -27,19 +30,32 @@ constexpr uint32_t kSecondRow = 5;
 constexpr uint32_t kHalf = 128;       // bytes 128 to 255 of a row
 constexpr uint32_t kLastBurstLq = 240;  // bytes 240 to 255, the last AHB burst of a row
 
-// Which of the failing row's two requests the engine took the error of
-// first, from the error responses seen since the given count: client 2 for
-// the row's bytes from offset on, 3 for its state word, 0 for neither
-uint32_t first_failed_client(const Bench& bench, const Table& table, uint32_t row, uint32_t offset, size_t since) {
-  uint32_t failing = table.row_address(row) + offset;
-  uint32_t end = table.row_address(row) + 2 * table.dim;
-  uint32_t state_word = table.state_address(row) & ~7u;
+// A failed request as its report gives it
+struct Failing {
+  uint32_t client = 0;
+  uint32_t row = 0;
+  uint32_t err_addr = 0;
+};
+
+// The failing request of rows 3 and 5 whose error response the engine took
+// first, from the error responses seen since the given count: the row's bytes
+// from offset on, or its state word. False when none was seen.
+bool first_failed(const Bench& bench, const Table& table, uint32_t offset, size_t since, Failing* first) {
   for (size_t i = since; i < bench.write_errors.size(); i++) {
     uint32_t addr = bench.write_errors[i].addr;
-    if (addr >= failing && addr < end) return 2;
-    if (table.optimizer == 1 && addr >= state_word && addr < state_word + 8) return 3;
+    for (uint32_t row : {kFirstRow, kSecondRow}) {
+      uint32_t failing = table.row_address(row) + offset;
+      if (addr >= failing && addr < table.row_address(row) + 2 * table.dim) {
+        *first = {2, row, failing};
+        return true;
+      }
+      if (table.optimizer == 1 && addr >= table.state_address(row) && addr < table.state_address(row) + 4) {
+        *first = {3, row, table.state_address(row)};
+        return true;
+      }
+    }
   }
-  return 0;
+  return false;
 }
 
 enum class Order { kIssue, kReversed };
@@ -74,14 +90,14 @@ void recovery_case(Bench& bench, uint32_t optimizer, Order order, uint32_t offse
   run_jobs(bench, 1);
   bench.check(last_code(bench) == ldm::kOk, "BACKWARD status 0x%08x", last_word(bench, 3));
   bench.check(traffic.written.empty(), "BACKWARD wrote %zu rows of the table", traffic.written.size());
-  std::vector<uint32_t> held;
-  for (uint32_t slot : bench.model.trainer.slots.occupied()) held.push_back(bench.model.trainer.slots.tag[slot]);
-  bench.check(held == std::vector<uint32_t>({kFirstRow, kSecondRow}), "the model holds %zu rows, expected rows 3 and 5",
-              held.size());
+  PendingRows pending = take_pending(bench);
+  bench.check(pending.rows == std::vector<uint32_t>({kFirstRow, kSecondRow}),
+              "the model holds %zu rows, expected rows 3 and 5", pending.rows.size());
 
+  const uint32_t first_seed = 0x1234;
   const uint32_t second_seed = 0x5A17 + optimizer;
   Image copy = take_image(bench, table);
-  Image once = once_applied(bench, table, copy, second_seed);
+  Image expected = copy;
 
   // FIRST UPDATE
   for (uint32_t row : {kFirstRow, kSecondRow}) {
@@ -96,64 +112,57 @@ void recovery_case(Bench& bench, uint32_t optimizer, Order order, uint32_t offse
                 order == Order::kReversed ? "row 3's error held back" : "errors in issue order");
   traffic.clear();
   size_t errors_before = bench.write_errors.size();
-  write_update(bench, bench.producer(), table.number, 0x1234);
+  write_update(bench, bench.producer(), table.number, first_seed);
   run_jobs(bench, 1);
   if (order == Order::kReversed) {
-    bench.check(!bench.axi.hold_released_in_order(), "%s: row 5's error response was taken", what);
+    bench.check(bench.axi.hold_released_in_order(), "%s: row 3's error response was not held back until row 5's",
+                what);
     bench.axi.clear_holds();
   }
 
-  // Report of row 3 alone: its upper half and, with Adagrad, its state word
-  uint32_t client = adagrad ? first_failed_client(bench, table, kFirstRow, offset, errors_before) : 2;
-  bench.check(client != 0, "%s: no error response of row 3 seen", what);
-  uint32_t err_addr = client == 3 ? table.state_address(kFirstRow) : table.row_address(kFirstRow) + offset;
+  // Both rows written and failed, row 5 while row 3 was in flight
+  for (uint32_t row : traffic.written)
+    bench.check(row == kFirstRow || row == kSecondRow, "%s: row %u written", what, row);
+  for (uint32_t row : {kFirstRow, kSecondRow})
+    bench.check(traffic.failed(row), "%s: row %u did not fail on the bus", what, row);
+  if (lb && traffic.first_request.count(kSecondRow) && traffic.last_response.count(kFirstRow))
+    bench.check(traffic.first_request[kSecondRow] < traffic.last_response[kFirstRow],
+                "%s: row 5's write-back started at cycle %llu, after row 3's last response at cycle %llu", what,
+                static_cast<unsigned long long>(traffic.first_request[kSecondRow]),
+                static_cast<unsigned long long>(traffic.last_response[kFirstRow]));
+
+  // Report of the request answered first, every failed request counted
+  Failing first;
+  bool answered = first_failed(bench, table, offset, errors_before, &first);
+  bench.check(answered, "%s: no error response of row 3 or 5 seen", what);
+  if (order == Order::kReversed)
+    bench.check(first.row == kSecondRow, "%s: row %u answered first, expected row 5", what, first.row);
+  uint32_t failed_requests = 0;
+  for (uint32_t row : {kFirstRow, kSecondRow})
+    if (traffic.failed(row)) failed_requests += adagrad ? 2 : 1;
   expect_failure(bench, ldm::kWriteError, what);
-  expect_write_error(bench, client == 0 ? 2 : client, kFirstRow, err_addr, adagrad ? 2 : 1, what);
+  if (answered) expect_write_error(bench, first.client, first.row, first.err_addr, failed_requests, what);
   bench.check(last_word(bench, 1) == 0 && last_word(bench, 2) == 0, "%s: COUNT %u LOOKUP %u, expected 0 and 0", what,
               last_word(bench, 1), last_word(bench, 2));
   bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusSlots) != 0, "%s: STATUS.SLOTS low", what);
-
-  // Nothing but row 3 was written, so row 5 is as before the job
-  for (uint32_t row : traffic.written)
-    bench.check(row == kFirstRow, "%s: row %u written after row 3 failed", what, row);
-  if (traffic.first_request.count(kSecondRow))
-    bench.fail("%s: write-back of row 5 started at cycle %llu", what,
-               static_cast<unsigned long long>(traffic.first_request[kSecondRow]));
-  Image left = copy;
-  for (uint32_t e = 0; e < table.dim; e++)
-    left.rows[kFirstRow][e] = bench.memory.read16(table.row_address(kFirstRow) + 2 * e);
-  if (adagrad) left.states[kFirstRow] = bench.memory.read32(table.state_address(kFirstRow));
-  expect_image(bench, table, left, copy, what);
   compare_images(bench, what);
 
   // RECOVERY
-  restore_from(bench, table, copy, kFirstRow);
-  clear_and_resume(bench);
-  traffic.clear();
-  write_update(bench, bench.producer(), table.number, second_seed);
-  run_jobs(bench, 1);
-  std::snprintf(what, sizeof what, "%s UPDATE after the recovery", adagrad ? "Adagrad" : "SGD");
-  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 0) == 0 && last_word(bench, 1) == 2,
-              "%s: status 0x%08x ITEM %u COUNT %u, expected OK and 2 slots", what, last_word(bench, 3),
-              last_word(bench, 0), last_word(bench, 1));
+  HeldRows held;
+  hold_failed(traffic, last_word(bench, 0), &held);
+  size_t held_rows = held.size();
+  apply_update(bench, table, pending, copy, first_seed, traffic.freed(), &expected, what);
+  std::snprintf(what, sizeof what, "%s recovery, %s", adagrad ? "Adagrad" : "SGD",
+                order == Order::kReversed ? "row 3's error held back" : "errors in issue order");
+  int runs = recover_updates(bench, table, copy, pending, held, &traffic, &expected, second_seed, what);
+  bench.check(runs == static_cast<int>(held_rows) + 1, "%s: %d UPDATE runs, expected %zu", what, runs,
+              held_rows + 1);
+  bench.check(last_code(bench) == ldm::kOk, "%s: status 0x%08x, expected OK", what, last_word(bench, 3));
   bench.check((bench.reg_read(ldm::kRegStatus) & ldm::kStatusSlots) == 0, "%s: STATUS.SLOTS high", what);
   bench.check(!bench.model.slots_held(), "%s: the model kept slots", what);
 
-  // One row in flight: row 5's first request after row 3's last response
-  if (lb) {
-    bool seen = traffic.first_request.count(kSecondRow) && traffic.last_response.count(kFirstRow);
-    bench.check(seen, "%s: no write request of row 5 or write response of row 3 seen", what);
-    if (seen)
-      bench.check(traffic.first_request[kSecondRow] > traffic.last_response[kFirstRow],
-                  "%s: row 5's write-back started at cycle %llu, row 3's was acknowledged at cycle %llu", what,
-                  static_cast<unsigned long long>(traffic.first_request[kSecondRow]),
-                  static_cast<unsigned long long>(traffic.last_response[kFirstRow]));
-  }
-  for (uint32_t row : {kFirstRow, kSecondRow})
-    bench.check(traffic.written.count(row) != 0, "%s: row %u not written back", what, row);
-
   // Exactly one application of every gradient
-  expect_image(bench, table, once, copy, what);
+  expect_image(bench, table, expected, copy, what);
   compare_images(bench, what);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
   bench.finish();
@@ -164,18 +173,19 @@ void recovery_case(Bench& bench, uint32_t optimizer, Order order, uint32_t offse
 
 LDM_TEST_BOTH(update_write_error_recovery, 981, 982) { recovery_case(bench, 0, Order::kIssue); }
 
-// The same with Adagrad, whose state words of rows 3 and 5 fail as well.
-// Row 3's row request and state word form one unit and both fail, so
-// ERR_COUNT is 2 and the report names whichever error the engine took first.
+// The same with Adagrad, whose state words of rows 3 and 5 fail as well. A
+// row's row request and state word form one unit and both fail, so ERR_COUNT
+// is 4 and the report names whichever error the engine took first.
 LDM_TEST_BOTH(update_write_error_recovery_adagrad, 983, 984) { recovery_case(bench, 1, Order::kIssue); }
 
 // The memory holds back the error response of row 3's upper half until it
-// has answered row 5's, for at most 3,000 cycles. Row 5 must not start before
-// row 3 is acknowledged, so the hold ends at its limit and row 3 is reported.
+// has answered row 5's, for at most 3,000 cycles. Row 5 starts while row 3 is
+// in flight, so its error comes first and it is reported, and row 3 is held
+// until the next UPDATE reaches it.
 LDM_TEST_LB(update_write_error_recovery_reversed, 986) { recovery_case(bench, 0, Order::kReversed); }
 
 // LQ: only the last AHB burst of rows 3 and 5 fails, so row 3's error comes
-// back as late as it can before row 5's write-back could start.
+// back as late as it can, with row 5 started behind it.
 static void test_update_write_error_recovery_last_burst(Bench& bench) {
   recovery_case(bench, 0, Order::kIssue, kLastBurstLq);
 }
