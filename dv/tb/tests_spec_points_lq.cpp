@@ -44,9 +44,11 @@ void fill_slots(Bench& bench, const Table& table, uint32_t count, uint32_t seed)
 }  // namespace
 
 // LFSR STEPS AROUND A FAILED ROW
-// Nothing behind a row whose write or read failed is written. The UPDATE
-// after each failure starts a fresh LFSR at the failing row, and a row whose
-// read failed has taken no step.
+// Rows behind a row whose write failed may still be written, a run of the
+// visit order from the next row on, and take the LFSR after the failed row's
+// steps. A row whose read failed takes no step, and nothing from it on is
+// written. The UPDATE after each failure starts a fresh LFSR at the first row
+// left.
 LDM_TEST(spec_lfsr_failed_row, 801) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(10, 2);
@@ -64,16 +66,21 @@ LDM_TEST(spec_lfsr_failed_row, 801) {
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "row write error");
   expect_write_error(bench, 2, 5, table.row_address(5), 1, "row write error");
-  for (uint32_t row = 6; row < 20; row++)
-    bench.check(!writes.written(row), "row %u written back behind the failed write of row 5", row);
+  uint32_t behind = 0;
+  while (6 + behind < 20 && writes.written(6 + behind)) behind++;
+  for (uint32_t row = 6 + behind; row < 20; row++)
+    bench.check(!writes.written(row), "row %u written back behind the failed row 5, but row %u not", row, 6 + behind);
+  bench.check(last_word(bench, 1) == 5 + behind, "row write error: COUNT %u, expected %u with %u rows behind row 5",
+              last_word(bench, 1), 5 + behind, behind);
+  bench.note("%u rows written back behind the failed row 5", behind);
   compare_images(bench, "after the row write error");
   restore_row(bench, table, 5);
   clear_and_resume(bench);
   write_update(bench, bench.producer(), table.number, 0x5EEE);
   run_jobs(bench, 1);
-  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 15,
-              "UPDATE after the write error: status 0x%08x COUNT %u, expected 15 slots", last_word(bench, 3),
-              last_word(bench, 1));
+  bench.check(last_code(bench) == ldm::kOk && last_word(bench, 1) == 15 - behind,
+              "UPDATE after the write error: status 0x%08x COUNT %u, expected %u slots", last_word(bench, 3),
+              last_word(bench, 1), 15 - behind);
   compare_images(bench, "after the UPDATE behind the write error");
 
   // Read error on row 12
@@ -203,9 +210,12 @@ LDM_TEST(spec_update_read_error_slots, 803) {
 }
 
 // ERR_COUNT WITH A LATER FAILING ROW
-// Rows 6 and 7 both carry write faults. Row 7 starts only once row 6 has been
-// acknowledged, and row 6's error starts no further row, so the job reports
-// row 6, counts one failed write request and leaves row 7 as it was.
+// Rows 6 and 7 both carry write faults, and row 7 starts while row 6 is in
+// flight, so both fail on the bus. The AHB answers in bus order, so the job
+// reports row 6 and counts two failed write requests, and row 7 is held.
+// After row 6 is restored, the next UPDATE writes it and reports row 7 as a
+// held row: ERR_TAG 0xC2000007, ERR_ADDR at the row's start, ERR_COUNT 0 and
+// COUNT 1. After row 7 is restored, a third UPDATE writes the rest.
 LDM_TEST(spec_err_count_writebacks, 804) {
   standard_setup(bench, 4);
   bench.ahb.set_waits(10, 2);
@@ -221,15 +231,28 @@ LDM_TEST(spec_err_count_writebacks, 804) {
   write_update(bench, bench.producer(), table.number, 0x44);
   run_jobs(bench, 1);
   expect_failure(bench, ldm::kWriteError, "two row write errors");
-  expect_write_error(bench, 2, 6, table.row_address(6), 1, "two row write errors");
+  expect_write_error(bench, 2, 6, table.row_address(6), 2, "two row write errors");
   bench.check(writes.failed(6), "row 6 did not fail on the bus");
-  bench.check(!writes.written(7), "row 7 written back behind the failed row 6");
+  bench.check(writes.failed(7), "row 7 not written behind the failed row 6");
   compare_images(bench, "after the write errors");
+
   restore_row(bench, table, 6);
   clear_and_resume(bench);
+  writes.rows.clear();
   write_update(bench, bench.producer(), table.number, 0x45);
   run_jobs(bench, 1);
-  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the write errors: status 0x%08x", last_word(bench, 3));
-  compare_images(bench, "after the second UPDATE");
+  expect_failure(bench, ldm::kWriteError, "held row 7");
+  expect_write_error(bench, 2, 7, table.row_address(7), 0, "held row 7");
+  bench.check(last_word(bench, 1) == 1, "held row 7: COUNT %u, expected 1", last_word(bench, 1));
+  bench.check(writes.written(6) && !writes.written(7), "held row 7: row 6 %s and row 7 %s",
+              writes.written(6) ? "written" : "not written", writes.written(7) ? "written" : "not written");
+  compare_images(bench, "after the held row");
+
+  restore_row(bench, table, 7);
+  clear_and_resume(bench);
+  write_update(bench, bench.producer(), table.number, 0x46);
+  run_jobs(bench, 1);
+  bench.check(last_code(bench) == ldm::kOk, "UPDATE after the held row: status 0x%08x", last_word(bench, 3));
+  compare_images(bench, "after the third UPDATE");
   bench.finish();
 }

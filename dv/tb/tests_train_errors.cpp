@@ -131,15 +131,27 @@ Table train_state_errors(Bench& bench) {
     run_jobs(bench, 1);
     expect_failure(bench, failure == 0 ? ldm::kWriteError : ldm::kReadError, "optimizer bus error");
 
-    // The AXI4 beat of row 40's state word holds row 41's too, but row 41
-    // does not start behind the failed row, so ERR_COUNT is 1 in both builds.
-    if (failure == 0) expect_write_error(bench, 3, row, ada.state_address(row), 1, "state write error");
+    // The AXI4 beat of row 40's state word holds row 41's too. Row 41 is
+    // visited next and may be written back behind the failure, and its state
+    // word then fails as well, so ERR_COUNT is 1 or 2 on LB. expect_failure
+    // has compared it with the model's count of the failed requests on the
+    // bus. Row 41 is then held, and the next UPDATE reports it.
+    bool neighbour = failure == 0 && lb && bench.reg_read(ldm::kRegErrCount) == 2;
+    if (failure == 0) expect_write_error(bench, 3, row, ada.state_address(row), neighbour ? 2 : 1, "state write error");
     bench.check(last_word(bench, 0) == row, "optimizer bus error: ITEM %u, expected row %u", last_word(bench, 0), row);
 
     restore_undefined(bench, ada);
     clear_and_resume(bench);
     write_update(bench, bench.producer(), ada.number, seed_word(13));
     run_jobs(bench, 1);
+    if (neighbour) {
+      expect_failure(bench, ldm::kWriteError, "held row 41");
+      expect_write_error(bench, 3, row + 1, ada.state_address(row + 1), 0, "held row 41");
+      restore_undefined(bench, ada);
+      clear_and_resume(bench);
+      write_update(bench, bench.producer(), ada.number, seed_word(14));
+      run_jobs(bench, 1);
+    }
     bench.check(last_code(bench) == ldm::kOk, "UPDATE after the optimizer bus error: status 0x%08x",
                 last_word(bench, 3));
     compare_images(bench, "after the optimizer bus error");

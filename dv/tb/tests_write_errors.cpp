@@ -61,12 +61,27 @@ void drop_gradients(Bench& bench) {
   bench.reg_write(ldm::kRegCtrl, ldm::kCtrlEnable | ldm::kCtrlFlushEnd);
 }
 
-// Restores what the failure left undefined and empties the slot buffer.
+// Restores what the failure left undefined and empties the slot buffer. An
+// UPDATE that reaches a row held by the failure reports it, and the row is
+// restored and UPDATE run again. No fault is left then, so such a report
+// names the start of the row's row or state word request and counts no
+// failed request.
 void clean_update(Bench& bench, const Table& table, const char* what) {
-  clear_and_resume(bench);
-  restore_undefined(bench, table);
-  write_update(bench, bench.producer(), table.number, bench.rng());
-  run_jobs(bench, 1);
+  for (int run = 0; run < 8; run++) {
+    clear_and_resume(bench);
+    restore_undefined(bench, table);
+    write_update(bench, bench.producer(), table.number, bench.rng());
+    run_jobs(bench, 1);
+    if (last_code(bench) != ldm::kWriteError) break;
+    uint32_t row = last_word(bench, 0);
+    expect_failure(bench, ldm::kWriteError, what);
+    uint32_t tag = bench.reg_read(ldm::kRegErrTag);
+    uint32_t addr = bench.reg_read(ldm::kRegErrAddr);
+    uint32_t want = (tag >> 24) == 0xC3 ? table.state_address(row) : table.row_address(row);
+    bench.check(bench.reg_read(ldm::kRegErrCount) == 0 && addr == want,
+                "%s: held row %u reported with ERR_TAG 0x%08x ERR_ADDR 0x%08x ERR_COUNT %u", what, row, tag, addr,
+                bench.reg_read(ldm::kRegErrCount));
+  }
   bench.check(last_code(bench) == ldm::kOk, "%s: UPDATE after the failure: status 0x%08x", what, last_word(bench, 3));
   compare_images(bench, what);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
@@ -150,9 +165,10 @@ LDM_TEST_BOTH(werr_update_row_burst, 951, 961) {
 // response has been taken, and in LQ the AHB answers in bus order. ERR_TAG,
 // ERR_ADDR and ITEM name the request answered first, and ERR_COUNT counts
 // the failing bursts issued. Both are issued in the first two cases. In the
-// third the later row does not start behind the failed one, so only the
-// earlier row is issued, which the test and the model check, and the LB hold
-// ends at its limit.
+// third the later row starts while the earlier one is in flight in LB, so
+// both are issued, the later one is answered first and reported, and the
+// earlier one is held until the clean UPDATE reaches it. In LQ the later row
+// is issued when it started before the error, which the test prints.
 namespace {
 
 enum class Burst { kFirst, kMiddle, kLast };
@@ -174,17 +190,19 @@ PairMember state_member(const Table& table, uint32_t row, Bench& bench) {
 }
 
 // Runs the job with the pair watched, and checks the report of the burst
-// answered first and the number of failing bursts issued
+// answered first and the number of failing bursts issued, from issued to
+// issued_high
 void pair_case(Bench& bench, const Table& table, const PairMember* pair, const char* noun, size_t issued,
-               bool backward, const std::function<void()>& run) {
+               size_t issued_high, bool backward, const std::function<void()>& run) {
   char what[160];
   std::snprintf(what, sizeof what, "%s %u %s and %s %u %s", noun, pair[0].row, pair[0].name, noun, pair[1].row,
                 pair[1].name);
   PairWatch watch(bench, pair);
   run();
   if (!watch.finish(what)) return;
-  bench.check(watch.issued.size() == issued, "%s: %zu of the two failing bursts issued, expected %zu", what,
-              watch.issued.size(), issued);
+  bench.check(watch.issued.size() >= issued && watch.issued.size() <= issued_high,
+              "%s: %zu of the two failing bursts issued, expected %zu to %zu", what, watch.issued.size(), issued,
+              issued_high);
 
   const PairMember& first = watch.first();
   expect_row_write_error(bench, table, first.client, first.row, first.err_addr,
@@ -207,7 +225,8 @@ LDM_TEST_BOTH(werr_update_two_requests, 957, 967) {
       pair[0] = row_member(table, bag[2], Burst::kLast, bench);
       pair[1] = row_member(table, bag[4], Burst::kFirst, bench);
     }
-    pair_case(bench, table, pair, "row", round < 2 ? 2 : 1, false, [&] {
+    size_t issued = round < 2 || Bench::lb() ? 2 : 1;
+    pair_case(bench, table, pair, "row", issued, 2, false, [&] {
       write_update(bench, bench.producer(), table.number, bench.rng());
       run_jobs(bench, 1);
     });
@@ -516,7 +535,8 @@ LDM_TEST_BOTH(werr_evict_two_requests, 958, 968) {
       pair[1] = row_member(table, high[0], Burst::kFirst, bench);
       bags = {{low[0], low[1], low[2], low[3], high[0], high[1], high[2], high[3]}, {low[4], high[4]}};
     }
-    pair_case(bench, table, pair, "victim", round == 0 ? 2 : 1, true,
+    size_t issued = round == 0 ? 2 : 1;
+    pair_case(bench, table, pair, "victim", issued, issued, true,
               [&] { backward_rows(bench, table, round, bags); });
   }
   bench.finish();
