@@ -250,21 +250,23 @@ inline void hold_failed(const RowTraffic& traffic, uint32_t reported, HeldRows* 
   }
 }
 
-// Software's recovery after a failed UPDATE: it restores the reported row and
-// state word from its copy, resumes and runs UPDATE again, while UPDATE ends
-// with WRITE_ERROR. The faults are cleared first, so a WRITE_ERROR of the loop
-// must report a held row: one that failed before and was not reported, with
-// ERR_ADDR at the start of its failed request and ERR_COUNT zero. COUNT is the
-// number of rows that the job wrote. Returns the number of UPDATE jobs run.
+// Software's recovery after a failed UPDATE, with the copy taken before that
+// UPDATE: after WRITE_ERROR it restores the reported row and state word from
+// the copy, and after every failure it resumes and runs UPDATE again, until
+// an UPDATE completes with OK. The faults are cleared first, so a failure of
+// the loop must be the report of a held row: one that failed before and was
+// not reported, with ERR_ADDR at the start of its failed request and
+// ERR_COUNT zero. COUNT is the number of rows that the job wrote. Returns the
+// number of UPDATE jobs run.
 inline int recover_updates(Bench& bench, const Table& table, const Image& copy, PendingRows& pending, HeldRows& held,
                            RowTraffic* traffic, Image* expected, uint32_t seed, const char* what) {
   int runs = 0;
-  while (last_code(bench) == ldm::kWriteError) {
+  while (last_code(bench) != ldm::kOk) {
     if (runs == 8) {
-      bench.fail("%s: UPDATE still ends with WRITE_ERROR after %d runs of the recovery", what, runs);
+      bench.fail("%s: UPDATE still fails after %d runs of the recovery", what, runs);
       break;
     }
-    restore_from(bench, table, copy, last_word(bench, 0));
+    if (last_code(bench) == ldm::kWriteError) restore_from(bench, table, copy, last_word(bench, 0));
     clear_and_resume(bench);
     traffic->clear();
     write_update(bench, bench.producer(), table.number, seed + runs);
@@ -285,10 +287,9 @@ inline int recover_updates(Bench& bench, const Table& table, const Image& copy, 
     }
     uint32_t row = last_word(bench, 0);
     auto entry = held.find(row);
-    if (entry == held.end()) {
+    if (last_code(bench) != ldm::kWriteError || entry == held.end()) {
       bench.fail("%s: status 0x%08x ITEM %u, expected OK or a held row", step, last_word(bench, 3), row);
       expect_failure(bench, last_code(bench), step);
-      if (last_code(bench) != ldm::kWriteError) break;
       continue;
     }
     uint32_t client = entry->second;
