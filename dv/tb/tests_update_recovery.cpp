@@ -11,8 +11,9 @@
 // two bursts of 128 bytes. One BACKWARD of the bag {3, 5} leaves rows 3 and 5
 // in slots 12 and 20, and the first UPDATE meets SLVERR on bytes 128 to 255 of
 // both rows. Reads answer after 2 cycles and write responses come 60 cycles
-// after the last beat (LB), or the AHB runs without wait states (LQ). Row 5's
-// write-back starts while row 3's is in flight, so both rows fail. The job
+// after the last beat (LB), or the AHB runs without wait states (LQ). In LB
+// row 5's write-back starts while row 3's is in flight, so both rows fail. In
+// LQ row 5 is written behind row 3 when it started before row 3's error. The job
 // reports the request whose error response came first, and the other row is
 // held. Software then restores the reported row and its state word from its
 // own copy, resumes and runs UPDATE again while UPDATE ends with WRITE_ERROR,
@@ -120,11 +121,17 @@ void recovery_case(Bench& bench, uint32_t optimizer, Order order, uint32_t offse
     bench.axi.clear_holds();
   }
 
-  // Both rows written and failed, row 5 while row 3 was in flight
+  // Both rows written and failed, row 5 while row 3 was in flight. In LQ an
+  // error on byte 128 of row 3 can come back before row 5 is ready to start,
+  // so there row 5 is only required with the last burst failing.
+  bool behind_required = lb || offset == kLastBurstLq;
   for (uint32_t row : traffic.written)
     bench.check(row == kFirstRow || row == kSecondRow, "%s: row %u written", what, row);
-  for (uint32_t row : {kFirstRow, kSecondRow})
-    bench.check(traffic.failed(row), "%s: row %u did not fail on the bus", what, row);
+  bench.check(traffic.failed(kFirstRow), "%s: row 3 did not fail on the bus", what);
+  if (behind_required || traffic.written.count(kSecondRow))
+    bench.check(traffic.failed(kSecondRow), "%s: row 5 did not fail on the bus", what);
+  else
+    bench.note("%s: row 5 not started before row 3's error", what);
   if (lb && traffic.first_request.count(kSecondRow) && traffic.last_response.count(kFirstRow))
     bench.check(traffic.first_request[kSecondRow] < traffic.last_response[kFirstRow],
                 "%s: row 5's write-back started at cycle %llu, after row 3's last response at cycle %llu", what,
