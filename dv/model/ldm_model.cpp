@@ -343,6 +343,11 @@ void Model::reset(bool job_running) {
   write_log_.clear();
   Registers fresh;
   regs = fresh;
+  err_addr_low_ = 0;
+  err_addr_high_ = 0;
+  err_count_high_ = 0;
+  err_item_open_ = false;
+  err_op_open_ = false;
 }
 
 JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& errors) {
