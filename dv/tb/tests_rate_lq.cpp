@@ -48,12 +48,32 @@ void timed_round(Bench& bench, const Table& table, uint32_t first_row, Rate& rat
   rate.data_phases += bench.ahb.data_phase_cycles() - phases;
 }
 
+// UPDATE rates that the microarchitecture stated for the optimizer while it
+// wrote back several rows at a time, zero-wait memory
+struct Bound {
+  uint32_t dim;
+  uint32_t optimizer;
+  double cycles_per_row;
+};
+constexpr Bound kBounds[] = {
+    {8, 0, 8.37},
+    {8, 1, 10.40},
+    {128, 0, 129.48},
+    {128, 1, 131.48},
+};
+
+double bound_of(uint32_t dim, uint32_t optimizer) {
+  for (const Bound& bound : kBounds)
+    if (bound.dim == dim && bound.optimizer == optimizer) return bound.cycles_per_row;
+  return 0.0;
+}
+
 }  // namespace
 
 // UPDATE THROUGHPUT
 // Cycles per row from the UPDATE doorbell to its status block, zero-wait
-// memory. LDM_RATE=full (make opt-rate) takes 256 rows per point, and the
-// short run of test-top one window.
+// memory, each point held to its bound. LDM_RATE=full (make opt-rate) takes
+// 256 rows per point, and the short run of test-top one window.
 LDM_TEST(update_rate, 611) {
   const char* mode = std::getenv("LDM_RATE");
   bool full = mode != nullptr && std::strcmp(mode, "full") == 0;
@@ -75,9 +95,11 @@ LDM_TEST(update_rate, 611) {
       compare_images(bench, what);
       double per_row = rate.rows ? static_cast<double>(rate.cycles) / rate.rows : 0.0;
       double busy = rate.cycles ? 100.0 * rate.data_phases / rate.cycles : 0.0;
-      std::printf("LQ UPDATE rate: dim %u %s, %u rows, %.2f cycles per row, AHB data phases %.1f%%\n", dim,
-                  optimizer ? "Adagrad" : "SGD", rate.rows, per_row, busy);
+      double bound = bound_of(dim, optimizer);
+      std::printf("LQ UPDATE rate: dim %u %s, %u rows, %.2f cycles per row (bound %.2f), AHB data phases %.1f%%\n",
+                  dim, optimizer ? "Adagrad" : "SGD", rate.rows, per_row, bound, busy);
       bench.check(rate.rows >= rows, "%s: %u rows timed, expected %u", what, rate.rows, rows);
+      bench.check(per_row <= bound, "%s: %.2f cycles per row, above the bound of %.2f", what, per_row, bound);
       number++;
     }
   bench.finish();

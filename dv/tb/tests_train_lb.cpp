@@ -359,10 +359,36 @@ LDM_TEST(train_exactly_once_lb, 808) {
   bench.finish();
 }
 
+namespace {
+
+// UPDATE rates that the microarchitecture stated for the optimizer while it
+// wrote back several rows at a time, write responses 3 cycles after the last
+// beat
+struct RateBound {
+  uint32_t read_latency;
+  uint32_t dim;
+  uint32_t optimizer;
+  double cycles_per_row;
+};
+constexpr RateBound kRateBounds[] = {
+    {4, 8, 0, 2.5},   {4, 8, 1, 6.6},   {4, 128, 0, 34.4},  {4, 128, 1, 38.0},
+    {40, 8, 0, 6.5},  {40, 8, 1, 12.4}, {40, 128, 0, 36.1}, {40, 128, 1, 40.1},
+};
+
+double rate_bound(uint32_t read_latency, uint32_t dim, uint32_t optimizer) {
+  for (const RateBound& bound : kRateBounds)
+    if (bound.read_latency == read_latency && bound.dim == dim && bound.optimizer == optimizer)
+      return bound.cycles_per_row;
+  return 0.0;
+}
+
+}  // namespace
+
 // UPDATE RATE AND DESIGN REVIEW R13
 // UPDATE of 256 rows at dim 8 and, in four jobs of the 64-row window, at dim
 // 128, with SGD and Adagrad behind 40 and then 4 cycles of read latency.
-// Cycles run from the doorbell write to the status block.
+// Cycles run from the doorbell write to the status block, and every point is
+// held to its bound.
 LDM_TEST(update_rate_lb, 809) {
   standard_setup(bench, 4);
   observe_writes(bench);
@@ -410,11 +436,15 @@ LDM_TEST(update_rate_lb, 809) {
           rows += last_word(bench, 1);
         }
         bench.check(rows == 256, "dim %u: %u rows written back, expected 256", dim, rows);
+        double per_row = rows ? static_cast<double>(cycles) / rows : 0.0;
+        double bound = rate_bound(latency, dim, optimizer);
         char line[160];
-        std::snprintf(line, sizeof line, "%sdim %u %s %.1f (R channel %.0f%% busy)", figures.empty() ? "" : ", ", dim,
-                      optimizer ? "Adagrad" : "SGD", rows ? static_cast<double>(cycles) / rows : 0.0,
+        std::snprintf(line, sizeof line, "%sdim %u %s %.2f (bound %.1f, R channel %.0f%% busy)",
+                      figures.empty() ? "" : ", ", dim, optimizer ? "Adagrad" : "SGD", per_row, bound,
                       cycles ? 100.0 * static_cast<double>(rbeats) / static_cast<double>(cycles) : 0.0);
         figures += line;
+        bench.check(per_row <= bound, "read latency %u, dim %u %s: %.2f cycles per row, above the bound of %.1f",
+                    latency, dim, optimizer ? "Adagrad" : "SGD", per_row, bound);
         compare_images(bench, "UPDATE rate");
       }
     std::printf("LB UPDATE cycles per row, read latency %u: %s\n", latency, figures.c_str());
