@@ -80,6 +80,8 @@ builds:
 - ``train_repeat_evict``, ``train_q_slots``
 - ``cmd_index_wrap``, ``upq_index_wrap``, ``update_abort_read_error``
 - ``update_write_error_recovery``, ``update_write_error_recovery_adagrad``
+- ``held_rows_update``, ``held_row_state_word``, ``held_row_backward_evict``,
+  ``held_row_rerun_fails``, ``held_row_abort``, ``held_rows_reset``
 - ``select_basic``, ``select_equal``, ``select_k0``, ``select_k_above``,
   ``select_invariants``, ``select_leb_boundary``, ``select_payload``,
   ``select_ring_full``, ``select_abort``, ``select_bus_error``,
@@ -269,6 +271,15 @@ gradient applied once        ``update_write_error_recovery_reversed``
                              ``update_write_error_recovery_last_burst``
 Abort ahead of a failing     ``update_abort_write_error``               none
 row write-back               ``backward_abort_write_error``
+Held rows, reported one by   ``held_rows_update``                       none
+one in the UPDATE recovery   ``held_rows_update_reversed``
+                             ``held_row_state_word``
+                             ``held_row_rerun_fails``
+Held row met by a BACKWARD   ``held_row_backward_evict``                none
+eviction, an abort and a     ``held_row_abort`` ``held_rows_reset``
+reset
+UPDATE rate                  ``update_rate`` ``update_rate_lb``         none
+                             (``make opt-rate``)
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
 
@@ -580,6 +591,68 @@ the row's error response.
   restored, the BACKWARD continues from bag 1 lookup 1 and an UPDATE
   follows. The images must match the model, and in LB every lookup must
   reach its row exactly once over the logged write-backs.
+
+The held-row tests fail the write-backs of several rows in one UPDATE. In LB
+reads answer after 2 cycles and write responses come 300 cycles after the
+last beat, so up to eight rows are on the bus together, and in LQ the AHB has
+no wait states. The tables hold rows of 128 elements at STRIDE 256, and rows
+0 to 11 fall into slots 0, 4, 8 and so on up to 44. Software follows the
+recovery of the specification: it restores the reported row from its copy,
+resumes and runs UPDATE again while the job ends with WRITE_ERROR.
+
+The tests take the expected report of every run from the bus. A run with a
+failed write request reports the request whose error response came first,
+with ERR_COUNT the number of failed requests, and its other failing rows
+become held. A run without one reports the first held row of its visit with
+ERR_TAG 0xC2 or 0xC3, ERR_ADDR the start of its failed request and ERR_COUNT
+0. COUNT must be the number of rows written without error. The rows written
+back must be the lowest slots in order, and a held row is neither read nor
+written. In LB a row write-back may start only while fewer than 8 - H others
+are on the bus, with H the rows held at the start of the job. After the last
+run every row and state word must equal the copy with one application of its
+gradient, computed with the model's optimizer and, in LQ, with the LFSR of the
+run that wrote the row, stepped for every row that the run issued before it.
+
+- ``held_rows_update`` (both builds, seeds 1101 and 1102) fails the second
+  burst of row 1 and the whole of rows 3 and 5 in LB. Row 1 is reported and
+  the next runs report rows 3 and 5 in turn.
+- ``held_rows_update_reversed`` (LB, seed 1103) holds back row 1's error
+  response until row 5's has been taken, so row 3 is reported first, then
+  rows 1 and 5. Where the memory cannot answer row 5 first because the rows
+  share an AWID, the hold ends at its limit and the order is 1, 3 and 5.
+- ``held_row_state_word`` (both builds, seeds 1104 and 1105) uses Adagrad
+  and fails row 1's second burst and row 3's state word alone. The second run
+  reports row 3 with ERR_TAG 0xC3000003 and ERR_ADDR ``STATE + 12``.
+- ``held_row_backward_evict`` (both builds, seeds 1106 and 1107) holds row 1
+  and s0, the first row of set 3, besides row 0. The UPDATE fails on row 1's
+  last burst and on all of s0. A BACKWARD of the bag {s1, s2, s3, s4} then
+  fills set 3, and s4 would evict the held s0. It must fail with WRITE_ERROR
+  for s0, ERR_ADDR the start of s0, ERR_COUNT 0, COUNT 0 and LOOKUP 3. After
+  s0 is restored the BACKWARD continues from lookup 3 and writes s0 back as
+  its victim.
+- ``held_row_rerun_fails`` (both builds, seeds 1108 and 1109) fails row 1
+  again in the run after the first, ahead of held row 3. That run reports
+  row 1 with ERR_COUNT 1 and row 3 stays held until the run after.
+- ``held_row_abort`` (both builds, seeds 1110 and 1111) writes CTRL.ABORT 5
+  cycles after row 1's first write address in the run after the first. The
+  run must report either the held row 3 or ABORTED.
+- ``held_rows_reset`` (both builds, seeds 1112 and 1113) resets the engine
+  after the first run of the several-rows case. STATUS must read zero, an
+  UPDATE must complete with COUNT 0 and no table traffic, and new rows in
+  the slots of the held ones must be written back by one UPDATE.
+
+In LQ the first failing row loses only its last transfer (bytes 252 to 255)
+and the rows failing with it are the next ones in slot order, rows 2 and 3
+where LB fails rows 3 and 5, and row 2 where LB fails row 3. Such a row can
+fail only if its first transfer went out before the error response, which
+the specification leaves to the design. The LQ runs
+therefore check whichever case the bus shows, and only LB requires the held
+rows to form.
+
+``update_rate`` and ``update_rate_lb`` fail every point whose cycles per row
+exceed the rate that the microarchitecture stated while the optimizer wrote
+back several rows at a time. The bounds stand in one table in each test and
+are printed beside the measured figures.
 
 Reset
 -----
