@@ -290,14 +290,15 @@ class Book {
     return run;
   }
 
-  // The recovery of the specification: restore the reported row, resume and
-  // run UPDATE again while it ends with WRITE_ERROR. Aborted runs are run
-  // again as well. Returns the number of runs.
+  // The recovery of the specification: after WRITE_ERROR restore the
+  // reported row, resume and run UPDATE again, after READ_ERROR or ABORTED
+  // resume and run it again, until it completes with OK. Returns the number
+  // of runs.
   int recover(uint32_t seed, const char* what, int limit = 12) {
     for (int attempt = 0; attempt < limit; attempt++) {
       Run run = update(seed + attempt, what);
       if (run.code == ldm::kOk) return attempt + 1;
-      if (run.code != ldm::kWriteError && run.code != ldm::kAborted) break;
+      if (run.code != ldm::kWriteError && run.code != ldm::kAborted && run.code != ldm::kReadError) break;
       if (run.reported != kNone) restore(run.reported);
       clear_and_resume(bench_);
     }
