@@ -271,6 +271,13 @@ gradient applied once        ``update_write_error_recovery_reversed``
                              ``update_write_error_recovery_last_burst``
 Abort ahead of a failing     ``update_abort_write_error``               none
 row write-back               ``backward_abort_write_error``
+Victim write-back failing    ``victim_late_error_index_read``           none
+after another failure of     ``victim_late_error_short_packet``
+its BACKWARD                 ``victim_late_error_short_packet_late``
+                             ``victim_late_error_index_range``
+                             ``victim_late_error_bag_too_long``
+                             ``victim_late_error_abort``
+                             ``victim_late_error_gradient_read``
 Held rows, reported one by   ``held_rows_update``                       none
 one in the UPDATE recovery   ``held_rows_update_reversed``
                              ``held_row_state_word``
@@ -591,6 +598,62 @@ the row's error response.
   restored, the BACKWARD continues from bag 1 lookup 1 and an UPDATE
   follows. The images must match the model, and in LB every lookup must
   reach its row exactly once over the logged write-backs.
+
+The late victim tests fail a victim write-back after another failure of the
+same BACKWARD, while the victim is on the bus. The specification reports
+WRITE_ERROR for the victim whatever failure came first, because the row is
+left undefined. A table of 256 rows of 128 elements at STRIDE 256 uses SGD
+with LR 0.5 and POOL sum, and rows 0x00, 0x11, 0x22, 0x33 and 0x44 fall into
+set 0. In LB reads answer after 2 cycles and write responses come 300 cycles
+after the last beat. A first BACKWARD of the bag {0x00, 0x11, 0x22, 0x33}
+fills set 0. A second one of the bags {0x44}, {0x01 to 0x21 without 0x11}
+and {0x40} evicts row 0x00 in its first lookup, and the last burst of row
+0x00 (bytes 128 to 255) answers SLVERR. Each test expects WRITE_ERROR with
+ITEM 0, ERR_TAG 0xC2000000, ERR_ADDR at byte 128 of row 0x00, COUNT 0,
+LOOKUP 0 and ERR_COUNT 1, and no table write but row 0x00's. It fails unless
+the victim's failing burst reached the bus and the other failure came before
+its error response. Software then restores the row that a WRITE_ERROR names,
+ends the flush, continues the BACKWARD from COUNT and LOOKUP with the same
+gradients and runs UPDATE. Both jobs must end OK, and every row of the table
+must equal the copy taken before the second BACKWARD with one SGD update by
+its bag's gradient, computed with the model's LB optimizer, bit for bit.
+
+- ``victim_late_error_index_read`` (LB, seed 995) fails the read of bag 2's
+  index word. The reads accepted within 16 cycles after the one that carries
+  index word 31 answer after 165 cycles, so the error returns about 30 cycles
+  after the victim's first write address.
+- ``victim_late_error_short_packet`` (LB, seed 996) ends bag 1's packet one
+  beat early and offers it 160 cycles after the doorbell, after bag 0's
+  packet. ``victim_late_error_short_packet_late`` (LB, seed 997) offers it
+  280 cycles after the doorbell, once the victim is on the bus.
+
+The same set-up runs further failures of the job, on both builds unless
+noted. In LQ the AHB has no wait states, the victim's last burst is bytes 240
+to 255, and the images are compared with the model's alone, because the LQ
+update rounds with the job's LFSR.
+
+- ``victim_late_error_index_range`` (seeds 998 and 999) puts row 256, out of
+  range, in bag 2. In LB the index returns while the victim is on the bus,
+  as in the read error test. In LQ the whole bag list is read before the
+  victim is written, and the check takes effect only once bag 0 is applied.
+- ``victim_late_error_bag_too_long`` (seeds 1000 and 1001) gives bag 2
+  33 lookups, which the offsets show before the victim is written.
+- In both check tests software restores the reported row and rewrites bag 2
+  as {0x40} before it continues.
+- ``victim_late_error_abort`` (seeds 1002 and 1003) writes CTRL.ABORT 5
+  cycles after the victim's first write address.
+- ``victim_late_error_gradient_read`` (LQ, seed 1004) fails the read of the
+  pooled gradient of bag 2 at byte 256, which LQ reads while the victim is
+  written. The last transfer of every write burst takes 40 wait states, so
+  the victim stays on the bus for about 800 cycles.
+
+In LQ we found no way to fail a bag list read while a victim is on the bus.
+In every run the engine read the index list ahead and then paused, and it
+read again only after lookups had been applied, which none is while one waits
+for its victim. We tried 8 more bags of 32 hits behind bag 2, bag 0 led by
+31 hits, none, 2 or 6 wait states on every read and none or 40 on the last
+write transfer of a burst. The last index read always came before the
+victim's first write address, and so did the read of bag 1's gradient.
 
 The held-row tests fail the write-backs of several rows in one UPDATE. In LB
 reads answer after 2 cycles and write responses come 300 cycles after the
