@@ -57,6 +57,7 @@ rtl/core/ldm_mul16.v
 rtl/core/ldm_opt.v
 rtl/core/ldm_opt_entries.v
 rtl/core/ldm_opt_fetch.v
+rtl/core/ldm_opt_held.v
 rtl/core/ldm_opt_lane_bf16.v
 rtl/core/ldm_opt_lfsr.v
 rtl/core/ldm_opt_param_f32.v

@@ -54,6 +54,7 @@ rtl/core/ldm_mul16.v
 rtl/core/ldm_opt.v
 rtl/core/ldm_opt_entries.v
 rtl/core/ldm_opt_fetch.v
+rtl/core/ldm_opt_held.v
 rtl/core/ldm_opt_lane_i16.v
 rtl/core/ldm_opt_lfsr.v
 rtl/core/ldm_opt_param_i16.v

@@ -89,6 +89,11 @@ module ldm_opt #(
     input  wire             ostate_wack_valid,
     input  wire             ostate_wack_err,
 
+    // WRITE ENGINE CAPTURE
+    input wire        wr_err_valid,
+    input wire [27:0] wr_err_tag,
+    input wire [15:0] wr_err_count,
+
     // REPORT
     output wire        opt_done,
     output wire        opt_fail,
@@ -123,6 +128,9 @@ module ldm_opt #(
   localparam integer DQ_DEPTH = 16;
   localparam integer DQ_W = $clog2(DQ_DEPTH + 1);
   localparam [DQ_W-1:0] DQ_FULL = DQ_DEPTH[DQ_W-1:0];
+  localparam integer WINDOW = 8;  // rows written back at a time with no held row
+  localparam integer NHELD = 8;
+  localparam integer HELD_W = $clog2(NHELD);
 
   genvar lane;
   integer k;
@@ -257,8 +265,12 @@ module ldm_opt #(
   wire [       6:0] comp_shift;
   wire [      31:0] comp_state;
   wire              free_cut;
+  wire              comp_held;
+  wire              comp_held_state;
+  wire [HELD_W-1:0] comp_held_index;
 
   // READ-OUT INPUT
+  reg               end_seen;
   wire              in_valid;
   wire [  IN_W-1:0] in_data;
   wire              in_pop;
@@ -289,11 +301,56 @@ module ldm_opt #(
   wire              take_group = in_pop && !hd_end;
   wire              alloc = take_group && hd_first;
 
+  // HELD ROWS
+  // A read-out of a held row is neither read nor written, and it cuts the
+  // write-backs as a failed read does.
+  wire              held_hit;
+  wire              held_state;
+  wire [HELD_W-1:0] held_index;
+  wire              held_clear;
+  wire [HELD_W-1:0] held_clear_index;
+  wire              held_settled;
+  wire [  HELD_W:0] held_count;
+  wire              fail_valid;
+  wire [       7:0] fail_slot;
+  wire [      15:0] fail_row;
+  wire              fail_row_err;
+  wire              fail_state_err;
+  wire              entries_left = end_seen && (ent_valid == {NENT{1'b0}});
+
+  ldm_opt_held #(
+      .NHELD (NHELD),
+      .HELD_W(HELD_W),
+      .NPEND (WINDOW)
+  ) u_held (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .go            (go),
+      .cfg_adagrad   (cfg_adagrad),
+      .look_slot     (hd_slot),
+      .look_row      (hd_row),
+      .look_hit      (held_hit),
+      .look_index    (held_index),
+      .look_state    (held_state),
+      .clear_valid   (held_clear),
+      .clear_index   (held_clear_index),
+      .fail_valid    (fail_valid),
+      .fail_slot     (fail_slot),
+      .fail_row      (fail_row),
+      .fail_row_err  (fail_row_err),
+      .fail_state_err(fail_state_err),
+      .wr_err_valid  (wr_err_valid),
+      .wr_err_tag    (wr_err_tag),
+      .wr_err_count  (wr_err_count),
+      .drain         (active && entries_left),
+      .settled       (held_settled),
+      .held_count    (held_count)
+  );
+
   // GRADIENT INGEST
   reg  [ ENT_W-1:0] ing_ent;
   reg  [SPAN_W-1:0] ing_span;
   reg  [  GC_W-1:0] ing_grp;
-  reg               end_seen;
 
   wire [ ENT_W-1:0] grp_ent = hd_first ? alloc_ptr : ing_ent;
   wire [SPAN_W-1:0] grp_span = hd_first ? span_ptr : ing_span;
@@ -366,7 +423,7 @@ module ldm_opt #(
       .cfg_dim         (cfg_dim),
       .cfg_adagrad     (cfg_adagrad),
       .alloc           (alloc),
-      .alloc_read      (!halt),
+      .alloc_read      (!halt && !held_hit),
       .alloc_ent       (alloc_ptr),
       .alloc_row       (hd_row),
       .addr_valid      (addr_valid),
@@ -634,19 +691,20 @@ module ldm_opt #(
   wire             wb_dat_room;
   wire             wb_state_push;
   wire             wb_state_room;
-  wire             row_ack_valid;
-  wire             row_ack_err;
   wire [ENT_W-1:0] row_ack_ent;
-  wire             state_ack_valid;
-  wire             state_ack_err;
   wire [ENT_W-1:0] state_ack_ent;
+  wire             drop_ack_valid;
+  wire [ENT_W-1:0] drop_ack_ent;
   wire             wb_req_push = decide && decide_write;
 
   ldm_opt_wb #(
-      .LANES(LANES),
-      .BUS_W(BUS_W),
-      .ENT_W(ENT_W),
-      .NREQ (NSPAN)
+      .LANES (LANES),
+      .BUS_W (BUS_W),
+      .ENT_W (ENT_W),
+      .NENT  (NENT),
+      .NREQ  (NSPAN),
+      .WINDOW(WINDOW),
+      .HELD_W(HELD_W)
   ) u_wb (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -654,6 +712,7 @@ module ldm_opt #(
       .cfg_state          (cfg_state),
       .cfg_adagrad        (cfg_adagrad),
       .stop               (row_stop),
+      .held_count         (held_count),
       .req_push           (wb_req_push),
       .req_addr           (comp_addr),
       .req_row            (comp_row),
@@ -678,7 +737,6 @@ module ldm_opt #(
       .orow_wdat_data     (orow_wdat_data),
       .orow_wdat_last     (orow_wdat_last),
       .orow_wack_valid    (orow_wack_valid),
-      .orow_wack_err      (orow_wack_err),
       .ostate_wreq_valid  (ostate_wreq_valid),
       .ostate_wreq_ready  (ostate_wreq_ready),
       .ostate_wreq_addr   (ostate_wreq_addr),
@@ -691,13 +749,10 @@ module ldm_opt #(
       .ostate_wdat_data   (ostate_wdat_data),
       .ostate_wdat_last   (ostate_wdat_last),
       .ostate_wack_valid  (ostate_wack_valid),
-      .ostate_wack_err    (ostate_wack_err),
-      .row_ack_valid      (row_ack_valid),
-      .row_ack_err        (row_ack_err),
       .row_ack_ent        (row_ack_ent),
-      .state_ack_valid    (state_ack_valid),
-      .state_ack_err      (state_ack_err),
       .state_ack_ent      (state_ack_ent),
+      .drop_ack_valid     (drop_ack_valid),
+      .drop_ack_ent       (drop_ack_ent),
       .state_push         (wb_state_push),
       .state_room         (wb_state_room)
   );
@@ -707,103 +762,125 @@ module ldm_opt #(
       .NENT  (NENT),
       .ENT_W (ENT_W),
       .NSPAN (NSPAN),
-      .SPAN_W(SPAN_W)
+      .SPAN_W(SPAN_W),
+      .HELD_W(HELD_W)
   ) u_entries (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .go             (go),
-      .halt           (halt),
-      .cfg_adagrad    (cfg_adagrad),
-      .cfg_span_mask  (cfg_span_mask),
-      .alloc          (alloc),
-      .grad_end       (take_group && hd_last),
-      .grad_ent       (grp_ent),
-      .hd_row         (hd_row),
-      .hd_slot        (hd_slot),
-      .can_alloc      (can_alloc),
-      .alloc_ptr      (alloc_ptr),
-      .span_ptr       (span_ptr),
-      .ent_valid      (ent_valid),
-      .sq_valid       (sq_valid),
-      .sq_ent         (sq_ent),
-      .sq_sum         (sq_sum),
-      .addr_valid     (addr_valid),
-      .addr_ent       (addr_ent),
-      .addr_row       (addr_row),
-      .row_rsp_end    (row_rsp_end),
-      .row_rsp_bad    (row_rsp_bad),
-      .state_rsp_end  (state_rsp_end),
-      .state_rsp_err  (ostate_rsp_err),
-      .state_rsp_word (ostate_rsp_data[31:0]),
-      .rsp_row_span   (rsp_row_span),
-      .launch         (launch),
-      .launch_ptr     (launch_ptr),
-      .launch_sumsq   (launch_sumsq),
-      .launch_state   (launch_state),
-      .par_valid      (par_valid),
-      .par_ent        (par_ent),
-      .par_mult       (par_mult),
-      .par_shift      (par_shift),
-      .par_state      (par_state),
-      .decide         (decide),
-      .decide_write   (decide_write),
-      .comp_ready     (comp_ready),
-      .comp_ptr       (comp_ptr),
-      .comp_read      (comp_read),
-      .comp_rd_err    (comp_rd_err),
-      .comp_row_err   (comp_row_err),
-      .comp_span      (comp_span),
-      .comp_row       (comp_row),
-      .comp_addr      (comp_addr),
-      .comp_mult      (comp_mult),
-      .comp_shift     (comp_shift),
-      .comp_state     (comp_state),
-      .wb_issue       (wb_issue),
-      .wb_last        (wb_last),
-      .wb_span        (wb_span),
-      .row_ack_valid  (row_ack_valid),
-      .row_ack_err    (row_ack_err),
-      .row_ack_ent    (row_ack_ent),
-      .state_ack_valid(state_ack_valid),
-      .state_ack_err  (state_ack_err),
-      .state_ack_ent  (state_ack_ent),
-      .free_cut       (free_cut),
-      .sf_valid       (sf_valid),
-      .sf_slot        (sf_slot),
-      .sf_ok          (sf_ok)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .go              (go),
+      .halt            (halt),
+      .cfg_adagrad     (cfg_adagrad),
+      .cfg_span_mask   (cfg_span_mask),
+      .alloc           (alloc),
+      .grad_end        (take_group && hd_last),
+      .grad_ent        (grp_ent),
+      .hd_row          (hd_row),
+      .hd_slot         (hd_slot),
+      .alloc_held      (held_hit),
+      .alloc_held_state(held_state),
+      .alloc_held_index(held_index),
+      .can_alloc       (can_alloc),
+      .alloc_ptr       (alloc_ptr),
+      .span_ptr        (span_ptr),
+      .ent_valid       (ent_valid),
+      .sq_valid        (sq_valid),
+      .sq_ent          (sq_ent),
+      .sq_sum          (sq_sum),
+      .addr_valid      (addr_valid),
+      .addr_ent        (addr_ent),
+      .addr_row        (addr_row),
+      .row_rsp_end     (row_rsp_end),
+      .row_rsp_bad     (row_rsp_bad),
+      .state_rsp_end   (state_rsp_end),
+      .state_rsp_err   (ostate_rsp_err),
+      .state_rsp_word  (ostate_rsp_data[31:0]),
+      .rsp_row_span    (rsp_row_span),
+      .launch          (launch),
+      .launch_ptr      (launch_ptr),
+      .launch_sumsq    (launch_sumsq),
+      .launch_state    (launch_state),
+      .par_valid       (par_valid),
+      .par_ent         (par_ent),
+      .par_mult        (par_mult),
+      .par_shift       (par_shift),
+      .par_state       (par_state),
+      .decide          (decide),
+      .decide_write    (decide_write),
+      .comp_ready      (comp_ready),
+      .comp_ptr        (comp_ptr),
+      .comp_read       (comp_read),
+      .comp_rd_err     (comp_rd_err),
+      .comp_row_err    (comp_row_err),
+      .comp_held       (comp_held),
+      .comp_held_state (comp_held_state),
+      .comp_held_index (comp_held_index),
+      .comp_span       (comp_span),
+      .comp_row        (comp_row),
+      .comp_addr       (comp_addr),
+      .comp_mult       (comp_mult),
+      .comp_shift      (comp_shift),
+      .comp_state      (comp_state),
+      .wb_issue        (wb_issue),
+      .wb_last         (wb_last),
+      .wb_span         (wb_span),
+      .row_ack_valid   (orow_wack_valid),
+      .row_ack_err     (orow_wack_err),
+      .row_ack_ent     (row_ack_ent),
+      .state_ack_valid (ostate_wack_valid),
+      .state_ack_err   (ostate_wack_err),
+      .state_ack_ent   (state_ack_ent),
+      .drop_ack_valid  (drop_ack_valid),
+      .drop_ack_ent    (drop_ack_ent),
+      .fail_valid      (fail_valid),
+      .fail_slot       (fail_slot),
+      .fail_row        (fail_row),
+      .fail_row_err    (fail_row_err),
+      .fail_state_err  (fail_state_err),
+      .free_cut        (free_cut),
+      .sf_valid        (sf_valid),
+      .sf_slot         (sf_slot),
+      .sf_ok           (sf_ok)
   );
 
   // JOB STATE AND REPORT
-  ldm_opt_report u_report (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .go             (go),
-      .go_update      (job_op == LDM_OP_UPDATE),
-      .job_stop       (job_stop),
-      .job_abort      (job_abort),
-      .cfg_state      (cfg_state),
-      .finish         (end_seen && (ent_valid == {NENT{1'b0}})),
-      .free_cut       (free_cut),
-      .read_cut       (decide && comp_read && comp_rd_err),
-      .cut_row_err    (comp_row_err),
-      .cut_row        (comp_row),
-      .cut_addr       (comp_addr),
-      .active         (active),
-      .halt           (halt),
-      .wb_halt        (wb_halt),
-      .row_stop       (row_stop),
-      .row_rsp_bad    (row_rsp_bad),
-      .state_rsp_bad  (state_rsp_end && ostate_rsp_err),
-      .row_ack_valid  (orow_wack_valid),
-      .row_ack_err    (orow_wack_err),
-      .state_ack_valid(ostate_wack_valid),
-      .state_ack_err  (ostate_wack_err),
-      .opt_done       (opt_done),
-      .opt_fail       (opt_fail),
-      .opt_code       (opt_code),
-      .opt_item       (opt_item),
-      .opt_addr       (opt_addr),
-      .opt_client     (opt_client)
+  ldm_opt_report #(
+      .HELD_W(HELD_W)
+  ) u_report (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .go              (go),
+      .go_update       (job_op == LDM_OP_UPDATE),
+      .job_stop        (job_stop),
+      .job_abort       (job_abort),
+      .cfg_state       (cfg_state),
+      .finish          (entries_left && held_settled),
+      .free_cut        (free_cut),
+      .read_cut        (decide && ((comp_read && comp_rd_err) || comp_held)),
+      .cut_row_err     (comp_row_err),
+      .cut_held        (comp_held),
+      .cut_held_state  (comp_held_state),
+      .cut_held_index  (comp_held_index),
+      .held_reach      (alloc && held_hit),
+      .held_clear      (held_clear),
+      .held_clear_index(held_clear_index),
+      .cut_row         (comp_row),
+      .cut_addr        (comp_addr),
+      .active          (active),
+      .halt            (halt),
+      .wb_halt         (wb_halt),
+      .row_stop        (row_stop),
+      .row_rsp_bad     (row_rsp_bad),
+      .state_rsp_bad   (state_rsp_end && ostate_rsp_err),
+      .row_ack_valid   (orow_wack_valid),
+      .row_ack_err     (orow_wack_err),
+      .state_ack_valid (ostate_wack_valid),
+      .state_ack_err   (ostate_wack_err),
+      .opt_done        (opt_done),
+      .opt_fail        (opt_fail),
+      .opt_code        (opt_code),
+      .opt_item        (opt_item),
+      .opt_addr        (opt_addr),
+      .opt_client      (opt_client)
   );
 
   // POWER

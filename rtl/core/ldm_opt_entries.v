@@ -3,7 +3,8 @@ module ldm_opt_entries #(
     parameter integer NENT   = 16,
     parameter integer ENT_W  = 4,
     parameter integer NSPAN  = 8,
-    parameter integer SPAN_W = 3
+    parameter integer SPAN_W = 3,
+    parameter integer HELD_W = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,10 +16,13 @@ module ldm_opt_entries #(
 
     // ALLOCATION
     input  wire              alloc,
-    input  wire              grad_end,   // last group of a row enters the gradient buffer
+    input  wire              grad_end,          // last group of a row enters the gradient buffer
     input  wire [ ENT_W-1:0] grad_ent,
     input  wire [      15:0] hd_row,
     input  wire [       7:0] hd_slot,
+    input  wire              alloc_held,        // the row is held, neither read nor written
+    input  wire              alloc_held_state,  // only its state word had failed
+    input  wire [HELD_W-1:0] alloc_held_index,
     output wire              can_alloc,
     output reg  [ ENT_W-1:0] alloc_ptr,
     output reg  [SPAN_W-1:0] span_ptr,
@@ -58,7 +62,10 @@ module ldm_opt_entries #(
     output reg  [ ENT_W-1:0] comp_ptr,
     output wire              comp_read,
     output wire              comp_rd_err,
-    output wire              comp_row_err,  // the row read failed, not only the state word
+    output wire              comp_row_err,     // the row read failed, not only the state word
+    output wire              comp_held,
+    output wire              comp_held_state,
+    output wire [HELD_W-1:0] comp_held_index,
     output wire [SPAN_W-1:0] comp_span,
     output wire [      15:0] comp_row,
     output wire [      31:0] comp_addr,
@@ -78,9 +85,18 @@ module ldm_opt_entries #(
     input wire             state_ack_valid,
     input wire             state_ack_err,
     input wire [ENT_W-1:0] state_ack_ent,
+    input wire             drop_ack_valid,
+    input wire [ENT_W-1:0] drop_ack_ent,
+
+    // FAILED WRITE-BACKS
+    output wire        fail_valid,
+    output wire [ 7:0] fail_slot,
+    output wire [15:0] fail_row,
+    output wire        fail_row_err,
+    output wire        fail_state_err,
 
     // SLOT FREES TO THE DEDUPLICATOR
-    output wire       free_cut,  // a row whose read failed leaves
+    output wire       free_cut,  // a row whose read failed or that is held leaves
     output reg        sf_valid,
     output reg  [7:0] sf_slot,
     output reg        sf_ok
@@ -106,11 +122,16 @@ module ldm_opt_entries #(
   reg     [  NENT-1:0] ent_write;
   reg     [  NENT-1:0] ent_row_acked;
   reg     [  NENT-1:0] ent_state_acked;
-  reg     [  NENT-1:0] ent_wr_err;
-  reg     [      15:0] ent_row                                 [ 0:NENT-1];
-  reg     [       7:0] ent_slot                                [ 0:NENT-1];
-  reg     [      31:0] ent_addr                                [ 0:NENT-1];
-  reg     [SPAN_W-1:0] ent_span                                [ 0:NENT-1];
+  reg     [  NENT-1:0] ent_row_wr_err;
+  reg     [  NENT-1:0] ent_state_wr_err;
+  reg     [  NENT-1:0] ent_dropped;  // dropped before its request
+  reg     [  NENT-1:0] ent_held;
+  reg     [  NENT-1:0] ent_held_state;
+  reg     [HELD_W-1:0] ent_held_index                             [ 0:NENT-1];
+  reg     [      15:0] ent_row                                    [ 0:NENT-1];
+  reg     [       7:0] ent_slot                                   [ 0:NENT-1];
+  reg     [      31:0] ent_addr                                   [ 0:NENT-1];
+  reg     [SPAN_W-1:0] ent_span                                   [ 0:NENT-1];
 
   reg     [ ENT_W-1:0] free_ptr;
   reg     [ ENT_W-1:0] rsp_row_ptr;
@@ -121,25 +142,25 @@ module ldm_opt_entries #(
   // have read its last group. The entry stays until the acknowledgements.
   reg     [ NSPAN-1:0] span_busy;
   reg     [ NSPAN-1:0] span_release;
-  reg     [      37:0] span_sumsq                              [0:NSPAN-1];
-  reg     [      31:0] span_old_state                          [0:NSPAN-1];
-  reg     [      31:0] span_mult                               [0:NSPAN-1];
-  reg     [       6:0] span_shift                              [0:NSPAN-1];
-  reg     [      31:0] span_new_state                          [0:NSPAN-1];
+  reg     [      37:0] span_sumsq                                 [0:NSPAN-1];
+  reg     [      31:0] span_old_state                             [0:NSPAN-1];
+  reg     [      31:0] span_mult                                  [0:NSPAN-1];
+  reg     [       6:0] span_shift                                 [0:NSPAN-1];
+  reg     [      31:0] span_new_state                             [0:NSPAN-1];
 
-  // HELD ROWS
+  // ROWS IN USE
   // A read-out of a row that an entry still holds waits until that entry frees,
   // so the row is read again only after its write-back is acknowledged.
-  reg                  held;
+  reg                  row_busy;
 
   always @* begin
-    held = 1'b0;
+    row_busy = 1'b0;
     for (e = 0; e < NENT; e = e + 1) begin
-      if (ent_valid[e] && ent_row[e] == hd_row) held = 1'b1;
+      if (ent_valid[e] && ent_row[e] == hd_row) row_busy = 1'b1;
     end
   end
 
-  assign can_alloc = !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !held;
+  assign can_alloc = !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !row_busy;
 
   // ENTRY READ PORTS
   wire [SPAN_W-1:0] launch_span = ent_span[launch_ptr];
@@ -157,6 +178,9 @@ module ldm_opt_entries #(
   assign comp_read = ent_read[comp_ptr];
   assign comp_rd_err = ent_rd_err[comp_ptr];
   assign comp_row_err = ent_row_err[comp_ptr];
+  assign comp_held = ent_held[comp_ptr];
+  assign comp_held_state = ent_held_state[comp_ptr];
+  assign comp_held_index = ent_held_index[comp_ptr];
   assign comp_span = ent_span[comp_ptr];
   assign comp_row = ent_row[comp_ptr];
   assign comp_addr = ent_addr[comp_ptr];
@@ -184,9 +208,18 @@ module ldm_opt_entries #(
   wire free_ready = ent_valid[free_ptr] && ent_decided[free_ptr] &&
       (!ent_write[free_ptr] ||
        (ent_row_acked[free_ptr] && (!cfg_adagrad || ent_state_acked[free_ptr])));
-  wire free_ok = ent_write[free_ptr] && !ent_wr_err[free_ptr];
+  wire free_wr_err = ent_row_wr_err[free_ptr] || ent_state_wr_err[free_ptr];
+  wire free_ok = ent_write[free_ptr] && !free_wr_err && !ent_dropped[free_ptr];
 
-  assign free_cut = free_ready && ent_rd_err[free_ptr];
+  assign free_cut = free_ready && (ent_rd_err[free_ptr] || ent_held[free_ptr]);
+
+  // A row whose request went out and came back failed may be left undefined.
+  // The held table decides at the end of the job which of them were written.
+  assign fail_valid = free_ready && ent_write[free_ptr] && !ent_dropped[free_ptr] && free_wr_err;
+  assign fail_slot = ent_slot[free_ptr];
+  assign fail_row = ent_row[free_ptr];
+  assign fail_row_err = ent_row_wr_err[free_ptr];
+  assign fail_state_err = ent_state_wr_err[free_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,29 +238,33 @@ module ldm_opt_entries #(
   // ENTRY AND SPAN STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid       <= {NENT{1'b0}};
-      ent_read        <= {NENT{1'b0}};
-      ent_grad_in     <= {NENT{1'b0}};
-      ent_grad_done   <= {NENT{1'b0}};
-      ent_row_done    <= {NENT{1'b0}};
-      ent_state_done  <= {NENT{1'b0}};
-      ent_rd_err      <= {NENT{1'b0}};
-      ent_row_err     <= {NENT{1'b0}};
-      ent_launched    <= {NENT{1'b0}};
-      ent_param_done  <= {NENT{1'b0}};
-      ent_decided     <= {NENT{1'b0}};
-      ent_write       <= {NENT{1'b0}};
-      ent_row_acked   <= {NENT{1'b0}};
-      ent_state_acked <= {NENT{1'b0}};
-      ent_wr_err      <= {NENT{1'b0}};
-      span_busy       <= {NSPAN{1'b0}};
-      span_ptr        <= {SPAN_W{1'b0}};
-      alloc_ptr       <= {ENT_W{1'b0}};
-      launch_ptr      <= {ENT_W{1'b0}};
-      comp_ptr        <= {ENT_W{1'b0}};
-      free_ptr        <= {ENT_W{1'b0}};
-      rsp_row_ptr     <= {ENT_W{1'b0}};
-      rsp_state_ptr   <= {ENT_W{1'b0}};
+      ent_valid        <= {NENT{1'b0}};
+      ent_read         <= {NENT{1'b0}};
+      ent_grad_in      <= {NENT{1'b0}};
+      ent_grad_done    <= {NENT{1'b0}};
+      ent_row_done     <= {NENT{1'b0}};
+      ent_state_done   <= {NENT{1'b0}};
+      ent_rd_err       <= {NENT{1'b0}};
+      ent_row_err      <= {NENT{1'b0}};
+      ent_launched     <= {NENT{1'b0}};
+      ent_param_done   <= {NENT{1'b0}};
+      ent_decided      <= {NENT{1'b0}};
+      ent_write        <= {NENT{1'b0}};
+      ent_row_acked    <= {NENT{1'b0}};
+      ent_state_acked  <= {NENT{1'b0}};
+      ent_row_wr_err   <= {NENT{1'b0}};
+      ent_state_wr_err <= {NENT{1'b0}};
+      ent_dropped      <= {NENT{1'b0}};
+      ent_held         <= {NENT{1'b0}};
+      ent_held_state   <= {NENT{1'b0}};
+      span_busy        <= {NSPAN{1'b0}};
+      span_ptr         <= {SPAN_W{1'b0}};
+      alloc_ptr        <= {ENT_W{1'b0}};
+      launch_ptr       <= {ENT_W{1'b0}};
+      comp_ptr         <= {ENT_W{1'b0}};
+      free_ptr         <= {ENT_W{1'b0}};
+      rsp_row_ptr      <= {ENT_W{1'b0}};
+      rsp_state_ptr    <= {ENT_W{1'b0}};
     end else if (go) begin
       span_ptr      <= {SPAN_W{1'b0}};
       alloc_ptr     <= {ENT_W{1'b0}};
@@ -239,24 +276,28 @@ module ldm_opt_entries #(
     end else begin
       span_busy <= span_busy & ~span_release;
       if (alloc) begin
-        ent_valid[alloc_ptr]       <= 1'b1;
-        ent_read[alloc_ptr]        <= !halt;
-        ent_grad_in[alloc_ptr]     <= 1'b0;
-        ent_grad_done[alloc_ptr]   <= 1'b0;
-        ent_row_done[alloc_ptr]    <= 1'b0;
-        ent_state_done[alloc_ptr]  <= 1'b0;
-        ent_rd_err[alloc_ptr]      <= 1'b0;
-        ent_row_err[alloc_ptr]     <= 1'b0;
-        ent_launched[alloc_ptr]    <= 1'b0;
-        ent_param_done[alloc_ptr]  <= 1'b0;
-        ent_decided[alloc_ptr]     <= 1'b0;
-        ent_write[alloc_ptr]       <= 1'b0;
-        ent_row_acked[alloc_ptr]   <= 1'b0;
-        ent_state_acked[alloc_ptr] <= 1'b0;
-        ent_wr_err[alloc_ptr]      <= 1'b0;
-        span_busy[span_ptr]        <= 1'b1;
-        alloc_ptr                  <= alloc_ptr + ENT_ONE;
-        span_ptr                   <= (span_ptr + SPAN_ONE) & cfg_span_mask;
+        ent_valid[alloc_ptr]        <= 1'b1;
+        ent_read[alloc_ptr]         <= !halt && !alloc_held;
+        ent_grad_in[alloc_ptr]      <= 1'b0;
+        ent_grad_done[alloc_ptr]    <= 1'b0;
+        ent_row_done[alloc_ptr]     <= 1'b0;
+        ent_state_done[alloc_ptr]   <= 1'b0;
+        ent_rd_err[alloc_ptr]       <= 1'b0;
+        ent_row_err[alloc_ptr]      <= 1'b0;
+        ent_launched[alloc_ptr]     <= 1'b0;
+        ent_param_done[alloc_ptr]   <= 1'b0;
+        ent_decided[alloc_ptr]      <= 1'b0;
+        ent_write[alloc_ptr]        <= 1'b0;
+        ent_row_acked[alloc_ptr]    <= 1'b0;
+        ent_state_acked[alloc_ptr]  <= 1'b0;
+        ent_row_wr_err[alloc_ptr]   <= 1'b0;
+        ent_state_wr_err[alloc_ptr] <= 1'b0;
+        ent_dropped[alloc_ptr]      <= 1'b0;
+        ent_held[alloc_ptr]         <= alloc_held;
+        ent_held_state[alloc_ptr]   <= alloc_held_state;
+        span_busy[span_ptr]         <= 1'b1;
+        alloc_ptr                   <= alloc_ptr + ENT_ONE;
+        span_ptr                    <= (span_ptr + SPAN_ONE) & cfg_span_mask;
       end
       if (grad_end) ent_grad_in[grad_ent] <= 1'b1;
       if (sq_valid) ent_grad_done[sq_ent] <= 1'b1;
@@ -285,11 +326,16 @@ module ldm_opt_entries #(
       end
       if (row_ack_valid) begin
         ent_row_acked[row_ack_ent] <= 1'b1;
-        if (row_ack_err) ent_wr_err[row_ack_ent] <= 1'b1;
+        if (row_ack_err) ent_row_wr_err[row_ack_ent] <= 1'b1;
       end
       if (state_ack_valid) begin
         ent_state_acked[state_ack_ent] <= 1'b1;
-        if (state_ack_err) ent_wr_err[state_ack_ent] <= 1'b1;
+        if (state_ack_err) ent_state_wr_err[state_ack_ent] <= 1'b1;
+      end
+      if (drop_ack_valid) begin
+        ent_row_acked[drop_ack_ent]   <= 1'b1;
+        ent_state_acked[drop_ack_ent] <= 1'b1;
+        ent_dropped[drop_ack_ent]     <= 1'b1;
       end
       if (free_ready) begin
         ent_valid[free_ptr] <= 1'b0;
@@ -301,8 +347,9 @@ module ldm_opt_entries #(
   // Entry and span payloads are data and need no reset.
   always @(posedge clk) begin
     if (alloc) begin
-      ent_row[alloc_ptr]  <= hd_row;
+      ent_row[alloc_ptr] <= hd_row;
       ent_slot[alloc_ptr] <= hd_slot;
+      ent_held_index[alloc_ptr] <= alloc_held_index;
       ent_span[alloc_ptr] <= span_ptr;
     end
     if (addr_valid) ent_addr[addr_ent] <= addr_row;

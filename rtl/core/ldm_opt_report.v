@@ -1,23 +1,31 @@
 // Optimizer job state: stop, first failure and the report to the command processor.
-module ldm_opt_report (
+module ldm_opt_report #(
+    parameter integer HELD_W = 3
+) (
     input wire clk,
     input wire rst_n,
 
-    input  wire        go,
-    input  wire        go_update,    // the job that go starts is an UPDATE
-    input  wire        job_stop,
-    input  wire        job_abort,
-    input  wire [31:0] cfg_state,
-    input  wire        finish,
-    input  wire        free_cut,     // a row whose read failed left its entry
-    input  wire        read_cut,     // a row whose read failed reached the decision
-    input  wire        cut_row_err,  // that row's own read failed, not only its state word
-    input  wire [15:0] cut_row,
-    input  wire [31:0] cut_addr,
-    output reg         active,
-    output wire        halt,
-    output wire        wb_halt,
-    output wire        row_stop,     // no further row write-back starts
+    input wire go,
+    input wire go_update,  // the job that go starts is an UPDATE
+    input wire job_stop,
+    input wire job_abort,
+    input wire [31:0] cfg_state,
+    input wire finish,
+    input wire free_cut,  // a row whose read failed or that is held left its entry
+    input wire read_cut,  // such a row reached the decision
+    input wire cut_row_err,  // that row's own read failed, not only its state word
+    input wire cut_held,
+    input wire cut_held_state,  // only the held row's state word had failed
+    input wire [HELD_W-1:0] cut_held_index,
+    input wire [15:0] cut_row,
+    input wire [31:0] cut_addr,
+    input wire held_reach,  // a held row takes an entry
+    output wire held_clear,  // the held row is reported and leaves the table
+    output reg [HELD_W-1:0] held_clear_index,
+    output reg active,
+    output wire halt,
+    output wire wb_halt,
+    output wire row_stop,  // no further row write-back starts
 
     // FAILURE SOURCES
     input wire row_rsp_bad,
@@ -67,7 +75,8 @@ module ldm_opt_report (
   // its response arrives, because row and state word responses return on
   // separate clients and a later row can fail first. The decision visits rows
   // in entry order, so the first cut is the row where the write-backs stop. A
-  // write error only halts the unit. Its report is the write engine's capture
+  // held row cuts in the same way and stops the reads from its allocation on.
+  // A write error only halts the unit. Its report is the write engine's capture
   // of the failing burst, which reaches the command processor first.
   assign write_bad = (row_ack_valid && row_ack_err) || (state_ack_valid && state_ack_err);
   wire read_bad = row_rsp_bad || state_rsp_bad;
@@ -80,24 +89,48 @@ module ldm_opt_report (
     err_state_sum[16] ? cfg_state_next : cfg_state[31:18], err_state_sum[15:0], cfg_state[1:0]
   };
 
-  wire [31:0] read_addr = cut_row_err ? cut_addr : err_state_addr;
-  wire [3:0] read_client = cut_row_err ? LDM_RC_OROW[3:0] : LDM_RC_OSTATE[3:0];
+  wire cut_row_addr = cut_held ? !cut_held_state : cut_row_err;
+  wire [31:0] read_addr = cut_row_addr ? cut_addr : err_state_addr;
+  reg [3:0] read_client;
+
+  always @* begin
+    if (cut_held) read_client = cut_held_state ? LDM_WC_OSTATE[3:0] : LDM_WC_OROW[3:0];
+    else read_client = cut_row_err ? LDM_RC_OROW[3:0] : LDM_RC_OSTATE[3:0];
+  end
+
+  // A held row is reported only when no write-back of the job has failed,
+  // and the first cut alone is ever reported.
+  reg  cut_held_q;
+  reg  cut_left_q;  // the first cut has left its entry
+  wire raise = free_cut && !cut_left_q && !abort_stop && !(cut_held_q && write_fail_q);
+
+  assign held_clear = raise && cut_held_q;
 
   // JOB STATE AND REPORT
   wire finished = active && finish;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_fail_q <= 1'b0;
-      cut_q        <= 1'b0;
-      update_q     <= 1'b0;
+      write_fail_q     <= 1'b0;
+      cut_q            <= 1'b0;
+      cut_held_q       <= 1'b0;
+      cut_left_q       <= 1'b0;
+      update_q         <= 1'b0;
+      held_clear_index <= {HELD_W{1'b0}};
     end else if (go) begin
       write_fail_q <= 1'b0;
       cut_q        <= 1'b0;
+      cut_held_q   <= 1'b0;
+      cut_left_q   <= 1'b0;
       update_q     <= go_update;
     end else begin
       if (write_bad) write_fail_q <= 1'b1;
       if (read_cut) cut_q <= 1'b1;
+      if (read_cut && !cut_q) begin
+        cut_held_q       <= cut_held;
+        held_clear_index <= cut_held_index;
+      end
+      if (free_cut) cut_left_q <= 1'b1;
     end
   end
 
@@ -126,16 +159,16 @@ module ldm_opt_report (
       opt_done <= finished;
       if (finished) active <= 1'b0;
       if (active && job_stop) stopped_q <= 1'b1;
-      if (read_bad || write_bad) fail_q <= 1'b1;
+      if (read_bad || write_bad || held_reach) fail_q <= 1'b1;
       if (read_cut && !cut_q) begin
-        opt_code   <= LDM_ST_READ_ERROR;
+        opt_code   <= cut_held ? LDM_ST_WRITE_ERROR : LDM_ST_READ_ERROR;
         opt_item   <= {8'd0, cut_row};
         opt_addr   <= read_addr;
         opt_client <= read_client;
       end
       // An UPDATE abort may have dropped rows ahead of the failing one, so the
-      // job then ends as aborted and the read error is not reported.
-      if (free_cut && !abort_stop) opt_fail <= 1'b1;
+      // job then ends as aborted and the cut row is not reported.
+      if (raise) opt_fail <= 1'b1;
     end
   end
 

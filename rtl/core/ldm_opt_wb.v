@@ -1,17 +1,21 @@
-// Optimizer write-back: one row and its state word in flight at a time, row data and acknowledgements.
+// Optimizer write-back: row and state word requests as units, a window of units in flight, row data and acknowledgements.
 module ldm_opt_wb #(
-    parameter integer LANES = 2,
-    parameter integer BUS_W = 32,
-    parameter integer ENT_W = 4,
-    parameter integer NREQ  = 8    // rows decided and not yet requested
+    parameter integer LANES  = 2,
+    parameter integer BUS_W  = 32,
+    parameter integer ENT_W  = 4,
+    parameter integer NENT   = 16,
+    parameter integer NREQ   = 8,   // rows decided and not yet requested
+    parameter integer WINDOW = 8,   // units in flight with no held row
+    parameter integer HELD_W = 3
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [ 7:0] cfg_dim,
-    input wire [31:0] cfg_state,
-    input wire        cfg_adagrad,
-    input wire        stop,         // start no further row
+    input wire [     7:0] cfg_dim,
+    input wire [    31:0] cfg_state,
+    input wire            cfg_adagrad,
+    input wire            stop,         // start no further row
+    input wire [HELD_W:0] held_count,
 
     // DECIDED ROWS
     input  wire             req_push,
@@ -42,7 +46,6 @@ module ldm_opt_wb #(
     output wire [BUS_W-1:0] orow_wdat_data,
     output wire             orow_wdat_last,
     input  wire             orow_wack_valid,
-    input  wire             orow_wack_err,
 
     // STATE WORDS, WRITE CLIENT 3
     output reg              ostate_wreq_valid,
@@ -57,15 +60,12 @@ module ldm_opt_wb #(
     output wire [BUS_W-1:0] ostate_wdat_data,
     output wire             ostate_wdat_last,
     input  wire             ostate_wack_valid,
-    input  wire             ostate_wack_err,
 
     // ACKNOWLEDGED ENTRIES
-    output wire             row_ack_valid,
-    output wire             row_ack_err,
     output wire [ENT_W-1:0] row_ack_ent,
-    output wire             state_ack_valid,
-    output wire             state_ack_err,
     output wire [ENT_W-1:0] state_ack_ent,
+    output wire             drop_ack_valid,  // a row dropped here, never requested
+    output wire [ENT_W-1:0] drop_ack_ent,
     output wire             state_push,
     output wire             state_room
 );
@@ -74,6 +74,9 @@ module ldm_opt_wb #(
   localparam integer WQ_W = 32 + 16 + 1 + ENT_W + 32;
   localparam integer DQ_DEPTH = 16;
   localparam integer SDQ_DEPTH = 2;
+  localparam integer WIN_W = HELD_W + 1;  // units in flight, held rows
+  localparam [WIN_W-1:0] WIN_ONE = 1;
+  localparam [WIN_W-1:0] WINDOW_SIZE = WINDOW[WIN_W-1:0];
 
   // REQUEST QUEUE
   wire            wq_pop;
@@ -94,51 +97,64 @@ module ldm_opt_wb #(
       .out_data (wq_out)
   );
 
-  // ROW START
-  // The next row leaves the queue only in the cycle that the last
-  // acknowledgement of the unit before it arrives, or later, so at most one
-  // row and its state word are ever written and a failed write leaves only
-  // that row undefined. The stop includes an error acknowledged in this
-  // cycle, so the row behind a failing one is never requested. After a stop
-  // the queued rows are dropped here: their data is discarded and they are
-  // acknowledged as failed, which keeps their slots.
-  wire             row_fire = orow_wreq_valid && orow_wreq_ready;
-  wire             st_req_fire = ostate_wreq_valid && ostate_wreq_ready;
-  reg              row_owed;  // row of the unit in flight not yet acknowledged
-  reg              state_owed;
-  reg              data_open;  // requested row, data still to send
-  reg              drop_open;  // dropped row, data still to discard
-  reg  [ENT_W-1:0] unit_ent;
-  reg  [     31:0] row_state;
-  reg  [     31:0] row_state_addr;
-  wire             wq_more = wq_out[32+ENT_W];
-  wire             unit_done = (!row_owed || orow_wack_valid) && (!state_owed || ostate_wack_valid);
-  wire             row_send = wq_pop && !stop;
-  wire             row_drop = wq_pop && stop;
-  wire             data_end;
-  wire             drop_end;
+  // WINDOW
+  // A unit is in flight from its start until its row and state word are both
+  // acknowledged. Each client acknowledges in request order, so the units in
+  // flight are the larger of the rows and the state words still owed. Every
+  // held row takes one unit off the window, which bounds the rows that one job
+  // can leave held.
+  reg [WIN_W-1:0] rows_owed;
+  reg [WIN_W-1:0] states_owed;
+  wire [WIN_W-1:0] window_limit = WINDOW_SIZE - held_count;
+  wire window_open = (rows_owed < window_limit) && (states_owed < window_limit);
 
-  assign wq_pop = wq_valid && unit_done && !drop_open;
+  // ROW START
+  // The row request carries more, and the next row request waits until the
+  // write engine has taken the state word's data, which it takes only while
+  // it forms the state word. The engine chooses among its queued requests
+  // as their data arrives, so this keeps the next row behind the state word
+  // and a unit is never interleaved. A row with a state word also waits for
+  // room in the state data queue, which no other push can take before its
+  // own request is taken. The stop includes an error acknowledged in this
+  // cycle, so no row starts behind a failing one. After a stop the queued
+  // rows are dropped here: their data is discarded and they are acknowledged
+  // as failed, which keeps their slots.
+  wire row_fire = orow_wreq_valid && orow_wreq_ready;
+  wire st_req_fire = ostate_wreq_valid && ostate_wreq_ready;
+  wire st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
+  reg unit_open;
+  wire drop_room;
+  reg [ENT_W-1:0] unit_ent;
+  reg [31:0] row_state;
+  reg [31:0] row_state_addr;
+  wire unit_open_next = (unit_open && !st_dat_fire) || (row_fire && orow_wreq_more);
+  wire wq_more = wq_out[32+ENT_W];
+  wire             start_ok = (!orow_wreq_valid || row_fire) && !unit_open_next &&
+      (!wq_more || state_room) && window_open;
+  wire row_send = wq_valid && !stop && start_ok;
+  wire row_drop = wq_valid && stop && drop_room;
+
+  assign wq_pop = row_send || row_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       orow_wreq_valid <= 1'b0;
-      row_owed        <= 1'b0;
-      state_owed      <= 1'b0;
-      data_open       <= 1'b0;
-      drop_open       <= 1'b0;
+      unit_open       <= 1'b0;
+      rows_owed       <= {WIN_W{1'b0}};
+      states_owed     <= {WIN_W{1'b0}};
     end else begin
+      unit_open <= unit_open_next;
       if (row_send) orow_wreq_valid <= 1'b1;
       else if (row_fire) orow_wreq_valid <= 1'b0;
-      row_owed   <= row_send || (row_owed && !orow_wack_valid);
-      state_owed <= (row_send && wq_more) || (state_owed && !ostate_wack_valid);
-      data_open  <= row_send || (data_open && !data_end);
-      drop_open  <= row_drop || (drop_open && !drop_end);
+      rows_owed <= rows_owed + (row_send ? WIN_ONE : {WIN_W{1'b0}}) -
+          (orow_wack_valid ? WIN_ONE : {WIN_W{1'b0}});
+      states_owed <= states_owed + ((row_send && wq_more) ? WIN_ONE : {WIN_W{1'b0}}) -
+          (ostate_wack_valid ? WIN_ONE : {WIN_W{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (wq_pop) begin
+    if (row_send) begin
       orow_wreq_addr <= wq_out[WQ_W-1-:32];
       orow_wreq_item <= {8'd0, wq_out[32+ENT_W+1+:16]};
       orow_wreq_more <= wq_more;
@@ -151,13 +167,37 @@ module ldm_opt_wb #(
   assign orow_wreq_bytes   = {cfg_dim, 1'b0};
   assign orow_wreq_barrier = 1'b0;
 
+  // DROPPED ROWS
+  // Every row started before the stop has its data ahead of every dropped
+  // row, so the data queue serves the started rows first.
+  wire drop_head_valid;
+  wire drop_end;
+
+  ldm_fifo #(
+      .WIDTH(ENT_W),
+      .DEPTH(NREQ)
+  ) u_drop_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (row_drop),
+      .in_ready (drop_room),
+      .in_data  (wq_out[32+:ENT_W]),
+      .out_valid(drop_head_valid),
+      .out_ready(drop_end),
+      .out_data (drop_ack_ent)
+  );
+
   // ROW DATA
   // A data word is shown to the write engine only once its row has been
   // requested, because a shown word must be held until the engine takes it,
-  // and the row behind a failing one is dropped instead.
-  wire dq_valid;
-  wire dq_last;
-  wire dq_pop = dq_valid && (drop_open || (data_open && orow_wdat_ready));
+  // and a row behind a failing one is dropped instead.
+  reg  [WIN_W-1:0] rows_open;  // started rows with data still to send
+  wire             dq_valid;
+  wire             dq_last;
+  wire             dq_send = dq_valid && (rows_open != {WIN_W{1'b0}});
+  wire             dq_drop = dq_valid && (rows_open == {WIN_W{1'b0}}) && drop_head_valid;
+  wire             dq_pop = (dq_send && orow_wdat_ready) || dq_drop;
+  wire             data_end = dq_send && orow_wdat_ready && dq_last;
 
   generate
     if (BUS_W > ROW_W) begin : g_pad
@@ -175,27 +215,39 @@ module ldm_opt_wb #(
       .in_ready (dat_room),
       .in_data  ({dat_last, dat_row}),
       .out_valid(dq_valid),
-      .out_ready(drop_open || (data_open && orow_wdat_ready)),
+      .out_ready(dq_pop),
       .out_data ({dq_last, orow_wdat_data[ROW_W-1:0]})
   );
 
-  assign orow_wdat_valid = dq_valid && data_open;
+  assign orow_wdat_valid = dq_send;
   assign orow_wdat_last  = dq_last;
   assign dat_taken       = dq_pop;
-  assign data_end        = orow_wdat_valid && orow_wdat_ready && dq_last;
-  assign drop_end        = drop_open && dq_valid && dq_last;
+  assign drop_end        = dq_drop && dq_last;
+  assign drop_ack_valid  = drop_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_open <= {WIN_W{1'b0}};
+    end else begin
+      rows_open <= rows_open + (row_send ? WIN_ONE : {WIN_W{1'b0}}) -
+          (data_end ? WIN_ONE : {WIN_W{1'b0}});
+    end
+  end
 
   // STATE WORD
   // The state request waits until the write engine has taken the first data
   // word of its row, which it takes only for the request it is forming. The
   // engine would otherwise choose a state word whose data is here ahead of a
-  // row whose data is still in the lanes, and split the unit.
-  reg  state_wait;  // row request taken, state request not yet raised
-  reg  row_begun;  // first data word of that row taken
-  reg  dat_at_start;  // the next row data word is the first of its row
+  // row whose data is still in the lanes, and split the unit. The data word
+  // waits in a queue of its own, so a late data handshake never holds the
+  // next unit.
+  reg  [ENT_W-1:0] st_ent;
+  reg              state_wait;  // row request taken, state request not yet raised
+  reg              row_begun;  // first data word of that row taken
+  reg              dat_at_start;  // the next row data word is the first of its row
 
-  wire row_begin = orow_wdat_valid && orow_wdat_ready && dat_at_start && cfg_adagrad;
-  wire state_raise = state_wait && (row_begun || row_begin);
+  wire             row_begin = dq_send && orow_wdat_ready && dat_at_start && cfg_adagrad;
+  wire             state_raise = state_wait && (row_begun || row_begin);
 
   assign state_push = row_fire && orow_wreq_more;
 
@@ -218,6 +270,7 @@ module ldm_opt_wb #(
     if (state_push) begin
       ostate_wreq_addr <= row_state_addr;
       ostate_wreq_item <= orow_wreq_item;
+      st_ent           <= unit_ent;
     end
   end
 
@@ -243,14 +296,36 @@ module ldm_opt_wb #(
   assign ostate_wdat_data    = {{(BUS_W - 32) {1'b0}}, st_data};
   assign ostate_wdat_last    = 1'b1;
 
-  // ACKNOWLEDGEMENTS
-  // Every acknowledgement belongs to the one unit in flight. A dropped row is
-  // acknowledged with its last discarded word, when no unit is in flight.
-  assign row_ack_valid       = orow_wack_valid || drop_end;
-  assign row_ack_err         = orow_wack_err || drop_end;
-  assign row_ack_ent         = unit_ent;
-  assign state_ack_valid     = ostate_wack_valid || (drop_end && orow_wreq_more);
-  assign state_ack_err       = ostate_wack_err || drop_end;
-  assign state_ack_ent       = unit_ent;
+  // ACKNOWLEDGEMENT ORDER
+  // Each client acknowledges in request order, so a queue of entry numbers
+  // per client names the entry of every acknowledgement.
+  reg [ENT_W-1:0] row_ack_q[0:NENT-1];
+  reg [ENT_W-1:0] state_ack_q[0:NENT-1];
+  reg [ENT_W:0] row_ack_wr;
+  reg [ENT_W:0] row_ack_rd;
+  reg [ENT_W:0] state_ack_wr;
+  reg [ENT_W:0] state_ack_rd;
+
+  assign row_ack_ent   = row_ack_q[row_ack_rd[ENT_W-1:0]];
+  assign state_ack_ent = state_ack_q[state_ack_rd[ENT_W-1:0]];
+
+  always @(posedge clk) begin
+    if (row_fire) row_ack_q[row_ack_wr[ENT_W-1:0]] <= unit_ent;
+    if (st_req_fire) state_ack_q[state_ack_wr[ENT_W-1:0]] <= st_ent;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_ack_wr   <= {(ENT_W + 1) {1'b0}};
+      row_ack_rd   <= {(ENT_W + 1) {1'b0}};
+      state_ack_wr <= {(ENT_W + 1) {1'b0}};
+      state_ack_rd <= {(ENT_W + 1) {1'b0}};
+    end else begin
+      if (row_fire) row_ack_wr <= row_ack_wr + 1'b1;
+      if (orow_wack_valid) row_ack_rd <= row_ack_rd + 1'b1;
+      if (st_req_fire) state_ack_wr <= state_ack_wr + 1'b1;
+      if (ostate_wack_valid) state_ack_rd <= state_ack_rd + 1'b1;
+    end
+  end
 
 endmodule
