@@ -1,8 +1,12 @@
-// Bound checker for the optimizer: client handshakes, write-back units, slot frees and queues.
+// Bound checker for the optimizer: client handshakes, write-back units and window, held rows, slot frees and queues.
 module ldm_opt_chk #(
-    parameter integer LANES = 2,
-    parameter integer BUS_W = 32,
-    parameter integer NENT  = 16
+    parameter integer LANES  = 2,
+    parameter integer BUS_W  = 32,
+    parameter integer NENT   = 16,
+    parameter integer ENT_W  = 4,
+    parameter integer WINDOW = 8,
+    parameter integer NHELD  = 8,
+    parameter integer HELD_W = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,6 +14,7 @@ module ldm_opt_chk #(
     input wire        go,
     input wire [ 3:0] job_op,
     input wire        job_abort,
+    input wire        job_stop,
     input wire        active,
     input wire        wb_halt,
     input wire        end_seen,
@@ -91,6 +96,15 @@ module ldm_opt_chk #(
     input wire             comp_read,
     input wire             comp_rd_err,
     input wire [     15:0] comp_row,
+    input wire             comp_held,
+    input wire             alloc,
+    input wire [ENT_W-1:0] alloc_ptr,
+    input wire [     15:0] hd_row,
+    input wire             held_hit,
+    input wire             held_clear,
+    input wire [   HELD_W:0] held_count,
+    input wire             held_settled,
+    input wire             entries_left,
 
     input wire        opt_done,
     input wire        opt_fail,
@@ -306,45 +320,111 @@ module ldm_opt_chk #(
   a_no_new_row_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide && wb_halt |-> !decide_write);
 
-  // ONE ROW IN FLIGHT
-  // A row request is made only once every earlier row and state request has
-  // been acknowledged, and never after an error acknowledgement of the job or
-  // after an abort of an UPDATE.
+  // WINDOW
+  // A row request is made only while fewer than WINDOW - H units are in
+  // flight, H the held rows, and never after an error acknowledgement of the
+  // job, a stop or an abort of an UPDATE. A unit is in flight from its row
+  // request until its row and state word are both acknowledged.
   reg row_req_held;  // the row request shown now was shown in the cycle before
   reg update_job;
   reg write_err_seen;
   reg abort_seen;
+  reg stop_seen;
+  reg [31:0] state_acks_seen;
+
+  // Units still owed an acknowledgement, before a new row request
+  wire [31:0] states_open = more_rows_fired - state_acks_seen;
+  wire [31:0] units_open = (states_open > row_acks_owed) ? states_open : row_acks_owed;
+  wire [31:0] window_now = WINDOW - {{(31 - HELD_W) {1'b0}}, held_count};
 
   wire write_err_ack = (orow_wack_valid && orow_wack_err) || (ostate_wack_valid && ostate_wack_err);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_req_held   <= 1'b0;
-      update_job     <= 1'b0;
-      write_err_seen <= 1'b0;
-      abort_seen     <= 1'b0;
+      row_req_held    <= 1'b0;
+      update_job      <= 1'b0;
+      write_err_seen  <= 1'b0;
+      abort_seen      <= 1'b0;
+      stop_seen       <= 1'b0;
+      state_acks_seen <= 32'd0;
     end else begin
       row_req_held <= orow_wreq_valid && !orow_wreq_ready;
+      if (ostate_wack_valid) state_acks_seen <= state_acks_seen + 32'd1;
       if (go) begin
         update_job     <= job_op == LDM_OP_UPDATE;
         write_err_seen <= 1'b0;
         abort_seen     <= 1'b0;
+        stop_seen      <= 1'b0;
       end else begin
         if (write_err_ack) write_err_seen <= 1'b1;
         if (update_job && job_abort) abort_seen <= 1'b1;
+        if (job_stop) stop_seen <= 1'b1;
       end
     end
   end
 
-  a_row_after_acks :
+  a_row_in_window :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   orow_wreq_valid |-> (row_acks_owed == 32'd0) && (state_acks_owed == 32'd0) &&
-                   !unit_open);
+                   orow_wreq_valid && !row_req_held |-> units_open < window_now);
+  a_row_after_unit :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) orow_wreq_valid |-> !unit_open);
   a_no_row_after_write_error :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) orow_wreq_valid |-> !write_err_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid && !row_req_held |-> !write_err_seen);
+  a_no_row_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid && !row_req_held |-> !stop_seen);
   a_no_row_after_update_abort :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    orow_wreq_valid && !row_req_held |-> !abort_seen);
+
+  // HELD ROWS
+  // A job leaves at most WINDOW - H rows failed and reports one of them, so
+  // at most NHELD - 1 rows are ever held and the window never closes. A held
+  // row reached takes an entry without reads, is never requested, and leaves
+  // the table in the cycle that its report rises.
+  reg [NENT-1:0] shadow_held;
+  reg [15:0] shadow_row[0:NENT-1];
+  reg held_row_asked;
+  integer n;
+
+  always @* begin
+    held_row_asked = 1'b0;
+    for (n = 0; n < NENT; n = n + 1) begin
+      if (shadow_held[n] && ({8'd0, shadow_row[n]} == orow_wreq_item)) held_row_asked = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_held <= {NENT{1'b0}};
+    end else begin
+      if (go) shadow_held <= {NENT{1'b0}};
+      else if (alloc) shadow_held[alloc_ptr] <= held_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc) shadow_row[alloc_ptr] <= hd_row;
+  end
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count < NHELD[HELD_W:0]);
+  a_held_never_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wreq_valid && !row_req_held |-> !held_row_asked);
+  a_held_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   decide && comp_held |-> !decide_write);
+  a_held_cleared_on_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   held_clear |=> $rose(opt_fail) && (opt_code == LDM_ST_WRITE_ERROR));
+  a_held_report_clears :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   $rose(opt_fail) && (opt_code == LDM_ST_WRITE_ERROR) |-> $past(held_clear));
+  a_held_settled_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   opt_done |-> $past(entries_left && held_settled));
 
   // SLOT FREES
   a_sf_owed :
@@ -407,7 +487,11 @@ module ldm_opt_chk #(
 endmodule
 
 bind ldm_opt ldm_opt_chk #(
-    .LANES(LANES),
-    .BUS_W(BUS_W),
-    .NENT (NENT)
+    .LANES (LANES),
+    .BUS_W (BUS_W),
+    .NENT  (NENT),
+    .ENT_W (ENT_W),
+    .WINDOW(WINDOW),
+    .NHELD (NHELD),
+    .HELD_W(HELD_W)
 ) u_ldm_opt_chk (.*);

@@ -9,7 +9,7 @@ module ldm_opt_entries_chk #(
     input wire rst_n,
 
     input wire              alloc,
-    input wire              held,
+    input wire              row_busy,
     input wire [ ENT_W-1:0] alloc_ptr,
     input wire [SPAN_W-1:0] span_ptr,
     input wire [SPAN_W-1:0] cfg_span_mask,
@@ -57,7 +57,7 @@ module ldm_opt_entries_chk #(
 
   // HELD ROWS
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) alloc |-> !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !held);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) alloc |-> !ent_valid[alloc_ptr] && !span_busy[span_ptr] && !row_busy);
   a_read_busy_span :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_issue |-> span_busy[wb_span]);
   a_row_held_once :
