@@ -107,6 +107,7 @@ module ldm_opt #(
 
   `include "ldm_defs.vh"
   `include "ldm_desc.vh"
+  `include "ldm_fp32.vh"
 
   // SIZES
   // LB answers rows in two beats at dim 8 on separate read and write channels,
@@ -131,6 +132,8 @@ module ldm_opt #(
   localparam integer WINDOW = 8;  // rows written back at a time with no held row
   localparam integer NHELD = 8;
   localparam integer HELD_W = $clog2(NHELD);
+  localparam integer LANE_LAT = (ELEM_FMT == LDM_FMT_INT16) ? 5 : LDM_OPT_LANE_BF16_LAT;
+  localparam integer LEAD = LANE_LAT - 2;  // from a row's first group issue to its start
 
   genvar lane;
   integer k;
@@ -547,6 +550,21 @@ module ldm_opt #(
     end
   end
 
+  // ROW START TIMING
+  // A row's first data word reaches the write-back queue LANE_LAT + 2 cycles
+  // after its first group issues, because the lanes never stall. The row may
+  // start four cycles before that, which covers the request handshake and the
+  // write engine's selection, so the engine takes the word as it arrives. A
+  // row started at its decision would hold its place in the window through
+  // the lanes' latency, and the window would then bound the rate.
+  reg  [LEAD-1:0] row_due;
+  wire            row_soon = row_due[LEAD-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_due <= {LEAD{1'b0}};
+    else row_due <= {row_due[LEAD-2:0], wb_issue && (wb_grp == {GC_W{1'b0}})};
+  end
+
   // DATAPATH OF THE ELEMENT FORMAT
   wire [LANES-1:0] lane_valid;
   wire [LANES-1:0] lane_last;
@@ -713,6 +731,7 @@ module ldm_opt #(
       .cfg_adagrad        (cfg_adagrad),
       .stop               (row_stop),
       .held_count         (held_count),
+      .row_due            (row_soon),
       .req_push           (wb_req_push),
       .req_addr           (comp_addr),
       .req_row            (comp_row),

@@ -173,11 +173,14 @@ module ldm_opt_entries #(
   assign launch_sumsq = span_sumsq[launch_span];
   assign launch_state = span_old_state[launch_span];
 
+  // The last beat of the row read lets the decision take the row in the same cycle.
+  wire comp_row_now = row_rsp_end && (rsp_row_ptr == comp_ptr);
+
   assign comp_ready = ent_valid[comp_ptr] && ent_param_done[comp_ptr] && ent_grad_in[comp_ptr] &&
-      !ent_decided[comp_ptr] && (ent_row_done[comp_ptr] || !ent_read[comp_ptr]);
+      !ent_decided[comp_ptr] && (ent_row_done[comp_ptr] || comp_row_now || !ent_read[comp_ptr]);
   assign comp_read = ent_read[comp_ptr];
-  assign comp_rd_err = ent_rd_err[comp_ptr];
-  assign comp_row_err = ent_row_err[comp_ptr];
+  assign comp_rd_err = ent_rd_err[comp_ptr] || (comp_row_now && row_rsp_bad);
+  assign comp_row_err = ent_row_err[comp_ptr] || (comp_row_now && row_rsp_bad);
   assign comp_held = ent_held[comp_ptr];
   assign comp_held_state = ent_held_state[comp_ptr];
   assign comp_held_index = ent_held_index[comp_ptr];
@@ -205,21 +208,30 @@ module ldm_opt_entries #(
   end
 
   // SLOT FREE
+  // An acknowledgement of the entry at the free pointer frees it in the same
+  // cycle.
+  wire row_ack_now = row_ack_valid && (row_ack_ent == free_ptr);
+  wire state_ack_now = state_ack_valid && (state_ack_ent == free_ptr);
+  wire drop_ack_now = drop_ack_valid && (drop_ack_ent == free_ptr);
+  wire free_row_acked = ent_row_acked[free_ptr] || row_ack_now || drop_ack_now;
+  wire free_state_acked = ent_state_acked[free_ptr] || state_ack_now || drop_ack_now;
+  wire free_row_err = ent_row_wr_err[free_ptr] || (row_ack_now && row_ack_err);
+  wire free_state_err = ent_state_wr_err[free_ptr] || (state_ack_now && state_ack_err);
+  wire free_dropped = ent_dropped[free_ptr] || drop_ack_now;
   wire free_ready = ent_valid[free_ptr] && ent_decided[free_ptr] &&
-      (!ent_write[free_ptr] ||
-       (ent_row_acked[free_ptr] && (!cfg_adagrad || ent_state_acked[free_ptr])));
-  wire free_wr_err = ent_row_wr_err[free_ptr] || ent_state_wr_err[free_ptr];
-  wire free_ok = ent_write[free_ptr] && !free_wr_err && !ent_dropped[free_ptr];
+      (!ent_write[free_ptr] || (free_row_acked && (!cfg_adagrad || free_state_acked)));
+  wire free_wr_err = free_row_err || free_state_err;
+  wire free_ok = ent_write[free_ptr] && !free_wr_err && !free_dropped;
 
   assign free_cut = free_ready && (ent_rd_err[free_ptr] || ent_held[free_ptr]);
 
   // A row whose request went out and came back failed may be left undefined.
   // The held table decides at the end of the job which of them were written.
-  assign fail_valid = free_ready && ent_write[free_ptr] && !ent_dropped[free_ptr] && free_wr_err;
+  assign fail_valid = free_ready && ent_write[free_ptr] && !free_dropped && free_wr_err;
   assign fail_slot = ent_slot[free_ptr];
   assign fail_row = ent_row[free_ptr];
-  assign fail_row_err = ent_row_wr_err[free_ptr];
-  assign fail_state_err = ent_state_wr_err[free_ptr];
+  assign fail_row_err = free_row_err;
+  assign fail_state_err = free_state_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

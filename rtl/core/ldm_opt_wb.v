@@ -16,6 +16,7 @@ module ldm_opt_wb #(
     input wire            cfg_adagrad,
     input wire            stop,         // start no further row
     input wire [HELD_W:0] held_count,
+    input wire            row_due,      // the next row's first data word arrives in four cycles
 
     // DECIDED ROWS
     input  wire             req_push,
@@ -124,6 +125,7 @@ module ldm_opt_wb #(
   wire st_dat_fire = ostate_wdat_valid && ostate_wdat_ready;
   reg unit_open;
   wire drop_room;
+  wire row_data_in;
   reg [ENT_W-1:0] unit_ent;
   reg [31:0] row_state;
   reg [31:0] row_state_addr;
@@ -131,8 +133,8 @@ module ldm_opt_wb #(
   wire wq_more = wq_out[32+ENT_W];
   wire             start_ok = (!orow_wreq_valid || row_fire) && !unit_open_next &&
       (!wq_more || state_room) && window_open;
-  wire row_send = wq_valid && !stop && start_ok;
-  wire row_drop = wq_valid && stop && drop_room;
+  wire row_send = wq_valid && row_data_in && !stop && start_ok;
+  wire row_drop = wq_valid && row_data_in && stop && drop_room;
 
   assign wq_pop = row_send || row_drop;
 
@@ -188,9 +190,10 @@ module ldm_opt_wb #(
   );
 
   // ROW DATA
-  // A data word is shown to the write engine only once its row has been
-  // requested, because a shown word must be held until the engine takes it,
-  // and a row behind a failing one is dropped instead.
+  // A row starts, or is dropped, only once row_due has told that its first
+  // data word is near. A data word is shown to the write engine only once its
+  // row has been requested, because a shown word must be held until the
+  // engine takes it, and a row behind a failing one is dropped instead.
   reg  [WIN_W-1:0] rows_open;  // started rows with data still to send
   wire             dq_valid;
   wire             dq_last;
@@ -198,6 +201,9 @@ module ldm_opt_wb #(
   wire             dq_drop = dq_valid && (rows_open == {WIN_W{1'b0}}) && drop_head_valid;
   wire             dq_pop = (dq_send && orow_wdat_ready) || dq_drop;
   wire             data_end = dq_send && orow_wdat_ready && dq_last;
+  reg  [  WIN_W:0] rows_due;  // rows due or with data in the queue, not yet started or dropped
+
+  assign row_data_in = (rows_due != {(WIN_W + 1) {1'b0}});
 
   generate
     if (BUS_W > ROW_W) begin : g_pad
@@ -228,7 +234,9 @@ module ldm_opt_wb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_open <= {WIN_W{1'b0}};
+      rows_due  <= {(WIN_W + 1) {1'b0}};
     end else begin
+      rows_due <= rows_due + {{WIN_W{1'b0}}, row_due} - {{WIN_W{1'b0}}, wq_pop};
       rows_open <= rows_open + (row_send ? WIN_ONE : {WIN_W{1'b0}}) -
           (data_end ? WIN_ONE : {WIN_W{1'b0}});
     end
