@@ -105,6 +105,8 @@ module ldm_opt_chk #(
     input wire [   HELD_W:0] held_count,
     input wire             held_settled,
     input wire             entries_left,
+    input wire             row_soon,
+    input wire [LANES-1:0] lane_last,
 
     input wire        opt_done,
     input wire        opt_fail,
@@ -422,6 +424,25 @@ module ldm_opt_chk #(
   a_held_report_clears :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    $rose(opt_fail) && (opt_code == LDM_ST_WRITE_ERROR) |-> $past(held_clear));
+  // ROW START TIMING
+  // A row may start because its first data word is four cycles away, so that
+  // word must reach the write-back queue exactly then.
+  reg push_at_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) push_at_start <= 1'b1;
+    else if (lane_valid[0]) push_at_start <= lane_last[0];
+  end
+
+  wire push_first = lane_valid[0] && push_at_start;
+
+  a_row_soon_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   row_soon |-> ##4 push_first);
+  a_row_first_word_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   push_first |-> $past(row_soon, 4));
+
   a_held_settled_at_done :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    opt_done |-> $past(entries_left && held_settled));

@@ -1,4 +1,4 @@
-// Bound checker for the optimizer's entry table: allocation, held rows and spans.
+// Bound checker for the optimizer's entry table: allocation, rows in use, held rows, drops and spans.
 module ldm_opt_entries_chk #(
     parameter integer NENT   = 16,
     parameter integer ENT_W  = 4,
@@ -18,7 +18,26 @@ module ldm_opt_entries_chk #(
     input wire [      15:0] ent_row      [0:NENT-1],
     input wire [ NSPAN-1:0] span_busy,
     input wire              wb_issue,
-    input wire [SPAN_W-1:0] wb_span
+    input wire [SPAN_W-1:0] wb_span,
+
+    input wire [ NENT-1:0] ent_read,
+    input wire [ NENT-1:0] ent_held,
+    input wire [ NENT-1:0] ent_write,
+    input wire [ NENT-1:0] ent_dropped,
+    input wire [ NENT-1:0] ent_row_acked,
+    input wire             row_ack_valid,
+    input wire [ENT_W-1:0] row_ack_ent,
+    input wire             state_ack_valid,
+    input wire [ENT_W-1:0] state_ack_ent,
+    input wire             drop_ack_valid,
+    input wire [ENT_W-1:0] drop_ack_ent,
+    input wire             decide,
+    input wire             decide_write,
+    input wire             comp_held,
+    input wire             free_cut,
+    input wire             sf_valid,
+    input wire             sf_ok,
+    input wire             fail_valid
 );
 
   // The unit's clock is gated and stops during reset, so samples taken before
@@ -62,6 +81,38 @@ module ldm_opt_entries_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wb_issue |-> span_busy[wb_span]);
   a_row_held_once :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !dup_rows);
+
+  // HELD ROWS AND DROPS
+  // A held row is never read nor decided for a write. A row dropped before
+  // its request is acknowledged once by the write-back unit and never by the
+  // write engine, and an entry acknowledged by the engine is never dropped.
+  reg free_cut_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_cut_q <= 1'b0;
+    else free_cut_q <= free_cut;
+  end
+
+  a_held_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (ent_held & ent_read) == '0);
+  a_held_not_decided_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) decide && comp_held |-> !decide_write);
+  a_drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   drop_ack_valid |-> ent_valid[drop_ack_ent] && ent_write[drop_ack_ent] &&
+                   !ent_row_acked[drop_ack_ent]);
+  a_row_ack_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   row_ack_valid |-> !ent_dropped[row_ack_ent] &&
+                   !(drop_ack_valid && (drop_ack_ent == row_ack_ent)));
+  a_state_ack_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   state_ack_valid |-> !ent_dropped[state_ack_ent] &&
+                   !(drop_ack_valid && (drop_ack_ent == state_ack_ent)));
+  a_cut_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) free_cut_q |-> sf_valid && !sf_ok);
+  a_fail_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fail_valid |=> sf_valid && !sf_ok);
 
   // SPANS
   // A span is released before its entry frees, so no span outlives the entries.
