@@ -114,11 +114,19 @@ module ldm_opt_fetch #(
   wire            state_rq_push = addr_valid && addr2_read && cfg_adagrad;
 
   // READ REQUESTS
-  // A request waits here only while its span is held, so a queue of spans never overflows.
+  // A request waits here only while its span is held, so a queue of spans
+  // never overflows. A request that finds its queue empty is shown at once,
+  // and enters the queue only when the gather master does not take it.
   wire            row_rq_ready;
   wire            state_rq_ready;
+  wire            row_rq_valid;
+  wire            state_rq_valid;
   wire [RQ_W-1:0] row_rq_out;
   wire [RQ_W-1:0] state_rq_out;
+  wire [RQ_W-1:0] row_rq_in = {addr_row, cfg_dim, 1'b0};
+  wire [RQ_W-1:0] state_rq_in = {state_addr, 9'd4};
+  wire            row_rq_through = row_rq_push && !row_rq_valid;
+  wire            state_rq_through = state_rq_push && !state_rq_valid;
 
   ldm_fifo #(
       .WIDTH(RQ_W),
@@ -126,10 +134,10 @@ module ldm_opt_fetch #(
   ) u_row_rq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (row_rq_push),
+      .in_valid (row_rq_push && !(row_rq_through && orow_req_ready)),
       .in_ready (row_rq_ready),
-      .in_data  ({addr_row, cfg_dim, 1'b0}),
-      .out_valid(orow_req_valid),
+      .in_data  (row_rq_in),
+      .out_valid(row_rq_valid),
       .out_ready(orow_req_ready),
       .out_data (row_rq_out)
   );
@@ -140,18 +148,23 @@ module ldm_opt_fetch #(
   ) u_state_rq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (state_rq_push),
+      .in_valid (state_rq_push && !(state_rq_through && ostate_req_ready)),
       .in_ready (state_rq_ready),
-      .in_data  ({state_addr, 9'd4}),
-      .out_valid(ostate_req_valid),
+      .in_data  (state_rq_in),
+      .out_valid(state_rq_valid),
       .out_ready(ostate_req_ready),
       .out_data (state_rq_out)
   );
 
-  assign orow_req_addr    = row_rq_out[RQ_W-1-:32];
-  assign orow_req_bytes   = row_rq_out[8:0];
-  assign ostate_req_addr  = state_rq_out[RQ_W-1-:32];
-  assign ostate_req_bytes = state_rq_out[8:0];
+  wire [RQ_W-1:0] row_rq_shown = row_rq_valid ? row_rq_out : row_rq_in;
+  wire [RQ_W-1:0] state_rq_shown = state_rq_valid ? state_rq_out : state_rq_in;
+
+  assign orow_req_valid   = row_rq_valid || row_rq_through;
+  assign orow_req_addr    = row_rq_shown[RQ_W-1-:32];
+  assign orow_req_bytes   = row_rq_shown[8:0];
+  assign ostate_req_valid = state_rq_valid || state_rq_through;
+  assign ostate_req_addr  = state_rq_shown[RQ_W-1-:32];
+  assign ostate_req_bytes = state_rq_shown[8:0];
 
   // ROW RESPONSES
   reg  [GC_W-1:0] rsp_row_word;
