@@ -133,11 +133,11 @@ the request's start and that byte. The delta pass sets it for residual-out,
 and the packetizer for each correction run but not for a packet chunk, whose
 item stays the region index of the packet's first entry.
 
-The optimizer holds a row from its read until its write-back is
-acknowledged, and a read-out of a row that it already holds waits, so one row
-is never held twice. No other client reads table rows during BACKWARD or
-UPDATE, so the held rows are checked inside the optimizer and do not enter
-the read engine's hazard check. Together these make every read
+The optimizer keeps a row in its entry table from its read until its
+write-back is acknowledged, and a read-out of a row that it already keeps
+waits, so one row is never taken twice. No other client reads table rows
+during BACKWARD or UPDATE, so these rows are checked inside the optimizer and
+do not enter the read engine's hazard check. Together these make every read
 see every earlier write of the engine, including a row updated by an eviction
 and met again a few lookups later.
 
@@ -218,12 +218,14 @@ separate row-value buffer of 512 elements (256 x 32 in LQ, 128 x 64 in LB).
 Both buffers are cut into spans of the dimension rounded up to a power of
 two, but never smaller than 64 elements in LQ or 16 in LB, so LQ holds four
 to eight rows and LB four to 32. A span is given back once the lanes have
-read it. Up to 16 rows in LQ and 32 in LB are held from read-out until their
-slot is freed. Rows are written back in the order they entered.
+read it. Up to 16 rows in LQ and 32 in LB stay in the entry table from
+read-out until their slot is freed. Rows are written back in the order they
+entered.
 
 The unit is split into its entry table and spans (``ldm_opt_entries``), the
 row and state reads with the row-value buffer (``ldm_opt_fetch``), the
-write-back sequencing (``ldm_opt_wb``) and the job state and failure report
+write-back sequencing (``ldm_opt_wb``), the held-row table
+(``ldm_opt_held``) and the job state and failure report
 (``ldm_opt_report``). After a read error of its own, the optimizer issues no
 further read but still writes back every row ahead of the failing one, and
 the failing row ends the write-backs. The error is reported only when the
@@ -254,7 +256,8 @@ different row:
 
 - Read-out and reads. A row is allocated an entry and a span with its first
   gradient group, and its reads leave while the rest of the gradient streams
-  in.
+  in. A read request that finds its queue empty goes to the gather master in
+  the same cycle.
 - Parameters. SGD needs neither the sum of squares nor the state word, so an
   SGD row enters the parameter pipeline at allocation and its latency (28
   cycles in LB) overlaps the row read. An Adagrad row enters once its sum of
@@ -262,60 +265,29 @@ different row:
 - Lanes. A row is issued to the lanes once its parameters, its gradient and
   its old row are in, and the next row is chosen in the cycle that issues
   the last group of the current one, so the lanes see no gap between rows.
-- Write-back. One row and its state word are written at a time. The next
-  row request leaves the request queue only in the cycle that the last
-  acknowledgement of the unit before it arrives, or later. Were several rows
-  in flight, a second failing row would be left partly written with its slot
-  kept, and no report would name it. The stop that ends the write-backs
-  includes an error acknowledgement of the current cycle, so the row behind
-  a failing one is never requested. While a row waits, the reads, the
-  parameter pipeline and the lanes go on until the 16-word data queue is
-  full, and a row's data is shown to the write engine only once its request
-  is. For Adagrad the state request of the unit is raised only once the
-  write engine has taken the row's first data word, because the engine
-  chooses among its queued requests as their data arrives and could
-  otherwise issue the state word ahead of its row.
-- Acknowledgements. An entry is freed, and its slot with it, when its row
-  and state word are acknowledged.
-
-The write-backs therefore set the UPDATE rate. Each row costs the whole
-round trip of its write: the request reaching the write engine, the burst
-that the engine collects before it shows W, the write beats, the response
-and the acknowledgement back to the optimizer. Reads and the lanes run ahead
-and are hidden behind it. On LQ the single AHB carries four read and four
-write data phases per row at dim 8, plus two for the state word, and
-``make opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows per
-point, cycles from the doorbell to the status block) measures:
-
-========= ========= ============== =====================
-Dimension Optimizer Cycles per row AHB data-phase cycles
-========= ========= ============== =====================
-8         SGD       15.45          52.7%
-8         Adagrad   16.54          61.3%
-128       SGD       135.16         95.1%
-128       Adagrad   137.16         95.2%
-========= ========= ============== =====================
-
-The figures include each job's descriptor fetches and status write.
-
-LB moves a dim-8 row in two read and two write beats on separate channels.
-``make opt-rate`` runs the LB test ``update_rate_lb`` after the LQ one, with
-3 cycles of write latency and 40 and then 4 cycles of read latency, and
-measures:
-
-========= ========= ================== ============== ================== ==============
-Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
-========= ========= ================== ============== ================== ==============
-8         SGD       13.8               15%            13.4               15%
-8         Adagrad   14.9               20%            14.5               21%
-128       SGD       60.8               53%            59.1               55%
-128       Adagrad   62.0               54%            60.6               55%
-========= ========= ================== ============== ================== ==============
-
-The read latency changes the rate by less than a cycle and a half per row,
-because the reads of later rows overlap the write round trip of the current
-one. An Adagrad row costs about one cycle more than an SGD row, for its state
-word, which is written together with the row.
+  The decision may take a row in the cycle of its last read beat.
+- Write-back. Up to eight rows (``WINDOW``), each with its state word, are
+  written at a time, less one for every held row. A row starts, that is its
+  request is shown to the write engine, only while fewer than 8 - H rows
+  have started and are not yet fully acknowledged. It starts four cycles
+  before its first data word reaches the 16-word data queue, which a delay
+  line from its first lane issue tells exactly because the lanes never
+  stall. A row started at its decision would hold its place in the window
+  through the lanes' latency, and the window would then set the LB rate.
+  A row's data is shown to the write engine only once its request is. For
+  Adagrad the state request of a row is raised only once the write engine
+  has taken the row's first data word, and the next row starts only once
+  the engine has taken the state word's data, because the engine chooses
+  among its queued requests as their data arrives and could otherwise split
+  a row from its state word.
+- Stop. After a stop, a write error or an UPDATE abort no further row
+  starts. The stop includes an error acknowledged in the current cycle, so
+  no row starts behind a failing one, and rows decided but not started are
+  dropped as above.
+- Acknowledgements. Each write client acknowledges in request order, so a
+  queue of entry numbers per client names the entry of every
+  acknowledgement. An entry is freed, and its slot with it, in the cycle
+  that the last acknowledgement of its row and state word arrives.
 
 For Adagrad the sum of squares is taken while the gradient streams in, and a
 fixed pipeline that accepts one row per cycle computes the new state, the
@@ -364,6 +336,87 @@ keeps for LQ carries the binary32 sum in its low word in LB.
 Every constant the optimizer needs is a table: RD and RB by dimension and the
 48-entry inverse square root seed. Loudi-EMB arithmetic defines each by a
 formula, and the RTL tables may be generated from it.
+
+Held rows
+~~~~~~~~~
+
+With several rows in flight, one job can leave more than one row
+undefined. The job reports the write engine's first capture, and every other
+row or state word whose write-back met a bus error becomes a held row. The
+held-row table keeps eight entries (``NHELD``), each with a valid bit, the
+slot (the read-out's ``ro_slot``), the row and whether only the state word
+had failed. It survives from job to job and only reset clears it.
+
+The table is filled at the end of the job. The write engine acknowledges a
+request that it dropped after the stop as failed although memory is
+untouched, and the entry cannot tell that from a bus error. The optimizer's
+requests are selected in the order they start, so the dropped ones are the
+last requests of the job. While the job runs, every started row whose
+acknowledgement carries an error is listed in start order, at most eight
+because of the window. Once every entry of the job has left, the engine's
+error count (``wr_err_count``) gives the requests that met a bus error, the
+rest of the listed requests were dropped, and the rows ahead of the dropped
+ones enter the table one per cycle, except the row of the engine's capture
+(``wr_err_tag``, client 2 or 3). The job's done waits for that, which costs
+nothing when the list is empty.
+
+A read-out whose slot and row are in the table takes an entry without reads
+and is never decided for a write. It cuts the write-backs as a failed read
+does: reads stop for later rows, rows ahead are still written back, and its
+slot and every later one stay occupied. When it leaves its entry the
+optimizer reports WRITE_ERROR with the row as ITEM, client 2, or 3 when only
+the state word had failed, and the start address of that request, and the
+table entry is cleared in the cycle that the report rises. No report is
+raised, and the row stays held, when a write-back of the same job has
+failed or an UPDATE abort came. Of a held row and a failed read the first
+in entry order is reported, and neither takes an LFSR step.
+
+A job starts at most 8 - H rows at once and one failing row is always the
+reported one, so it adds at most 7 - H held rows and the table never holds
+more than seven. The window therefore never closes.
+
+Rates
+~~~~~
+
+On LQ the single AHB carries four read and four write data phases per row at
+dim 8, plus two for the state word, so the bus sets the rate. ``make
+opt-rate`` (test ``update_rate``, zero-wait memory, 256 rows per point,
+cycles from the doorbell to the status block) measures:
+
+========= ========= ============== =====================
+Dimension Optimizer Cycles per row AHB data-phase cycles
+========= ========= ============== =====================
+8         SGD       8.36           97.3%
+8         Adagrad   10.39          97.6%
+128       SGD       129.45         99.3%
+128       Adagrad   131.45         99.3%
+========= ========= ============== =====================
+
+The figures include each job's descriptor fetches and status write.
+
+LB moves a dim-8 row in two read and two write beats on separate channels.
+``make opt-rate`` runs the LB test ``update_rate_lb`` after the LQ one, with
+3 cycles of write latency and 40 and then 4 cycles of read latency, and
+measures:
+
+========= ========= ================== ============== ================== ==============
+Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
+========= ========= ================== ============== ================== ==============
+8         SGD       6.5                32%            3.1                68%
+8         Adagrad   12.4               25%            6.6                47%
+128       SGD       36.1               89%            34.4               94%
+128       Adagrad   40.1               83%            38.0               88%
+========= ========= ================== ============== ================== ==============
+
+At dim 128 the R channel sets the rate, and the rest is each job's start and
+drain, because the lanes take a row only after its last read beat. At dim 8
+behind 40 cycles every row keeps its entry through the read latency, and the
+32 entries set the rate. At dim 8 behind 4 cycles SGD takes three cycles per
+row where the channels would allow two. The gather master holds every read
+issue for one cycle after a new head and for one cycle after a new
+write-engine entry, and one row costs one read and one write request, so a
+row read takes three cycles unless the two holds fall in the same cycle. The
+write-back window is not full there.
 
 Delta, selection and packets
 ----------------------------
@@ -1385,7 +1438,7 @@ accepted, not issued, and acknowledged with ``wr_ack_err``. ``ldm_wr`` takes
 its queued requests in the order their data arrives and does not hold a
 unit together across the two clients, so the optimizer offers a state word
 only after ``ldm_wr`` has taken its row's first data word. Its next row
-follows only once the row and the state word are both acknowledged.
+follows only once ``ldm_wr`` has taken that state word's data.
 
 The first failing write of a job is captured as ``wr_err_tag`` (client number
 in bits ``[27:24]``, item in ``[23:0]``) and ``wr_err_addr`` (the request's
