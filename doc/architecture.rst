@@ -111,7 +111,9 @@ them) until its last response. A request waits for a free entry. A barrier
 request is issued only after every earlier write has been acknowledged. A
 unit of requests (a row and its state word) is issued whole once its first
 burst is out, even after a stop, and a unit not yet started when the stop
-arrives is acknowledged with an error and never reaches the bus.
+arrives never reaches the bus. Its requests are acknowledged with an error,
+so that every client treats them as not written, and with a drop flag that
+tells them from a bus error. Only the optimizer reads that flag.
 
 A burst is shown on the memory port only once all of its beats are
 buffered, so a burst of 16 beats leaves the bus idle for as long as its data
@@ -1423,6 +1425,7 @@ Signal               Width   Meaning
 ``wr_dat_last``      1       last data word of the request
 ``wr_ack_valid``     1       one pulse per request, in the client's request order
 ``wr_ack_err``       1       the request failed on the bus or was dropped after a stop
+``wr_ack_drop``      1       the request was dropped after a stop, raised with ``wr_ack_err``
 ==================== ======= ===========================================================
 
 A request of *n* bytes carries ``ceil(n / BUS_BYTES)`` data words, sent after
@@ -1434,7 +1437,8 @@ write client 2 whose ``wr_req_more`` is set, followed by its state word on
 write client 3. Once the
 first burst of a unit has been issued, the rest of the unit is issued even
 after ``wr_stop``. A unit that has not started when ``wr_stop`` is high is
-accepted, not issued, and acknowledged with ``wr_ack_err``. ``ldm_wr`` takes
+accepted, not issued, and acknowledged with ``wr_ack_err`` and
+``wr_ack_drop``. ``ldm_wr`` takes
 its queued requests in the order their data arrives and does not hold a
 unit together across the two clients, so the optimizer offers a state word
 only after ``ldm_wr`` has taken its row's first data word. Its next row

@@ -26,6 +26,7 @@ module ldm_wr_chk #(
     input wire [         NWC-1:0] wr_dat_last,
     input wire [         NWC-1:0] wr_ack_valid,
     input wire [         NWC-1:0] wr_ack_err,
+    input wire [         NWC-1:0] wr_ack_drop,
     input wire [        NHAZ-1:0] haz_valid,
     input wire [     NHAZ*32-1:0] haz_lo,
     input wire [     NHAZ*32-1:0] haz_hi,
@@ -122,6 +123,12 @@ module ldm_wr_chk #(
     end
   endgenerate
 
+  // A dropped request is acknowledged as failed, so clients that do not
+  // read the drop bit see an error
+  a_drop_acked :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      (wr_ack_drop & ~(wr_ack_valid & wr_ack_err)) == '0);
+
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(
       wr_req_valid & wr_req_ready
@@ -210,6 +217,7 @@ module ldm_wr_chk #(
   bit               unit_open       [ NWC];
   int               unit_of         [ NWC];
   bit               unit_started    [int];
+  bit               unit_stopped    [int];  // the stop was seen while the unit was open
   bit               entry_continues [NHAZ];
   int               entry_unit      [NHAZ];
   bit               entry_seen_aw   [NHAZ];
@@ -243,6 +251,7 @@ module ldm_wr_chk #(
       w_owner_q.delete();
       w_q.delete();
       unit_started.delete();
+      unit_stopped.delete();
       w_beat = 0;
       unit_count = 0;
       open_set = '0;
@@ -280,6 +289,11 @@ module ldm_wr_chk #(
             e = accepted_q[c].pop_front();
             a_ack_complete : assert (entry_bursts_out[e] == 0 && !haz_valid[e]);
             a_ack_error : assert (wr_ack_err[c] == (entry_error[e] || !entry_seen_aw[e]));
+            // a drop never reaches the bus and follows a stop
+            a_ack_drop : assert (wr_ack_drop[c] == !entry_seen_aw[e]);
+            if (wr_ack_drop[c]) begin
+              a_drop_after_stop : assert (unit_stopped.exists(entry_unit[e]));
+            end
             a_ack_beats :
             assert (!entry_seen_aw[e] || entry_error[e] || entry_beats[e] == entry_expected[e]);
             if (entry_continues[e]) begin
@@ -388,6 +402,16 @@ module ldm_wr_chk #(
           open_set[e] = 1'b1;
         end
       end
+
+      // stop seen by every open unit, including a state word still to come
+      if (wr_stop) begin
+        for (int e = 0; e < NHAZ; e++) begin
+          if (open_set[e]) unit_stopped[entry_unit[e]] = 1'b1;
+        end
+        for (int c = 0; c < NWC; c++) begin
+          if (unit_open[c]) unit_stopped[unit_of[c]] = 1'b1;
+        end
+      end
     end
   end
 
@@ -420,6 +444,7 @@ bind ldm_wr ldm_wr_chk #(
     .wr_dat_last     (wr_dat_last),
     .wr_ack_valid    (wr_ack_valid),
     .wr_ack_err      (wr_ack_err),
+    .wr_ack_drop     (wr_ack_drop),
     .haz_valid       (haz_valid),
     .haz_lo          (haz_lo),
     .haz_hi          (haz_hi),

@@ -257,6 +257,7 @@ module ldm_core #(
   wire [         NWC-1:0] wr_dat_last;
   wire [         NWC-1:0] wr_ack_valid;
   wire [         NWC-1:0] wr_ack_err;
+  wire [         NWC-1:0] wr_ack_drop;
 
   // HAZARD TABLE
   wire [    LDM_NHAZ-1:0] haz_valid;
@@ -1538,6 +1539,9 @@ module ldm_core #(
   assign wr_req_word_item[LDM_WC_MTAB]   = 1'b0;
   assign wr_req_word_item[LDM_WC_MSNAP]  = 1'b0;
 
+  // No client tells a dropped request from a failed one yet
+  wire unused_ack_drop = &{1'b0, wr_ack_drop};
+
   genvar row_client;
   generate
     for (row_client = 0; row_client < NWC; row_client = row_client + 1) begin : g_row_item
@@ -1574,6 +1578,7 @@ module ldm_core #(
       .wr_dat_last     (wr_dat_last),
       .wr_ack_valid    (wr_ack_valid),
       .wr_ack_err      (wr_ack_err),
+      .wr_ack_drop     (wr_ack_drop),
       .haz_valid       (haz_valid),
       .haz_lo          (haz_lo),
       .haz_hi          (haz_hi),

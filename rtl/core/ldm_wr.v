@@ -31,6 +31,7 @@ module ldm_wr #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [      NWC-1:0] wr_ack_valid,
     output wire [      NWC-1:0] wr_ack_err,
+    output wire [      NWC-1:0] wr_ack_drop,       // dropped at the stop, never written
 
     // HAZARD TABLE
     output wire [   NHAZ-1:0] haz_valid,
@@ -159,6 +160,7 @@ module ldm_wr #(
   reg [NHAZ-1:0] ack_free;
   reg [NWC-1:0] ack_valid_q;
   reg [NWC-1:0] ack_err_q;
+  reg [NWC-1:0] ack_drop_q;
 
   // BURST FORMER
   reg former_active_q;
@@ -763,10 +765,14 @@ module ldm_wr #(
     if (!rst_n) begin
       ack_valid_q <= {NWC{1'b0}};
       ack_err_q   <= {NWC{1'b0}};
+      ack_drop_q  <= {NWC{1'b0}};
     end else begin
       ack_valid_q <= ack_go;
       for (c = 0; c < NWC; c = c + 1) begin
         ack_err_q[c] <= ack_go[c] && (entry_error_n[ack_head[c]] || entry_drop_q[ack_head[c]]);
+      end
+      for (c = 0; c < NWC; c = c + 1) begin
+        ack_drop_q[c] <= ack_go[c] && entry_drop_q[ack_head[c]];
       end
     end
   end
@@ -785,6 +791,7 @@ module ldm_wr #(
   assign wr_dat_ready = data_ready_q;
   assign wr_ack_valid = ack_valid_q;
   assign wr_ack_err = ack_err_q;
+  assign wr_ack_drop = ack_drop_q;
   assign mem_b_ready = b_ready_q;
   assign wr_err_valid = err_valid_q;
   assign wr_err_tag = err_tag_q;
