@@ -349,18 +349,16 @@ held-row table keeps eight entries (``NHELD``), each with a valid bit, the
 slot (the read-out's ``ro_slot``), the row and whether only the state word
 had failed. It survives from job to job and only reset clears it.
 
-The table is filled at the end of the job. The write engine acknowledges a
-request that it dropped after the stop as failed although memory is
-untouched, and the entry cannot tell that from a bus error. The optimizer's
-requests are selected in the order they start, so the dropped ones are the
-last requests of the job. While the job runs, every started row whose
-acknowledgement carries an error is listed in start order, at most eight
-because of the window. Once every entry of the job has left, the engine's
-error count (``wr_err_count``) gives the requests that met a bus error, the
-rest of the listed requests were dropped, and the rows ahead of the dropped
-ones enter the table one per cycle, except the row of the engine's capture
-(``wr_err_tag``, client 2 or 3). The job's done waits for that, which costs
-nothing when the list is empty.
+A row enters the table in the cycle that it leaves its entry, when its row
+or state word was acknowledged with an error and without the drop flag,
+unless the write engine's capture (``wr_err_tag``, client 2 or 3) names it.
+That row is the one the job reports. The engine registers its capture with
+the failing response, which comes no later than the request's
+acknowledgement, so the capture is in place when the row leaves. A request
+that the engine dropped after the stop never reached memory, so its row
+keeps its slot and gradient and is not held. No later read-out of the same
+job can meet a row entered during it, because UPDATE visits every slot once
+and BACKWARD applies no lookup after a write error.
 
 A read-out whose slot and row are in the table takes an entry without reads
 and is never decided for a write. It cuts the write-backs as a failed read
@@ -369,8 +367,8 @@ slot and every later one stay occupied. When it leaves its entry the
 optimizer reports WRITE_ERROR with the row as ITEM, client 2, or 3 when only
 the state word had failed, and the start address of that request, and the
 table entry is cleared in the cycle that the report rises. No report is
-raised, and the row stays held, when a write-back of the same job has
-failed or an UPDATE abort came. Of a held row and a failed read the first
+raised, and the row stays held, when a write-back of the same job has met
+a bus error or an UPDATE abort came. Of a held row and a failed read the first
 in entry order is reported, and neither takes an LFSR step.
 
 A job starts at most 8 - H rows at once and one failing row is always the

@@ -65,6 +65,7 @@ module ldm_opt_chk #(
     input wire             orow_wdat_last,
     input wire             orow_wack_valid,
     input wire             orow_wack_err,
+    input wire             orow_wack_drop,
     input wire             ostate_wreq_valid,
     input wire             ostate_wreq_ready,
     input wire [     31:0] ostate_wreq_addr,
@@ -78,6 +79,9 @@ module ldm_opt_chk #(
     input wire             ostate_wdat_last,
     input wire             ostate_wack_valid,
     input wire             ostate_wack_err,
+    input wire             ostate_wack_drop,
+    input wire [ENT_W-1:0] row_ack_ent,
+    input wire [ENT_W-1:0] state_ack_ent,
 
     input wire [ NENT-1:0] ent_valid,
     input wire             take_group,
@@ -103,7 +107,8 @@ module ldm_opt_chk #(
     input wire             held_hit,
     input wire             held_clear,
     input wire [   HELD_W:0] held_count,
-    input wire             held_settled,
+    input wire             fail_valid,
+    input wire [     15:0] fail_row,
     input wire             entries_left,
     input wire             row_soon,
     input wire [LANES-1:0] lane_last,
@@ -443,9 +448,84 @@ module ldm_opt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
                    push_first |-> $past(row_soon, 4));
 
-  a_held_settled_at_done :
+  a_done_at_last_free :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   opt_done |-> $past(entries_left && held_settled));
+                   opt_done |-> $past(entries_left));
+
+  // DROPPED WRITE-BACKS
+  // The write engine drops a request only after the stop, acknowledges it
+  // with an error as well, and drops a row and its state word together. A
+  // row is listed as failed only after a bus error on its row or state word.
+  reg [NENT-1:0] shadow_row_acked;
+  reg [NENT-1:0] shadow_row_drop;
+  reg [NENT-1:0] shadow_state_acked;
+  reg [NENT-1:0] shadow_state_drop;
+  reg [NENT-1:0] shadow_bus_err;
+  reg [NENT-1:0] bus_err_now;
+  reg fail_seen_bus;
+  integer m;
+
+  wire row_bus_err = orow_wack_valid && orow_wack_err && !orow_wack_drop;
+  wire state_bus_err = ostate_wack_valid && ostate_wack_err && !ostate_wack_drop;
+  wire both_acks_now = orow_wack_valid && ostate_wack_valid && (row_ack_ent == state_ack_ent);
+
+  always @* begin
+    fail_seen_bus = 1'b0;
+    for (m = 0; m < NENT; m = m + 1) begin
+      bus_err_now[m] = (row_bus_err && (row_ack_ent == m[ENT_W-1:0])) ||
+          (state_bus_err && (state_ack_ent == m[ENT_W-1:0]));
+      if (ent_valid[m] && (shadow_row[m] == fail_row) && (shadow_bus_err[m] || bus_err_now[m]))
+        fail_seen_bus = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_row_acked   <= {NENT{1'b0}};
+      shadow_row_drop    <= {NENT{1'b0}};
+      shadow_state_acked <= {NENT{1'b0}};
+      shadow_state_drop  <= {NENT{1'b0}};
+      shadow_bus_err     <= {NENT{1'b0}};
+    end else begin
+      shadow_bus_err <= shadow_bus_err | bus_err_now;
+      if (orow_wack_valid) begin
+        shadow_row_acked[row_ack_ent] <= 1'b1;
+        shadow_row_drop[row_ack_ent]  <= orow_wack_drop;
+      end
+      if (ostate_wack_valid) begin
+        shadow_state_acked[state_ack_ent] <= 1'b1;
+        shadow_state_drop[state_ack_ent]  <= ostate_wack_drop;
+      end
+      if (alloc) begin
+        shadow_row_acked[alloc_ptr]   <= 1'b0;
+        shadow_state_acked[alloc_ptr] <= 1'b0;
+        shadow_bus_err[alloc_ptr]     <= 1'b0;
+      end
+    end
+  end
+
+  a_row_drop_failed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wack_drop |-> orow_wack_valid && orow_wack_err);
+  a_state_drop_failed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_wack_drop |-> ostate_wack_valid && ostate_wack_err);
+  a_drop_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wack_drop || ostate_wack_drop |-> stop_seen);
+  a_unit_dropped_whole_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   orow_wack_valid && shadow_state_acked[row_ack_ent] |->
+                   orow_wack_drop == shadow_state_drop[row_ack_ent]);
+  a_unit_dropped_whole_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   ostate_wack_valid && shadow_row_acked[state_ack_ent] |->
+                   ostate_wack_drop == shadow_row_drop[state_ack_ent]);
+  a_unit_dropped_whole_now :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   both_acks_now |-> orow_wack_drop == ostate_wack_drop);
+  a_fail_after_bus_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fail_valid |-> fail_seen_bus);
 
   // SLOT FREES
   a_sf_owed :

@@ -23,7 +23,6 @@ module ldm_opt_entries_chk #(
     input wire [ NENT-1:0] ent_read,
     input wire [ NENT-1:0] ent_held,
     input wire [ NENT-1:0] ent_write,
-    input wire [ NENT-1:0] ent_dropped,
     input wire [ NENT-1:0] ent_row_acked,
     input wire             row_ack_valid,
     input wire [ENT_W-1:0] row_ack_ent,
@@ -85,8 +84,18 @@ module ldm_opt_entries_chk #(
   // HELD ROWS AND DROPS
   // A held row is never read nor decided for a write. A row dropped before
   // its request is acknowledged once by the write-back unit and never by the
-  // write engine, and an entry acknowledged by the engine is never dropped.
+  // write engine, and an entry acknowledged by the engine is never dropped
+  // there. The engine's own drops are acknowledgements of the engine.
   reg free_cut_q;
+  reg [NENT-1:0] wb_dropped;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_dropped <= {NENT{1'b0}};
+    else begin
+      if (alloc) wb_dropped[alloc_ptr] <= 1'b0;
+      if (drop_ack_valid) wb_dropped[drop_ack_ent] <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) free_cut_q <= 1'b0;
@@ -103,11 +112,11 @@ module ldm_opt_entries_chk #(
                    !ent_row_acked[drop_ack_ent]);
   a_row_ack_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   row_ack_valid |-> !ent_dropped[row_ack_ent] &&
+                   row_ack_valid |-> !wb_dropped[row_ack_ent] &&
                    !(drop_ack_valid && (drop_ack_ent == row_ack_ent)));
   a_state_ack_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   state_ack_valid |-> !ent_dropped[state_ack_ent] &&
+                   state_ack_valid |-> !wb_dropped[state_ack_ent] &&
                    !(drop_ack_valid && (drop_ack_ent == state_ack_ent)));
   a_cut_keeps_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) free_cut_q |-> sf_valid && !sf_ok);

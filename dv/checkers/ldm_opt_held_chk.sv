@@ -1,25 +1,27 @@
 // Bound checker for the optimizer's held-row table: count, unique slots, insertion and removal.
 module ldm_opt_held_chk #(
     parameter integer NHELD  = 8,
-    parameter integer HELD_W = 3,
-    parameter integer NPEND  = 8
+    parameter integer HELD_W = 3
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire                         go,
-    input wire [            NHELD-1:0] held_valid,
-    input wire [                  7:0] held_slot   [0:NHELD-1],
-    input wire [             HELD_W:0] held_count,
-    input wire                         clear_valid,
-    input wire [           HELD_W-1:0] clear_index,
-    input wire                         insert,
-    input wire [           HELD_W-1:0] free_index,
-    input wire                         fail_valid,
-    input wire [$clog2(NPEND + 1)-1:0] pend_count,
-    input wire                         drain,
-    input wire                         settled
+    input wire [ NHELD-1:0] held_valid,
+    input wire [       7:0] held_slot   [0:NHELD-1],
+    input wire [      15:0] held_row    [0:NHELD-1],
+    input wire [  HELD_W:0] held_count,
+    input wire              clear_valid,
+    input wire [HELD_W-1:0] clear_index,
+    input wire              insert,
+    input wire [HELD_W-1:0] free_index,
+    input wire              fail_valid,
+    input wire [       7:0] fail_slot,
+    input wire [      15:0] fail_row,
+    input wire              wr_err_valid,
+    input wire [      27:0] wr_err_tag
 );
+
+  `include "ldm_defs.vh"
 
   // The unit's clock is gated and stops during reset, so samples taken before
   // reset are stale until one edge has passed after it.
@@ -67,23 +69,38 @@ module ldm_opt_held_chk #(
                    ($past(held_valid) & ~held_valid) != '0 |-> $past(clear_valid) &&
                    (($past(held_valid) & ~held_valid) == (1 << $past(clear_index))));
 
-  // FAILED WRITE-BACKS OF A JOB
-  // The window bounds them, and the table takes them only once every entry of
-  // the job has left.
-  a_pend_room :
+  // WRITE-BACKS THAT MET A BUS ERROR
+  // The write engine has captured a failing burst by the time any failed
+  // row leaves its entry. Every such row is held except the captured one,
+  // and a row already held is never listed again.
+  wire [3:0] tag_client = wr_err_tag[27:24];
+  wire tag_row_client = (tag_client == LDM_WC_OROW[3:0]) || (tag_client == LDM_WC_OSTATE[3:0]);
+  wire fail_reported = tag_row_client && (wr_err_tag[23:0] == {8'd0, fail_row});
+  reg fail_already_held;
+
+  always @* begin
+    fail_already_held = 1'b0;
+    for (i = 0; i < NHELD; i = i + 1) begin
+      if (held_valid[i] && (held_slot[i] == fail_slot) && (held_row[i] == fail_row))
+        fail_already_held = 1'b1;
+    end
+  end
+
+  a_fail_captured :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) fail_valid |-> wr_err_valid);
+  a_insert_on_fail :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-                   fail_valid |-> pend_count < NPEND[$clog2(NPEND+1)-1:0]);
-  a_no_fail_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) drain |-> !fail_valid);
-  a_insert_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) insert |-> drain);
-  a_no_go_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) drain && !settled |-> !go);
+                   insert |-> fail_valid && !fail_reported);
+  a_fail_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   fail_valid && !fail_reported |-> insert);
+  a_fail_not_held_yet :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+                   fail_valid |-> !fail_already_held);
 
 endmodule
 
 bind ldm_opt_held ldm_opt_held_chk #(
     .NHELD (NHELD),
-    .HELD_W(HELD_W),
-    .NPEND (NPEND)
+    .HELD_W(HELD_W)
 ) u_ldm_opt_held_chk (.*);

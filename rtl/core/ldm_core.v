@@ -829,6 +829,7 @@ module ldm_core #(
           .orow_wdat_last     (wr_dat_last[LDM_WC_OROW]),
           .orow_wack_valid    (wr_ack_valid[LDM_WC_OROW]),
           .orow_wack_err      (wr_ack_err[LDM_WC_OROW]),
+          .orow_wack_drop     (wr_ack_drop[LDM_WC_OROW]),
           .ostate_wreq_valid  (wr_req_valid[LDM_WC_OSTATE]),
           .ostate_wreq_ready  (wr_req_ready[LDM_WC_OSTATE]),
           .ostate_wreq_addr   (wr_req_addr[LDM_WC_OSTATE*32+:32]),
@@ -842,9 +843,9 @@ module ldm_core #(
           .ostate_wdat_last   (wr_dat_last[LDM_WC_OSTATE]),
           .ostate_wack_valid  (wr_ack_valid[LDM_WC_OSTATE]),
           .ostate_wack_err    (wr_ack_err[LDM_WC_OSTATE]),
+          .ostate_wack_drop   (wr_ack_drop[LDM_WC_OSTATE]),
           .wr_err_valid       (wr_err_valid),
           .wr_err_tag         (wr_err_tag),
-          .wr_err_count       (wr_err_count),
           .opt_done           (opt_done),
           .opt_fail           (opt_fail),
           .opt_code           (opt_code),
@@ -948,6 +949,8 @@ module ldm_core #(
         ro_last,
         ro_flush,
         ro_end,
+        wr_ack_drop[LDM_WC_OROW],
+        wr_ack_drop[LDM_WC_OSTATE],
         gs_valid,
         gs_data,
         gs_last,
@@ -1539,8 +1542,8 @@ module ldm_core #(
   assign wr_req_word_item[LDM_WC_MTAB]   = 1'b0;
   assign wr_req_word_item[LDM_WC_MSNAP]  = 1'b0;
 
-  // No client tells a dropped request from a failed one yet
-  wire unused_ack_drop = &{1'b0, wr_ack_drop};
+  // Only the optimizer tells a dropped write-back from a failed one
+  wire unused_ack_drop = &{1'b0, wr_ack_drop[NWC-1:LDM_WC_OSTATE+1], wr_ack_drop[LDM_WC_OROW-1:0]};
 
   genvar row_client;
   generate

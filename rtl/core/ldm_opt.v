@@ -73,6 +73,7 @@ module ldm_opt #(
     output wire             orow_wdat_last,
     input  wire             orow_wack_valid,
     input  wire             orow_wack_err,
+    input  wire             orow_wack_drop,
 
     // STATE WORDS, WRITE CLIENT 3
     output wire             ostate_wreq_valid,
@@ -88,11 +89,11 @@ module ldm_opt #(
     output wire             ostate_wdat_last,
     input  wire             ostate_wack_valid,
     input  wire             ostate_wack_err,
+    input  wire             ostate_wack_drop,
 
     // WRITE ENGINE CAPTURE
     input wire        wr_err_valid,
     input wire [27:0] wr_err_tag,
-    input wire [15:0] wr_err_count,
 
     // REPORT
     output wire        opt_done,
@@ -312,42 +313,33 @@ module ldm_opt #(
   wire [HELD_W-1:0] held_index;
   wire              held_clear;
   wire [HELD_W-1:0] held_clear_index;
-  wire              held_settled;
   wire [  HELD_W:0] held_count;
   wire              fail_valid;
   wire [       7:0] fail_slot;
   wire [      15:0] fail_row;
   wire              fail_row_err;
-  wire              fail_state_err;
   wire              entries_left = end_seen && (ent_valid == {NENT{1'b0}});
 
   ldm_opt_held #(
       .NHELD (NHELD),
-      .HELD_W(HELD_W),
-      .NPEND (WINDOW)
+      .HELD_W(HELD_W)
   ) u_held (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .go            (go),
-      .cfg_adagrad   (cfg_adagrad),
-      .look_slot     (hd_slot),
-      .look_row      (hd_row),
-      .look_hit      (held_hit),
-      .look_index    (held_index),
-      .look_state    (held_state),
-      .clear_valid   (held_clear),
-      .clear_index   (held_clear_index),
-      .fail_valid    (fail_valid),
-      .fail_slot     (fail_slot),
-      .fail_row      (fail_row),
-      .fail_row_err  (fail_row_err),
-      .fail_state_err(fail_state_err),
-      .wr_err_valid  (wr_err_valid),
-      .wr_err_tag    (wr_err_tag),
-      .wr_err_count  (wr_err_count),
-      .drain         (active && entries_left),
-      .settled       (held_settled),
-      .held_count    (held_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .look_slot   (hd_slot),
+      .look_row    (hd_row),
+      .look_hit    (held_hit),
+      .look_index  (held_index),
+      .look_state  (held_state),
+      .clear_valid (held_clear),
+      .clear_index (held_clear_index),
+      .fail_valid  (fail_valid),
+      .fail_slot   (fail_slot),
+      .fail_row    (fail_row),
+      .fail_row_err(fail_row_err),
+      .wr_err_valid(wr_err_valid),
+      .wr_err_tag  (wr_err_tag),
+      .held_count  (held_count)
   );
 
   // GRADIENT INGEST
@@ -844,9 +836,11 @@ module ldm_opt #(
       .wb_span         (wb_span),
       .row_ack_valid   (orow_wack_valid),
       .row_ack_err     (orow_wack_err),
+      .row_ack_drop    (orow_wack_drop),
       .row_ack_ent     (row_ack_ent),
       .state_ack_valid (ostate_wack_valid),
       .state_ack_err   (ostate_wack_err),
+      .state_ack_drop  (ostate_wack_drop),
       .state_ack_ent   (state_ack_ent),
       .drop_ack_valid  (drop_ack_valid),
       .drop_ack_ent    (drop_ack_ent),
@@ -854,7 +848,6 @@ module ldm_opt #(
       .fail_slot       (fail_slot),
       .fail_row        (fail_row),
       .fail_row_err    (fail_row_err),
-      .fail_state_err  (fail_state_err),
       .free_cut        (free_cut),
       .sf_valid        (sf_valid),
       .sf_slot         (sf_slot),
@@ -872,7 +865,7 @@ module ldm_opt #(
       .job_stop        (job_stop),
       .job_abort       (job_abort),
       .cfg_state       (cfg_state),
-      .finish          (entries_left && held_settled),
+      .finish          (entries_left),
       .free_cut        (free_cut),
       .read_cut        (decide && ((comp_read && comp_rd_err) || comp_held)),
       .cut_row_err     (comp_row_err),
@@ -892,8 +885,10 @@ module ldm_opt #(
       .state_rsp_bad   (state_rsp_end && ostate_rsp_err),
       .row_ack_valid   (orow_wack_valid),
       .row_ack_err     (orow_wack_err),
+      .row_ack_drop    (orow_wack_drop),
       .state_ack_valid (ostate_wack_valid),
       .state_ack_err   (ostate_wack_err),
+      .state_ack_drop  (ostate_wack_drop),
       .opt_done        (opt_done),
       .opt_fail        (opt_fail),
       .opt_code        (opt_code),

@@ -81,9 +81,11 @@ module ldm_opt_entries #(
     // ACKNOWLEDGEMENTS
     input wire             row_ack_valid,
     input wire             row_ack_err,
+    input wire             row_ack_drop,     // dropped by the write engine, never written
     input wire [ENT_W-1:0] row_ack_ent,
     input wire             state_ack_valid,
     input wire             state_ack_err,
+    input wire             state_ack_drop,
     input wire [ENT_W-1:0] state_ack_ent,
     input wire             drop_ack_valid,
     input wire [ENT_W-1:0] drop_ack_ent,
@@ -93,7 +95,6 @@ module ldm_opt_entries #(
     output wire [ 7:0] fail_slot,
     output wire [15:0] fail_row,
     output wire        fail_row_err,
-    output wire        fail_state_err,
 
     // SLOT FREES TO THE DEDUPLICATOR
     output wire       free_cut,  // a row whose read failed or that is held leaves
@@ -124,7 +125,7 @@ module ldm_opt_entries #(
   reg     [  NENT-1:0] ent_state_acked;
   reg     [  NENT-1:0] ent_row_wr_err;
   reg     [  NENT-1:0] ent_state_wr_err;
-  reg     [  NENT-1:0] ent_dropped;  // dropped before its request
+  reg     [  NENT-1:0] ent_dropped;  // dropped, row never written
   reg     [  NENT-1:0] ent_held;
   reg     [  NENT-1:0] ent_held_state;
   reg     [HELD_W-1:0] ent_held_index                             [ 0:NENT-1];
@@ -213,11 +214,14 @@ module ldm_opt_entries #(
   wire row_ack_now = row_ack_valid && (row_ack_ent == free_ptr);
   wire state_ack_now = state_ack_valid && (state_ack_ent == free_ptr);
   wire drop_ack_now = drop_ack_valid && (drop_ack_ent == free_ptr);
+  wire row_bus_err = row_ack_err && !row_ack_drop;
+  wire state_bus_err = state_ack_err && !state_ack_drop;
   wire free_row_acked = ent_row_acked[free_ptr] || row_ack_now || drop_ack_now;
   wire free_state_acked = ent_state_acked[free_ptr] || state_ack_now || drop_ack_now;
-  wire free_row_err = ent_row_wr_err[free_ptr] || (row_ack_now && row_ack_err);
-  wire free_state_err = ent_state_wr_err[free_ptr] || (state_ack_now && state_ack_err);
-  wire free_dropped = ent_dropped[free_ptr] || drop_ack_now;
+  wire free_row_err = ent_row_wr_err[free_ptr] || (row_ack_now && row_bus_err);
+  wire free_state_err = ent_state_wr_err[free_ptr] || (state_ack_now && state_bus_err);
+  wire free_dropped = ent_dropped[free_ptr] || drop_ack_now || (row_ack_now && row_ack_drop) ||
+      (state_ack_now && state_ack_drop);
   wire free_ready = ent_valid[free_ptr] && ent_decided[free_ptr] &&
       (!ent_write[free_ptr] || (free_row_acked && (!cfg_adagrad || free_state_acked)));
   wire free_wr_err = free_row_err || free_state_err;
@@ -225,13 +229,12 @@ module ldm_opt_entries #(
 
   assign free_cut = free_ready && (ent_rd_err[free_ptr] || ent_held[free_ptr]);
 
-  // A row whose request went out and came back failed may be left undefined.
-  // The held table decides at the end of the job which of them were written.
-  assign fail_valid = free_ready && ent_write[free_ptr] && !free_dropped && free_wr_err;
+  // A row whose row or state word write met a bus error is left undefined.
+  // A dropped request never reached memory and only keeps the slot.
+  assign fail_valid = free_ready && ent_write[free_ptr] && free_wr_err;
   assign fail_slot = ent_slot[free_ptr];
   assign fail_row = ent_row[free_ptr];
   assign fail_row_err = free_row_err;
-  assign fail_state_err = free_state_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,11 +341,13 @@ module ldm_opt_entries #(
       end
       if (row_ack_valid) begin
         ent_row_acked[row_ack_ent] <= 1'b1;
-        if (row_ack_err) ent_row_wr_err[row_ack_ent] <= 1'b1;
+        if (row_bus_err) ent_row_wr_err[row_ack_ent] <= 1'b1;
+        if (row_ack_drop) ent_dropped[row_ack_ent] <= 1'b1;
       end
       if (state_ack_valid) begin
         ent_state_acked[state_ack_ent] <= 1'b1;
-        if (state_ack_err) ent_state_wr_err[state_ack_ent] <= 1'b1;
+        if (state_bus_err) ent_state_wr_err[state_ack_ent] <= 1'b1;
+        if (state_ack_drop) ent_dropped[state_ack_ent] <= 1'b1;
       end
       if (drop_ack_valid) begin
         ent_row_acked[drop_ack_ent]   <= 1'b1;

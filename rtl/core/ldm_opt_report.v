@@ -32,8 +32,10 @@ module ldm_opt_report #(
     input wire state_rsp_bad,
     input wire row_ack_valid,
     input wire row_ack_err,
+    input wire row_ack_drop,
     input wire state_ack_valid,
     input wire state_ack_err,
+    input wire state_ack_drop,
 
     // REPORT
     output reg        opt_done,
@@ -77,8 +79,11 @@ module ldm_opt_report #(
   // in entry order, so the first cut is the row where the write-backs stop. A
   // held row cuts in the same way and stops the reads from its allocation on.
   // A write error only halts the unit. Its report is the write engine's capture
-  // of the failing burst, which reaches the command processor first.
-  assign write_bad = (row_ack_valid && row_ack_err) || (state_ack_valid && state_ack_err);
+  // of the failing burst, which reaches the command processor first. A request
+  // that the write engine dropped follows a stop and is no write error.
+  wire row_write_bad = row_ack_valid && row_ack_err && !row_ack_drop;
+  wire state_write_bad = state_ack_valid && state_ack_err && !state_ack_drop;
+  assign write_bad = row_write_bad || state_write_bad;
   wire read_bad = row_rsp_bad || state_rsp_bad;
 
   // State error address
