@@ -23,6 +23,9 @@ module ldm_gather_fv #(
     input logic [   NHAZ-1:0] haz_valid,
     input logic [NHAZ*32-1:0] haz_lo,
     input logic [NHAZ*32-1:0] haz_hi,
+    input logic [   NHAZ-1:0] haz_next,
+    input logic [       31:0] haz_next_lo,
+    input logic [       31:0] haz_next_hi,
 
     input logic        mem_ar_valid,
     input logic        mem_ar_ready,
@@ -57,9 +60,10 @@ module ldm_gather_fv #(
     input logic [                         NRC-1:0] cand_valid,
     input logic [  NRC*(32-$clog2(BUS_BYTES))-1:0] cand_word,
     input logic [                         NRC-1:0] head_new,
-    input logic [                         NRC-1:0] haz_hit,
+    input logic [                         NRC-1:0] haz_hit_table,
     input logic [                         NRC-1:0] haz_hit_q,
     input logic [                        NHAZ-1:0] haz_seen,
+    input logic [                        NHAZ-1:0] haz_announced,
     input logic                                    haz_new
 );
 
@@ -174,22 +178,36 @@ module ldm_gather_fv #(
   end
 
   // HAZARD ENTRIES
-  // The write engine changes an entry's bounds only while it is invalid.
+  // The write engine changes an entry's bounds only while it is invalid. It
+  // announces at most one entry a cycle, and an announced entry that turns
+  // valid at the next edge takes the announced bounds. Entries may also turn
+  // valid unannounced, and announced ones may stay invalid.
   logic [NHAZ-1:0] haz_valid_q;
   logic [NHAZ*32-1:0] haz_lo_q;
   logic [NHAZ*32-1:0] haz_hi_q;
+  logic [NHAZ-1:0] haz_next_q;
+  logic [31:0] haz_next_lo_q;
+  logic [31:0] haz_next_hi_q;
 
   always_ff @(posedge clk) begin
-    haz_valid_q <= haz_valid;
-    haz_lo_q    <= haz_lo;
-    haz_hi_q    <= haz_hi;
+    haz_valid_q   <= haz_valid;
+    haz_lo_q      <= haz_lo;
+    haz_hi_q      <= haz_hi;
+    haz_next_q    <= haz_next;
+    haz_next_lo_q <= haz_next_lo;
+    haz_next_hi_q <= haz_next_hi;
   end
+
+  always_comb assume ((haz_next & (haz_next - 1'b1)) == '0);
 
   for (genvar e = 0; e < NHAZ; e++) begin : g_haz_env
     always_comb begin
       if (!start && haz_valid_q[e] && haz_valid[e]) begin
         assume (haz_lo[32*e+:32] == haz_lo_q[32*e+:32]);
         assume (haz_hi[32*e+:32] == haz_hi_q[32*e+:32]);
+      end
+      if (!start && haz_next_q[e] && !haz_valid_q[e] && haz_valid[e]) begin
+        assume (haz_lo[32*e+:32] == haz_next_lo_q && haz_hi[32*e+:32] == haz_next_hi_q);
       end
     end
   end
@@ -443,9 +461,9 @@ module ldm_gather_fv #(
 
 `ifdef FV_HAZARD
     // The registered hazard result of a head that has not just changed covers
-    // every valid entry that is not new.
+    // every valid entry, unless one turned valid unannounced.
     always_comb begin
-      if (!start && cand_valid[k] && !head_new[k] && !haz_new && haz_hit[k]) begin
+      if (!start && cand_valid[k] && !head_new[k] && !haz_new && haz_hit_table[k]) begin
         ap_inv_hit_held : assert (haz_hit_q[k]);
       end
     end
@@ -453,7 +471,12 @@ module ldm_gather_fv #(
   end
 
 `ifdef FV_HAZARD
-  always_comb if (checking) ap_inv_seen : assert (haz_seen == haz_valid_q);
+  always_comb begin
+    if (checking) begin
+      ap_inv_seen : assert (haz_seen == haz_valid_q);
+      ap_inv_announced : assert (haz_announced == haz_next_q);
+    end
+  end
 `endif
 `endif
 

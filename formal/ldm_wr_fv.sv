@@ -20,6 +20,9 @@ module ldm_wr_fv #(
     input logic [   NHAZ-1:0] haz_valid,
     input logic [NHAZ*32-1:0] haz_lo,
     input logic [NHAZ*32-1:0] haz_hi,
+    input logic [   NHAZ-1:0] haz_next,
+    input logic [       31:0] haz_next_lo,
+    input logic [       31:0] haz_next_hi,
 
     input logic        mem_aw_valid,
     input logic        mem_aw_ready,
@@ -199,6 +202,49 @@ module ldm_wr_fv #(
   logic checking;
 
   always_ff @(posedge clk) checking <= !start;
+
+`ifdef FV_COVER_BUS
+  // ANNOUNCED ENTRIES
+  // The write accepted in a cycle is shown with its entry and bounds, and
+  // exactly the shown entry turns valid at the next edge, with those bounds.
+  logic [NHAZ-1:0] next_q;
+  logic [    31:0] next_lo_q;
+  logic [    31:0] next_hi_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_q <= '0;
+    else next_q <= haz_next;
+  end
+
+  always_ff @(posedge clk) begin
+    next_lo_q <= haz_next_lo;
+    next_hi_q <= haz_next_hi;
+  end
+
+  always_comb begin
+    if (checking) begin
+      ap_next_one : assert ((haz_next & (haz_next - 1'b1)) == '0);
+      ap_next_accept : assert ((haz_next != '0) == (accept != '0));
+      if (accept != '0) begin
+        ap_next_bounds :
+        assert (haz_next_lo == accept_addr && haz_next_hi == accept_addr + 32'(accept_bytes) - 32'd1);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NHAZ; e++) begin : g_next
+    always_comb begin
+      if (checking) begin
+        if (haz_valid[e] && !haz_valid_q[e]) ap_rise_announced : assert (next_q[e]);
+        if (next_q[e]) begin
+          ap_next_turns_valid :
+          assert (haz_valid[e] && !haz_valid_q[e] &&
+              haz_lo[32*e+:32] == next_lo_q && haz_hi[32*e+:32] == next_hi_q);
+        end
+      end
+    end
+  end
+`endif
 
 `ifdef FV_COVER_WRITE
   // Accepted write covered until its last response

@@ -28,6 +28,7 @@ module ldm_gather_chk #(
     input logic [   NHAZ-1:0] haz_valid,
     input logic [NHAZ*32-1:0] haz_lo,
     input logic [NHAZ*32-1:0] haz_hi,
+    input logic [   NHAZ-1:0] haz_next,
 
     input logic        mem_ar_valid,
     input logic        mem_ar_ready,
@@ -141,6 +142,9 @@ module ldm_gather_chk #(
 
   no_issue_over_hazard :
   assert property (@(posedge clk) disable iff (!checking) issue_fire |-> issue_overlap == '0);
+
+  next_one_entry :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(haz_next));
 
   // SLOT RESERVATION
   logic [NRC-1:0] holds;
@@ -325,6 +329,7 @@ bind ldm_gather ldm_gather_chk #(
     .haz_valid   (haz_valid),
     .haz_lo      (haz_lo),
     .haz_hi      (haz_hi),
+    .haz_next    (haz_next),
     .mem_ar_valid(mem_ar_valid),
     .mem_ar_ready(mem_ar_ready),
     .mem_ar_id   (mem_ar_id),

@@ -29,6 +29,9 @@ module ldm_wr_chk #(
     input wire [        NHAZ-1:0] haz_valid,
     input wire [     NHAZ*32-1:0] haz_lo,
     input wire [     NHAZ*32-1:0] haz_hi,
+    input wire [        NHAZ-1:0] haz_next,
+    input wire [            31:0] haz_next_lo,
+    input wire [            31:0] haz_next_hi,
     input wire                    mem_aw_valid,
     input wire                    mem_aw_ready,
     input wire [             2:0] mem_aw_id,
@@ -119,8 +122,26 @@ module ldm_wr_chk #(
       )*32+:32] == $past(
           wr_req_addr[g*32+:32] + {23'd0, wr_req_bytes[g*9+:9]} - 32'd1
       ));
+
+      a_next_of_accept :
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+          wr_req_valid[g] && wr_req_ready[g] |-> haz_next == (NHAZ'(1) << accept_entry) &&
+          haz_next_lo == wr_req_addr[g*32+:32] &&
+          haz_next_hi == wr_req_addr[g*32+:32] + {23'd0, wr_req_bytes[g*9+:9]} - 32'd1);
     end
   endgenerate
+
+  // The read engine counts on every entry that turns valid having been announced
+  a_next_only_at_accept :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      (wr_req_valid & wr_req_ready) == '0 |-> haz_next == '0);
+
+  a_rise_announced :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) (haz_valid & ~$past(
+      haz_valid
+  ) & ~$past(
+      haz_next
+  )) == '0);
 
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(
@@ -423,6 +444,9 @@ bind ldm_wr ldm_wr_chk #(
     .haz_valid       (haz_valid),
     .haz_lo          (haz_lo),
     .haz_hi          (haz_hi),
+    .haz_next        (haz_next),
+    .haz_next_lo     (haz_next_lo),
+    .haz_next_hi     (haz_next_hi),
     .mem_aw_valid    (mem_aw_valid),
     .mem_aw_ready    (mem_aw_ready),
     .mem_aw_id       (mem_aw_id),

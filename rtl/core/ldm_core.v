@@ -262,6 +262,9 @@ module ldm_core #(
   wire [    LDM_NHAZ-1:0] haz_valid;
   wire [ LDM_NHAZ*32-1:0] haz_lo;
   wire [ LDM_NHAZ*32-1:0] haz_hi;
+  wire [    LDM_NHAZ-1:0] haz_next;
+  wire [            31:0] haz_next_lo;
+  wire [            31:0] haz_next_hi;
 
   // LOOKUP STREAM, INDEX FETCH TO POOLING
   wire                    lk_valid;
@@ -1509,6 +1512,9 @@ module ldm_core #(
       .haz_valid     (haz_valid),
       .haz_lo        (haz_lo),
       .haz_hi        (haz_hi),
+      .haz_next      (haz_next),
+      .haz_next_lo   (haz_next_lo),
+      .haz_next_hi   (haz_next_hi),
       .mem_ar_valid  (mem_ar_valid),
       .mem_ar_ready  (mem_ar_ready),
       .mem_ar_id     (mem_ar_id),
@@ -1577,6 +1583,9 @@ module ldm_core #(
       .haz_valid       (haz_valid),
       .haz_lo          (haz_lo),
       .haz_hi          (haz_hi),
+      .haz_next        (haz_next),
+      .haz_next_lo     (haz_next_lo),
+      .haz_next_hi     (haz_next_hi),
       .wr_err_clear    (wr_err_clear),
       .wr_err_valid    (wr_err_valid),
       .wr_err_tag      (wr_err_tag),

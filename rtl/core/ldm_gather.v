@@ -26,7 +26,10 @@ module ldm_gather #(
     // HAZARD TABLE
     input wire [   NHAZ-1:0] haz_valid,
     input wire [NHAZ*32-1:0] haz_lo,
-    input wire [NHAZ*32-1:0] haz_hi,  // last byte of each entry, inclusive
+    input wire [NHAZ*32-1:0] haz_hi,       // last byte of each entry, inclusive
+    input wire [   NHAZ-1:0] haz_next,     // entry that turns valid at the next edge
+    input wire [       31:0] haz_next_lo,
+    input wire [       31:0] haz_next_hi,
 
     // MEMORY PORT
     output reg                    mem_ar_valid,
@@ -231,38 +234,47 @@ module ldm_gather #(
   end
 
   // HAZARD CHECK
-  // The table is compared against the whole bus-aligned range of the request
-  // at the head of each queue. The result is registered to keep the
-  // comparators off the issue path, so a head that has just been loaded and
-  // an entry that has just entered the table each hold issue for one cycle.
-  // Every burst is then issued against the table of its own cycle, because an
-  // entry's bounds change only while its valid bit is low. Both ranges name
-  // their last byte, so one that ends at the top of memory needs no carry.
-  reg  [ NRC-1:0] haz_hit;
+  // Each queue head's bus-aligned range is compared with the valid entries
+  // and with the write that the write engine accepts in this cycle, whose
+  // entry turns valid at the next edge. The result is registered to keep the
+  // comparators off the issue path and already covers that entry when it
+  // turns valid. A newly loaded head holds its own client for one cycle, and
+  // an entry that turns valid unannounced holds every client for one cycle.
+  // An entry's bounds change only while its valid bit is low, so every burst
+  // is checked against the table of its own cycle. Both ranges name their
+  // last byte, so one that ends at the top of memory needs no carry.
+  reg  [ NRC-1:0] haz_hit_table;
+  reg  [ NRC-1:0] haz_hit_next;
+  wire [ NRC-1:0] haz_hit = haz_hit_table | haz_hit_next;
   reg  [ NRC-1:0] haz_hit_q;
   reg  [NHAZ-1:0] haz_seen;
-  wire            haz_new = |(haz_valid & ~haz_seen);
+  reg  [NHAZ-1:0] haz_announced;  // entries announced in the last cycle
+  wire            haz_new = |(haz_valid & ~haz_seen & ~haz_announced);
 
   always @(*) begin : b_hazard
     integer k;
     integer e;
     for (k = 0; k < NRC; k = k + 1) begin
-      haz_hit[k] = 1'b0;
+      haz_hit_next[k] = (|haz_next) && (range_lo[32*k+:32] <= haz_next_hi) &&
+          (haz_next_lo <= range_hi[32*k+:32]);
+      haz_hit_table[k] = 1'b0;
       for (e = 0; e < NHAZ; e = e + 1) begin
         if (haz_valid[e] && (range_lo[32*k+:32] <= haz_hi[32*e+:32]) &&
             (haz_lo[32*e+:32] <= range_hi[32*k+:32]))
-          haz_hit[k] = 1'b1;
+          haz_hit_table[k] = 1'b1;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      haz_hit_q <= {NRC{1'b0}};
-      haz_seen  <= {NHAZ{1'b0}};
+      haz_hit_q     <= {NRC{1'b0}};
+      haz_seen      <= {NHAZ{1'b0}};
+      haz_announced <= {NHAZ{1'b0}};
     end else begin
-      haz_hit_q <= haz_hit;
-      haz_seen  <= haz_valid;
+      haz_hit_q     <= haz_hit;
+      haz_seen      <= haz_valid;
+      haz_announced <= haz_next;
     end
   end
 

@@ -36,6 +36,9 @@ module ldm_wr #(
     output wire [   NHAZ-1:0] haz_valid,
     output wire [NHAZ*32-1:0] haz_lo,
     output wire [NHAZ*32-1:0] haz_hi,
+    output wire [   NHAZ-1:0] haz_next,     // entry that turns valid at the next edge
+    output wire [       31:0] haz_next_lo,
+    output wire [       31:0] haz_next_hi,
 
     // ERROR CAPTURE
     input  wire        wr_err_clear,
@@ -775,10 +778,15 @@ module ldm_wr #(
   genvar g;
   generate
     for (g = 0; g < NHAZ; g = g + 1) begin : g_haz
+      localparam [ENTRY_W-1:0] INDEX = g;
       assign haz_lo[g*32+:32] = entry_lo_q[g];
       assign haz_hi[g*32+:32] = entry_hi_q[g];
+      assign haz_next[g] = accept_fire && accept_entry_q == INDEX;
     end
   endgenerate
+
+  assign haz_next_lo = accept_addr;
+  assign haz_next_hi = accept_hi;
 
   assign haz_valid = entry_hazard_q;
   assign wr_req_ready = req_ready_q;
