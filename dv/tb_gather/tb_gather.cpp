@@ -127,6 +127,7 @@ struct HazardTraffic {
   unsigned aligned_pct = 70;     // entries on whole bus words
   bool strict_unaligned = false; // check unaligned entries at burst level too
   bool ahead_of_clients = false; // place entries just ahead of unique cursors
+  unsigned announce_pct = 0;     // entries announced a cycle before they turn valid
 };
 
 struct Request {
@@ -168,6 +169,7 @@ struct Hazard {
   uint64_t end = 0;              // cycle at which it drops
   bool aligned = false;
   bool strict = false;
+  uint64_t visible = 0;          // first cycle of haz_valid, one after the announce
   std::vector<uint8_t> data;     // written to memory when it drops
 };
 
@@ -244,12 +246,20 @@ class Bench {
     return addr;
   }
 
-  void raise_hazard(unsigned entry, uint32_t lo, uint64_t hi, unsigned hold, bool strict) {
+  // An announced entry is shown on haz_next in this cycle, as the write
+  // engine shows the write it accepts, and turns valid in the next one. The
+  // bench counts it as written from this cycle on.
+  void raise_hazard(unsigned entry, uint32_t lo, uint64_t hi, unsigned hold, bool strict, bool announce = false) {
     Hazard& h = hazards_[entry];
+    if (announce) {
+      if (announce_cycle_ == cycle_) fail("bench: two entries announced in one cycle");
+      announce_cycle_ = cycle_;
+    }
     h.valid = true;
     h.lo = lo;
     h.hi = hi;
     h.start = cycle_;
+    h.visible = announce ? cycle_ + 1 : cycle_;
     h.end = cycle_ + hold;
     h.aligned = (lo % kBusBytes) == 0 && (hi % kBusBytes) == 0;
     h.strict = strict;
@@ -259,6 +269,15 @@ class Bench {
   }
 
   bool hazard_valid(unsigned entry) const { return hazards_[entry].valid; }
+  bool announced_now() const { return announce_cycle_ == cycle_; }
+
+  // A directed test that raises an entry over requests it knows to be not yet
+  // issued makes them expect the written data.
+  void expect_written(unsigned client) {
+    for (auto& r : clients_[client].outstanding)
+      if (r.done == 0)
+        for (unsigned b = 0; b < r.bytes; b++) r.expect[b] = image(r.addr + b);
+  }
   void end_hazard(unsigned entry) { hazards_[entry].end = cycle_; }
   uint64_t hazards_raised() const { return hazards_raised_; }
 
@@ -424,6 +443,7 @@ class Bench {
     }
     dut_->rd_rsp_ready = poke ? static_cast<uint16_t>(rng_() & kAllClients) : 0;
     dut_->haz_valid = 0;
+    dut_->haz_next = 0;
     dut_->mem_ar_ready = poke ? (rng_() & 1) : 0;
     dut_->mem_r_valid = 0;
     dut_->mem_r_id = 0;
@@ -487,6 +507,7 @@ class Bench {
   unsigned resets_ = 0;
   bool stopped_ = false;
   bool ar_held_ = false;
+  uint64_t announce_cycle_ = ~0ull;
   unsigned held_id_ = 0;
   uint32_t held_addr_ = 0;
   unsigned held_len_ = 0;
@@ -547,8 +568,9 @@ void Bench::update_hazards() {
     for (const auto& r : c.outstanding)
       if (overlaps(word_floor(r.addr), span_end(r.addr, r.bytes), span_lo, span_hi)) return;
 
-  raise_hazard(static_cast<unsigned>(entry), lo, hi,
-               draw(hazard_traffic.hold_min, hazard_traffic.hold_max), hazard_traffic.strict_unaligned);
+  bool announce = !announced_now() && chance(hazard_traffic.announce_pct);
+  raise_hazard(static_cast<unsigned>(entry), lo, hi, draw(hazard_traffic.hold_min, hazard_traffic.hold_max),
+               hazard_traffic.strict_unaligned, announce);
 }
 
 void Bench::on_burst(const Burst& burst) {
@@ -728,15 +750,28 @@ void Bench::step() {
   }
   dut_->rd_req_valid = valid;
 
+  // An invalid entry shows random bounds, also in the cycle of its announce.
   uint8_t haz_valid = 0;
+  uint8_t haz_next = 0;
+  uint32_t next_lo = static_cast<uint32_t>(rng_());
+  uint32_t next_hi = static_cast<uint32_t>(rng_());
   for (unsigned i = 0; i < kHazards; i++) {
     const Hazard& h = hazards_[i];
-    if (h.valid) haz_valid |= 1u << i;
-    put_bits(dut_->haz_lo, 32 * i, 32, h.valid ? h.lo : static_cast<uint32_t>(rng_()));
+    bool shown = h.valid && cycle_ >= h.visible;
+    if (shown) haz_valid |= 1u << i;
+    put_bits(dut_->haz_lo, 32 * i, 32, shown ? h.lo : static_cast<uint32_t>(rng_()));
     // The port takes the entry's last byte.
-    put_bits(dut_->haz_hi, 32 * i, 32, h.valid ? h.hi - 1 : static_cast<uint32_t>(rng_()));
+    put_bits(dut_->haz_hi, 32 * i, 32, shown ? h.hi - 1 : static_cast<uint32_t>(rng_()));
+    if (h.valid && h.visible == cycle_ + 1 && h.start == cycle_) {
+      haz_next |= 1u << i;
+      next_lo = h.lo;
+      next_hi = static_cast<uint32_t>(h.hi - 1);
+    }
   }
   dut_->haz_valid = haz_valid;
+  dut_->haz_next = haz_next;
+  dut_->haz_next_lo = next_lo;
+  dut_->haz_next_hi = next_hi;
 
   dut_->mem_ar_ready = mem_->ar_ready();
   const auto& beat = mem_->r_beat();
@@ -1213,6 +1248,140 @@ void test_hazard_ahead(Bench& bench) {
   if (bench.covered_requests < 20) bench.fail("too few requests met a hazard entry");
 }
 
+// The random hazard tests again, with most entries announced a cycle before
+// they turn valid, as the write engine announces every write it accepts.
+void test_hazard_announced(Bench& bench) {
+  bench.reset(3);
+  memory_random(bench, 0, 30);
+  random_traffic(bench, kAllClients);
+  bench.traffic.window_size = 4096;
+  bench.rd_active = job_set(bench);
+  bench.hazard_traffic.raise_pct = 8;
+  bench.hazard_traffic.hold_max = 150;
+  bench.hazard_traffic.announce_pct = 70;
+  bench.run(25000);
+  if (bench.hazards_raised() < 50) bench.fail("too few hazard entries raised");
+  if (bench.covered_requests < 20) bench.fail("too few requests met a hazard entry");
+}
+
+void test_hazard_announced_ahead(Bench& bench) {
+  bench.reset(3);
+  memory_random(bench, 0, 20);
+  random_traffic(bench, kAllClients);
+  bench.traffic.unique = true;
+  bench.rd_active = job_set(bench);
+  bench.hazard_traffic.raise_pct = 10;
+  bench.hazard_traffic.ahead_of_clients = true;
+  bench.hazard_traffic.strict_unaligned = true;
+  bench.hazard_traffic.aligned_pct = 40;
+  bench.hazard_traffic.hold_min = 1;
+  bench.hazard_traffic.hold_max = 400;
+  bench.hazard_traffic.announce_pct = 80;
+  bench.run(25000);
+  if (bench.covered_requests < 20) bench.fail("too few requests met a hazard entry");
+}
+
+// A write accepted around the cycle in which a read's head is loaded, by the
+// read's own push into an empty queue or by the pop of the request ahead of
+// it. The read is issued only after the write's acceptance in every case, so
+// it must wait for the entry and return the written data.
+void test_hazard_head_load(Bench& bench) {
+  bench.reset(3);
+  bench.traffic.unique = true;
+  const unsigned client = 5;
+  const unsigned hold = 60;
+  const unsigned bytes = 2 * kBusBytes;
+  auto wait_blocked = [&bench](uint64_t start, unsigned held, const char* what, int offset) {
+    while (!bench.clients_done() && !bench.stopped() && bench.cycle() - start < 2000) bench.run(1);
+    uint64_t took = bench.cycle() - start;
+    char text[160];
+    if (took + 2 < held) {
+      std::snprintf(text, sizeof text, "%s, write accepted at offset %d: read done %llu cycles after the write",
+                    what, offset, static_cast<unsigned long long>(took));
+      bench.fail(text);
+    }
+    if (took > held + 200) bench.fail("read did not proceed after its entry dropped");
+    bench.drain();
+  };
+
+  // Head loaded by the push: the write comes a cycle before, with or after the request.
+  for (int offset = -1; offset <= 1; offset++) {
+    for (unsigned shift = 0; shift < kBusBytes; shift += 2) {
+      uint32_t addr = bench.next_unique(client, bytes + 64) + 32 + shift;
+      uint64_t start = bench.cycle();
+      if (offset < 0) {
+        bench.raise_hazard(0, addr, addr + bytes, hold, true, true);
+        bench.run(1);
+      }
+      bench.push(client, addr, bytes);
+      if (offset == 0) bench.raise_hazard(0, addr, addr + bytes, hold, true, true);
+      bench.run(1);
+      if (offset > 0) {
+        start = bench.cycle();
+        bench.raise_hazard(0, addr, addr + bytes, hold, true, true);
+        bench.expect_written(client);
+      }
+      wait_blocked(start, hold, "push", offset);
+    }
+  }
+
+  // Head loaded by the pop of a request held by an older entry until it drops.
+  // The pop comes a cycle after the drop, so offset 1 is the pop's cycle.
+  for (int offset = 0; offset <= 2; offset++) {
+    for (unsigned shift = 0; shift < kBusBytes; shift += 2) {
+      uint32_t first = bench.next_unique(client, bytes);
+      uint32_t second = bench.next_unique(client, bytes + 64) + 32 + shift;
+      bench.raise_hazard(1, first, first + bytes, 20, true);
+      bench.push(client, first, bytes);
+      bench.push(client, second, bytes);
+      bench.run(20 + static_cast<uint64_t>(offset));
+      uint64_t start = bench.cycle();
+      bench.raise_hazard(0, second, second + bytes, hold, true, true);
+      bench.expect_written(client);
+      wait_blocked(start, hold, "pop", offset);
+    }
+  }
+}
+
+// Writes announced in every cycle on other addresses cost a read client no
+// issue cycles. Entries that turn valid unannounced, here every third cycle,
+// still hold every client for a cycle each, which the test only prints.
+void test_hazard_announce_rate(Bench& bench) {
+  bench.reset(3);
+  const unsigned client = 4;
+  const unsigned count = 200;
+  const unsigned bytes = 2 * kBusBytes;
+  auto run_reads = [&](uint32_t base, int mode) {  // no entries, announced, unannounced
+    for (unsigned i = 0; i < count; i++) bench.push(client, base + i * 64, bytes);
+    uint32_t write = base + 0x00100000;
+    unsigned entry = 0;
+    uint64_t start = bench.cycle();
+    while (!bench.clients_done() && !bench.stopped()) {
+      bool due = mode == 1 || (mode == 2 && (bench.cycle() - start) % 3 == 0);
+      if (due && !bench.hazard_valid(entry)) {
+        bench.raise_hazard(entry, write, write + 16, 6, true, mode == 1);
+        write += 64;
+        entry = (entry + 1) % kHazards;
+      }
+      bench.run(1);
+      if (bench.cycle() - start > 20000) {
+        bench.fail("reads not finished after 20000 cycles");
+        break;
+      }
+    }
+    uint64_t took = bench.cycle() - start;
+    bench.drain();
+    return took;
+  };
+  uint64_t quiet = run_reads(0x00C00000, 0);
+  uint64_t announced = run_reads(0x00E00000, 1);
+  uint64_t unannounced = run_reads(0x01E00000, 2);
+  std::fprintf(stderr, "  %u reads: %llu cycles alone, %llu beside announced writes, %llu beside unannounced ones\n",
+               count, static_cast<unsigned long long>(quiet), static_cast<unsigned long long>(announced),
+               static_cast<unsigned long long>(unannounced));
+  if (announced > quiet + 2) bench.fail("announced writes on other addresses slowed the reads");
+}
+
 // Phases over rd_active sets. A hog holds slots behind a stalled consumer
 // and the descriptor client floods; every active client without a slot must
 // still get its burst within the bound.
@@ -1466,6 +1635,10 @@ const std::vector<Test>& tests() {
       {"hazard_top", test_hazard_top},
       {"hazard_random", test_hazard_random},
       {"hazard_ahead", test_hazard_ahead},
+      {"hazard_announced", test_hazard_announced},
+      {"hazard_announced_ahead", test_hazard_announced_ahead},
+      {"hazard_head_load", test_hazard_head_load},
+      {"hazard_announce_rate", test_hazard_announce_rate},
       {"reservation", test_reservation},
       {"reservation_join", test_reservation_join},
       {"model_reservation_deadlock", test_model_reservation},
