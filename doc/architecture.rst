@@ -402,7 +402,7 @@ measures:
 ========= ========= ================== ============== ================== ==============
 Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy, 4
 ========= ========= ================== ============== ================== ==============
-8         SGD       6.5                32%            3.1                68%
+8         SGD       6.5                32%            2.5                83%
 8         Adagrad   12.4               25%            6.6                47%
 128       SGD       36.1               89%            34.4               94%
 128       Adagrad   40.1               83%            38.0               88%
@@ -411,12 +411,11 @@ Dimension Optimizer Cycles per row, 40 R busy, 40      Cycles per row, 4  R busy
 At dim 128 the R channel sets the rate, and the rest is each job's start and
 drain, because the lanes take a row only after its last read beat. At dim 8
 behind 40 cycles every row keeps its entry through the read latency, and the
-32 entries set the rate. At dim 8 behind 4 cycles SGD takes three cycles per
-row where the channels would allow two. The gather master holds every read
-issue for one cycle after a new head and for one cycle after a new
-write-engine entry, and one row costs one read and one write request, so a
-row read takes three cycles unless the two holds fall in the same cycle. The
-write-back window is not full there.
+32 entries set the rate. At dim 8 behind 4 cycles the R channel sets the SGD
+rate as well, at two beats per row. The read engine issues one read request
+of a client every two cycles, because a new head waits a cycle for its
+hazard compare, and the write-engine entry that each row's write-back
+adds costs no cycle, because the write engine announces it.
 
 Delta, selection and packets
 ----------------------------
@@ -1395,9 +1394,13 @@ visible in the cycle after it accepts the write request, so a read requested
 in any cycle after a write was accepted always sees that write. The
 request's range runs from the first byte of its first bus word to the last
 byte of its last bus word, and it is compared with the entry's bounds in
-32 bits with both ends included. The comparison is registered, so a request that has
-just reached the head of its queue, or an entry that has just become valid,
-holds issue for one cycle.
+32 bits with both ends included. The comparison is registered. So that its
+result covers an entry from the cycle the entry becomes valid, the head of
+every queue is also compared with the write that the write engine accepts in
+the current cycle (``haz_next``), whose entry becomes valid at the next edge.
+A request that has just reached the head of its queue holds its own client
+for one cycle. An entry that becomes valid without that notice holds every
+client for one cycle, although the write engine always gives it.
 This relies on the write engine changing an entry's bounds only while the
 entry is invalid.
 
@@ -1448,12 +1451,27 @@ the command processor clears all three at ``job_go``.
 Hazard table
 ~~~~~~~~~~~~
 
-``ldm_wr`` exports ``haz_valid``, ``haz_lo`` and ``haz_hi`` for its
-``LDM_NHAZ`` entries. An entry covers the bytes ``lo`` to ``hi`` of one
-accepted write request, both included, from the cycle after acceptance
-until its last response has returned. The high bound is the last byte and
-not the byte after it, because a request may end at the top of the address
-space, where the byte after it does not fit in 32 bits.
+``ldm_wr`` exports its ``LDM_NHAZ`` entries to the read engine. An entry
+covers the bytes ``lo`` to ``hi`` of one accepted write request, both
+included, from the cycle after acceptance until its last response has
+returned. The high bound is the last byte and not the byte after it, because
+a request may end at the top of the address space, where the byte after it
+does not fit in 32 bits.
+
+================= ============ ====================================================
+Signal            Width        Meaning
+================= ============ ====================================================
+``haz_valid``     LDM_NHAZ     entry valid
+``haz_lo``        32 per entry first byte
+``haz_hi``        32 per entry last byte
+``haz_next``      LDM_NHAZ     one-hot, the entry of the request accepted in this
+                               cycle, which becomes valid at the next edge
+``haz_next_lo``   32           first byte of that request
+``haz_next_hi``   32           last byte of that request
+================= ============ ====================================================
+
+Every entry that becomes valid was shown on ``haz_next`` in the cycle
+before, with the bounds it takes.
 
 Memory port
 ~~~~~~~~~~~
