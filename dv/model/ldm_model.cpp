@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdarg>
+#include <set>
 
 #include "ldm_fp32.h"
 #include "ldm_merge.h"
@@ -341,6 +342,7 @@ void Model::reset(bool job_running) {
   }
   trainer.reset();
   write_log_.clear();
+  span_log_.clear();
   Registers fresh;
   regs = fresh;
   err_addr_low_ = 0;
@@ -378,6 +380,14 @@ JobResult Model::run_next(const JobObservation& seen, std::vector<std::string>& 
     while (end < write_log_.size() && in_block(write_log_[end].addr)) end++;
     write_log_.erase(write_log_.begin(), write_log_.begin() + end);
   }
+  // Answered bursts of this job. The status block's own response can still
+  // be owed, and then every burst logged is this job's, because the next job
+  // starts only once that response has arrived.
+  size_t spans = 0;
+  while (spans < span_log_.size() && !in_block(span_log_[spans].first)) spans++;
+  job_spans_.assign(span_log_.begin(), span_log_.begin() + spans);
+  while (spans < span_log_.size() && in_block(span_log_[spans].first)) spans++;
+  span_log_.erase(span_log_.begin(), span_log_.begin() + spans);
 
   uint32_t fault_at = 0;
   if (read_fault(result.entry, kDescBytes, &fault_at)) {
@@ -1366,6 +1376,53 @@ std::map<uint32_t, bool> Model::rows_written(const train::Table& table) const {
   return rows;
 }
 
+// Rows of the table being written at once, each from the address of its
+// first burst to the response of its last, its state word included. A row
+// counts until the cycle of that response, so a row that starts in the
+// cycle in which another is acknowledged is not counted against it.
+void Model::check_rows_at_once(const train::Table& table, uint32_t limit, const char* job,
+                               std::vector<std::string>& errors) const {
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> spans;
+  uint64_t end = static_cast<uint64_t>(table.base) + static_cast<uint64_t>(table.rows) * table.stride;
+  uint64_t state_end = static_cast<uint64_t>(table.state) + 4ull * table.rows;
+  for (const WriteSpan& span : job_spans_) {
+    std::set<uint32_t> rows;
+    for (uint64_t byte = span.first; byte < span.end; byte++) {
+      if (table.adagrad() && byte >= table.state && byte < state_end) {
+        rows.insert(static_cast<uint32_t>((byte - table.state) / 4));
+        continue;
+      }
+      if (byte < table.base || byte >= end) continue;
+      uint64_t offset = byte - table.base;
+      if (offset % table.stride < 2ull * table.dim) rows.insert(static_cast<uint32_t>(offset / table.stride));
+    }
+    for (uint32_t row : rows) {
+      auto found = spans.find(row);
+      if (found == spans.end()) {
+        spans[row] = {span.issued, span.answered};
+        continue;
+      }
+      found->second.first = std::min(found->second.first, span.issued);
+      found->second.second = std::max(found->second.second, span.answered);
+    }
+  }
+
+  // Sweep over the cycles at which a row starts
+  for (const auto& start : spans) {
+    uint64_t at = start.second.first;
+    std::vector<uint32_t> rows;
+    for (const auto& other : spans)
+      if (other.second.first <= at && at < other.second.second) rows.push_back(other.first);
+    if (rows.size() <= limit) continue;
+    std::string names;
+    for (uint32_t row : rows) names += " " + std::to_string(row);
+    errors.push_back(format("job %u: %s was writing %zu rows at cycle %llu (rows%s), more than the %u allowed",
+                            regs.cmd_cons, job, rows.size(), static_cast<unsigned long long>(at), names.c_str(),
+                            limit));
+    return;
+  }
+}
+
 void Model::train_outcome(const train::Table& table, const train::Outcome& out, Expect& expect) {
   JobResult& result = expect.result;
   result.code = out.code;
@@ -1567,6 +1624,8 @@ void Model::run_backward(const uint32_t* desc, const JobObservation& seen, Expec
     result.code = code;
     return;
   }
+  // One victim is written back at a time.
+  check_rows_at_once(table, 1, "BACKWARD", errors);
   uint32_t bags = desc[2] & 0xFFFF;
   uint32_t start = desc[3] & 0xFFFF;
   uint32_t seen_code = seen.status[3] & 0xFF;
@@ -1728,6 +1787,8 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
   train::Slots& slots = trainer.slots;
   std::vector<uint32_t> occupied = slots.occupied();
   uint32_t held_before = slots.held_count();
+  uint32_t window = held_before < 8 ? 8 - held_before : 0;
+  check_rows_at_once(table, window, "UPDATE", errors);
   uint32_t seen_code = seen.status[3] & 0xFF;
   uint32_t abort_row = 0xFFFFFFFF;
   if (seen.abort_requested && seen_code == kAborted) {
@@ -1774,14 +1835,14 @@ void Model::run_update(const uint32_t* desc, const JobObservation& seen, Expect&
   uint32_t freed = finish_writebacks(table, desc, out, candidates, true, &failed, errors);
   result.count += freed;
 
-  // The failing row was being written while each of them started, so they
-  // fit in the window of 8 - H rows beside it.
-  uint32_t started = freed + static_cast<uint32_t>(failed.size());
-  uint32_t window = held_before < 7 ? 7 - held_before : 0;
-  if (started > window)
-    errors.push_back(format("job %u: UPDATE started %u rows behind the failing row %u, more than the %u that "
-                            "8 - H rows in flight allow with H = %u held rows",
-                            result.ring_index, started, out.item, window, held_before));
+  // No row starts once the engine has taken a write error, so every failing
+  // row was being written when the first error response came back, whatever
+  // the order of the responses.
+  uint32_t failing = 1 + static_cast<uint32_t>(failed.size());
+  if (failing > window)
+    errors.push_back(format("job %u: %u rows of one UPDATE failed, more than the %u that can be written at once "
+                            "with %u held rows",
+                            result.ring_index, failing, window, held_before));
 
   // Every failed request counts, the first error response taken is
   // reported, and every other failing row becomes held.

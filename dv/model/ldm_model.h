@@ -168,6 +168,16 @@ struct WriteSeen {
   bool error = false;
 };
 
+// One write burst (LB) or transfer (LQ) that the memory answered: the bytes it
+// writes, from the first strobed byte to the end of the last, with the cycle
+// of its address and of its response
+struct WriteSpan {
+  uint32_t first = 0;
+  uint32_t end = 0;
+  uint64_t issued = 0;
+  uint64_t answered = 0;
+};
+
 // One row write-back as the model computed it, for the independent check of
 // the LB training arithmetic.
 struct TrainRecord {
@@ -237,6 +247,9 @@ class Model {
   // Write beats in bus order. Each job takes the beats that precede its own
   // status block and leaves the rest for the next one.
   void observe_write(uint32_t addr, uint32_t bytes, bool error) { write_log_.push_back({addr, bytes, error}); }
+  // Answered write bursts in response order, cut between jobs in the same
+  // way. They bound the rows that BACKWARD and UPDATE write at once.
+  void observe_write_span(const WriteSpan& span) { span_log_.push_back(span); }
   bool slots_held() const { return !trainer.slots.empty(); }
 
   // MEMORY
@@ -296,6 +309,8 @@ class Model {
                                   const JobObservation& seen, Expect& expect);
   bool row_on_bus(const train::Table& table, uint32_t row, const JobObservation& seen) const;
   std::map<uint32_t, bool> rows_written(const train::Table& table) const;
+  void check_rows_at_once(const train::Table& table, uint32_t limit, const char* job,
+                          std::vector<std::string>& errors) const;
   uint32_t finish_writebacks(const train::Table& table, const uint32_t* desc, const train::Outcome& out,
                              const std::vector<uint32_t>& candidates, bool flush, std::vector<uint32_t>* failed,
                              std::vector<std::string>& errors);
@@ -310,6 +325,8 @@ class Model {
 
   std::vector<WriteSeen> write_log_;
   std::vector<WriteSeen> job_writes_;
+  std::vector<WriteSpan> span_log_;
+  std::vector<WriteSpan> job_spans_;
   std::unordered_set<uint32_t> undefined_;
   std::vector<JobResult> history_;
 };
