@@ -3,7 +3,9 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <map>
+#include <memory>
 #include <set>
 #include <vector>
 
@@ -75,31 +77,95 @@ inline std::set<uint32_t> rows_in(const Table& table, uint32_t addr, uint32_t by
   return rows;
 }
 
-// Every write beat also goes to the model, as observe_writes does.
+// Write bursts of the bus on their way to the model, each from its address
+// to its response. In LB the data beats follow the address order and give the
+// strobed bytes, and a response is matched by its address, length and first
+// byte, because two state words share an AWADDR. In LQ every transfer counts
+// on its own, from its address phase to its data phase.
+struct SpanTracker {
+  struct Open {
+    axi::Request request;
+    uint32_t beats = 0;
+    uint32_t first = 0xFFFFFFFF;
+    uint32_t end = 0;
+  };
+  std::deque<Open> addressed;  // LB: waiting for their data beats
+  std::vector<Open> owed;      // LB: waiting for their response
+  std::deque<ahb::Address> phases;
+
+  void request(const axi::Request& request) {
+    if (request.write) addressed.push_back({request});
+  }
+
+  void beat(const axi::WriteBeat& beat) {
+    if (addressed.empty()) return;
+    Open& burst = addressed.front();
+    for (uint32_t i = 0; i < 8; i++)
+      if ((beat.strb >> i) & 1) {
+        burst.first = std::min(burst.first, beat.addr + i);
+        burst.end = std::max(burst.end, beat.addr + i + 1);
+      }
+    if (++burst.beats < burst.request.len + 1u) return;
+    owed.push_back(burst);
+    addressed.pop_front();
+  }
+
+  void response(Bench& bench, const axi::WriteResponse& response) {
+    for (auto burst = owed.begin(); burst != owed.end(); ++burst) {
+      if (burst->request.addr != response.addr || burst->request.len != response.len) continue;
+      if (burst->first != response.first) continue;
+      if (burst->end > burst->first)
+        bench.model.observe_write_span({burst->first, burst->end, burst->request.cycle, response.cycle});
+      owed.erase(burst);
+      return;
+    }
+  }
+
+  void address(const ahb::Address& address) {
+    if (address.write && (address.trans == ahb::kNonseq || address.trans == ahb::kSeq)) phases.push_back(address);
+  }
+
+  void transfer(Bench& bench, const ahb::Beat& beat) {
+    while (!phases.empty() && phases.front().addr != beat.addr) phases.pop_front();
+    if (phases.empty()) return;
+    uint32_t bytes = 1u << beat.size;
+    bench.model.observe_write_span({beat.addr, beat.addr + bytes, phases.front().cycle, beat.cycle});
+    phases.pop_front();
+  }
+};
+
+// Every write beat also goes to the model, as observe_writes does, and so
+// does every answered write burst.
 inline void watch_rows(Bench& bench, const Table& table, RowTraffic* traffic) {
-  bench.write_hook = [&bench, table, traffic](const axi::WriteBeat& beat) {
+  auto spans = std::make_shared<SpanTracker>();
+  bench.write_hook = [&bench, table, traffic, spans](const axi::WriteBeat& beat) {
+    spans->beat(beat);
     for (uint32_t i = 0; i < 8; i++) {
       if (!((beat.strb >> i) & 1)) continue;
       bench.model.observe_write(beat.addr + i, 1, beat.resp != axi::kOkay);
       note_beat(traffic, table, beat.addr + i, beat.resp != axi::kOkay);
     }
   };
-  bench.request_hook = [table, traffic](const axi::Request& request) {
+  bench.request_hook = [table, traffic, spans](const axi::Request& request) {
+    spans->request(request);
     if (!request.write) return;
     for (uint32_t row : rows_in(table, request.addr, 8u * (request.len + 1u)))
       traffic->first_request.emplace(row, request.cycle);
   };
-  bench.response_hook = [table, traffic](const axi::WriteResponse& response) {
+  bench.response_hook = [&bench, table, traffic, spans](const axi::WriteResponse& response) {
+    spans->response(bench, response);
     for (uint32_t row : rows_in(table, response.addr, 8u * (response.len + 1u)))
       traffic->last_response[row] = response.cycle;
   };
-  bench.beat_hook = [&bench, table, traffic](const ahb::Beat& beat) {
+  bench.beat_hook = [&bench, table, traffic, spans](const ahb::Beat& beat) {
     if (!beat.write) return;
+    spans->transfer(bench, beat);
     bench.model.observe_write(beat.addr, 1u << beat.size, beat.error);
     uint32_t first = beat.addr & ~((1u << beat.size) - 1);
     for (uint32_t at = first; at < first + (1u << beat.size); at++) note_beat(traffic, table, at, beat.error);
   };
-  bench.address_hook = [table, traffic](const ahb::Address& address) {
+  bench.address_hook = [table, traffic, spans](const ahb::Address& address) {
+    spans->address(address);
     if (!address.write || (address.trans != ahb::kNonseq && address.trans != ahb::kSeq)) return;
     for (uint32_t row : rows_in(table, address.addr, 1u << address.size)) traffic->first_request.emplace(row, address.cycle);
   };
