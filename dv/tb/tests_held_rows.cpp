@@ -558,8 +558,11 @@ LDM_TEST_LB(held_rows_update_reversed, 1103) { several_failing(bench, true); }
 // STATE WORD ALONE
 // Adagrad rows 0 to 7. The second burst of row 1 (LQ its last transfer) and
 // the state word alone of row 3 (LQ row 2) fail. Row 1 is reported, and the
-// next run reaches the held row and reports WRITE_ERROR with ERR_TAG
-// 0xC3000000 plus the row, ERR_ADDR STATE + r * 4 and ERR_COUNT 0.
+// next run reaches the first held row and reports WRITE_ERROR with ERR_TAG
+// 0xC3000000 plus the row, ERR_ADDR STATE + r * 4 and ERR_COUNT 0. In LB the
+// state words of rows 2 and 3 share one 8-byte word, and the memory answers
+// SLVERR for every beat of that word, so row 2's state word fails as well.
+// Row 2 is then the first held row, and row 3 is reported by the run after.
 LDM_TEST_BOTH(held_row_state_word, 1104, 1105) {
   bool lb = Bench::lb();
   const uint32_t reported = 1;
@@ -584,15 +587,25 @@ LDM_TEST_BOTH(held_row_state_word, 1104, 1105) {
   if (first.reported != kNone) book.restore(first.reported);
   clear_and_resume(bench);
 
+  // The lowest held row is reported, and it is held for its state word alone
+  std::map<uint32_t, uint32_t> held_before = book.held;
+  uint32_t lowest = held_before.empty() ? kNone : held_before.begin()->first;
   Run second = book.update(0x3B12, what);
-  if (lb)
-    bench.check(second.held_report && second.reported == state_only,
-                "%s: second run did not report held row %u (status code 0x%02x)", what, state_only, second.code);
+  if (lb) {
+    bench.check(second.held_report && second.reported == lowest,
+                "%s: second run did not report the lowest held row %d (status code 0x%02x)", what,
+                lowest == kNone ? -1 : static_cast<int>(lowest), second.code);
+    bench.check(lowest != kNone && held_before.at(lowest) == kClientState,
+                "%s: the lowest held row is not held for its state word alone", what);
+  }
   if (second.code == ldm::kWriteError) {
     if (second.reported != kNone) book.restore(second.reported);
     clear_and_resume(bench);
     book.recover(0x3B20, what);
   }
+  if (lb)
+    bench.check(std::find(book.reports.begin(), book.reports.end(), state_only) != book.reports.end(),
+                "%s: row %u never reported", what, state_only);
   book.expect_done(what);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
   bench.finish();
