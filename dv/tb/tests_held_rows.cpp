@@ -770,10 +770,10 @@ LDM_TEST_BOTH(held_row_abort, 1110, 1111) {
 
 // RESET WITH HELD ROWS
 // The first run of the several-rows case leaves held rows. A reset then
-// clears the slot buffer and with it every held row. STATUS must read zero,
-// an UPDATE must complete with COUNT 0 without touching the table, and a
-// BACKWARD of other rows in the same slots must be followed by an UPDATE
-// that completes at once.
+// clears the slot buffer, every held row and the ERR registers. STATUS and
+// the ERR registers must read zero, an UPDATE must complete with COUNT 0
+// without touching the table, and a BACKWARD of other rows in the same slots
+// must be followed by an UPDATE that completes at once.
 LDM_TEST_BOTH(held_rows_reset, 1112, 1113) {
   bool lb = Bench::lb();
   standard_setup(bench, 4);
@@ -798,6 +798,11 @@ LDM_TEST_BOTH(held_rows_reset, 1112, 1113) {
   bench.tick(3);
   bench.release_reset();
   bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
+  bench.reg_expect(ldm::kRegErrCode, 0, "ERR_CODE after reset");
+  bench.reg_expect(ldm::kRegErrTag, 0, "ERR_TAG after reset");
+  bench.reg_expect(ldm::kRegErrAddr, 0, "ERR_ADDR after reset");
+  bench.reg_expect(ldm::kRegErrCount, 0, "ERR_COUNT after reset");
+  bench.check_error_registers();
   book.drop_slots();
   for (uint32_t row : failing) book.restore(row);
   book.expected = book.copy;
