@@ -79,7 +79,10 @@ builds:
 - ``status_opcode_fetch``, ``update_two_read_errors``
 - ``train_repeat_evict``, ``train_q_slots``
 - ``cmd_index_wrap``, ``upq_index_wrap``, ``update_abort_read_error``
-- ``update_write_error_recovery``, ``update_write_error_recovery_adagrad``
+- ``update_write_error_recovery``, ``update_write_error_recovery_adagrad``,
+  ``update_abort_write_error``, ``backward_abort_write_error``
+- ``victim_late_error_index_range``, ``victim_late_error_bag_too_long``,
+  ``victim_late_error_abort``
 - ``held_rows_update``, ``held_row_state_word``, ``held_row_backward_evict``,
   ``held_row_rerun_fails``, ``held_row_abort``, ``held_rows_reset``
 - ``select_basic``, ``select_equal``, ``select_k0``, ``select_k_above``,
@@ -503,9 +506,11 @@ engine took first:
   the state word. Both belong to one write-back unit, so both reach the bus
   and ERR_COUNT is 2.
 - The last burst of one row and the first burst of a row two slots later.
-  The later row starts only once the earlier one is acknowledged, so after
-  the error it is not started in either build, which the test and the model
-  check, and ERR_COUNT is 1. The LB hold then ends at its limit.
+  In LB the later row starts while the earlier one is on the bus, so both
+  bursts go out, the later one is answered first and reported, ERR_COUNT
+  is 2 and the earlier row is held. In LQ the later row reaches the bus only
+  when its first transfer went out before the error response, so the test
+  takes one or two failing bursts and ERR_COUNT must equal the number issued.
 
 In LB the bench's AXI4 memory holds back the BRESP of whichever failing burst
 was issued first until the master has taken the other's error response, so
@@ -514,7 +519,9 @@ happened. In LQ the AHB-Lite slave answers in bus order, and the test checks
 that the burst issued first was answered first. The bench records the issue
 and response order, and both the test and the model expect ITEM, ERR_TAG and
 ERR_ADDR of the first-answered burst. After each failure the images are
-compared and an UPDATE of the restored rows must match the model.
+compared, and UPDATE runs on the restored rows until one completes with OK.
+Each run that reports a held row must give ERR_COUNT 0 and ERR_ADDR at the
+start of the row's failed request, and every run must match the model.
 
 ``merge_two_write_errors`` does the same in a MERGE, with the middle burst
 of a table row write and that of the next row's SNAP_OUT write, so the two
@@ -550,32 +557,46 @@ rows of 128 elements at STRIDE 256 holds rows 3 and 5 in slots after one
 BACKWARD of the bag {3, 5}, with the learning rate at 0.5. In LB reads answer
 after 2 cycles and write responses come 60 cycles after the last beat, and in
 LQ the AHB has no wait states. The first UPDATE meets an error on bytes 128
-to 255 of both rows, which in LB is the second burst of each. We then restore
-row 3 and its state word from the copy taken before the job, write
-CTRL.RESUME and run UPDATE again without faults.
+to 255 of both rows, which in LB is the second burst of each. In LB row 5
+must start before the last write response of row 3, so both rows fail. In LQ
+row 5 fails only when its first transfer went out before row 3's error
+response, and the test requires it only with the last burst failing.
 
-- ``update_write_error_recovery`` (SGD, both builds, seeds 981 and 982)
-  expects WRITE_ERROR with ITEM 3, COUNT 0, ERR_TAG 0xC2000003, ERR_ADDR at
-  byte 128 of row 3 and ERR_COUNT 1. Row 5 must not be written at all, and
-  every row but row 3 must equal the copy.
+The first UPDATE must end with WRITE_ERROR, COUNT 0 and STATUS.SLOTS high,
+and no row but 3 and 5 may be written. The report names the failed request
+whose error response the engine took first, with ERR_ADDR at the start of
+its failing burst, and ERR_COUNT counts every failed request of both rows.
+The other failing row becomes held. Software then follows the recovery of
+the specification: it restores the reported row and its state word from the
+copy taken before the first UPDATE, writes CTRL.RESUME and runs UPDATE
+without faults, and repeats this while the job ends with WRITE_ERROR. A run
+that reports the held row must give ERR_COUNT 0 and ERR_ADDR at the start of
+the row's failed request, and the test requires one run more than there
+were held rows.
+
+- ``update_write_error_recovery`` (SGD, both builds, seeds 981 and 982) fails
+  the row bytes alone. In LB row 3 is reported with ERR_TAG 0xC2000003,
+  ERR_ADDR at byte 128 of row 3 and ERR_COUNT 2, and the next run reports
+  row 5.
 - ``update_write_error_recovery_adagrad`` (both builds, seeds 983 and 984)
-  also fails the state words of rows 3 and 5. Row 3's row request and state
-  word both fail, so ERR_COUNT is 2 and the report names the one whose error
-  the engine took first.
+  also fails the state words of rows 3 and 5. A row's row request and state
+  word both fail, so ERR_COUNT is 4 when both rows fail, and the report names
+  the request whose error the engine took first.
 - ``update_write_error_recovery_reversed`` (LB, seed 986) holds back the
   response of row 3's failing burst for up to 3,000 cycles, until row 5's
-  would have been answered. Row 5 must not start, so the hold ends at its
-  limit and row 3 is reported.
+  has been taken. The test requires that row 5 was answered first, so row 5
+  is reported and row 3 is held until the next run reaches it.
 - ``update_write_error_recovery_last_burst`` (LQ, seed 987) fails only the
   last AHB burst of each row, bytes 240 to 255, so that row 3's error
-  returns as late as it can. ERR_ADDR is byte 240 of row 3.
+  returns as late as it can and row 5 must fail behind it. ERR_ADDR is byte
+  240 of row 3.
 
-After the second UPDATE the status is OK with COUNT 2 and the slot buffer is
-empty. Every row and state word of the table must then equal the copy with
-one application of its gradient, computed with the model's optimizer and the
-second job's SEED, bit for bit. In LB the test also checks that row 5's first
-write address comes after the last write response of row 3. The model and
-the memory images are compared after both jobs as in every test.
+After the last run the status is OK and the slot buffer is empty, in the
+engine and in the model. Every row and state word of the table must then
+equal the copy with one application of its gradient, computed with the
+model's optimizer and the LFSR of the run that wrote the row, bit for bit.
+The model and the memory images are compared after every job as in every
+test.
 
 Two tests write CTRL.ABORT while a row write-back that will fail is on the
 bus. The specification reports WRITE_ERROR for that row also after an abort,
@@ -587,10 +608,13 @@ the row's error response.
 
 - ``update_abort_write_error`` (both builds, seeds 991 and 992) uses the
   rows 3 and 5 of the recovery tests with SGD. It expects WRITE_ERROR with
-  ITEM 3, COUNT 0, ERR_TAG 0xC2000003, ERR_ADDR at the last burst and
-  ERR_COUNT 1, STATUS.SLOTS high and no write of row 5. Row 3 is then
-  restored from the copy and a second UPDATE must leave every row equal to
-  the copy with one application of its gradient.
+  ITEM 3, ERR_TAG 0xC2000003, ERR_ADDR at the last burst, ERR_COUNT 1 and
+  STATUS.SLOTS high. Row 5 may have started before the abort, and then its
+  first write address must come before row 3's error response, it must not
+  fail and COUNT must be 1. Otherwise it is not written and COUNT is 0. Row 3
+  is then restored from the copy, and one more UPDATE must complete with OK
+  and leave every row equal to the copy with one application of its
+  gradient.
 - ``backward_abort_write_error`` (both builds, seeds 993 and 994) fills one
   set with s0 to s3 in bag 0 and looks up row 8 and then s4 in bag 1, so s4
   evicts s0. It expects WRITE_ERROR for s0 with COUNT 1 and LOOKUP 1, no
@@ -598,6 +622,24 @@ the row's error response.
   restored, the BACKWARD continues from bag 1 lookup 1 and an UPDATE
   follows. The images must match the model, and in LB every lookup must
   reach its row exactly once over the logged write-backs.
+
+Two LQ tests of the specification's rules on the state left by a failure
+cover rows written behind a failed one. The AHB adds up to 2 wait states to
+10% of the transfers, rows 0 to 19 of a table of 8 elements a row hold
+slots, and the memory images must match the model after every job.
+
+- ``spec_lfsr_failed_row`` (seed 801) fails the first transfer of row 5.
+  It expects WRITE_ERROR for row 5 with ERR_COUNT 1, and
+  the rows written behind it must be a run from row 6 on, with COUNT 5 plus
+  that run. After row 5 is restored, the next UPDATE must complete with the
+  rest. A read error on row 12 then ends the write-backs at row 12 with
+  COUNT 12, and nothing from row 12 on is written.
+- ``spec_err_count_writebacks`` (seed 804) fails the first transfer of row 6
+  and bytes 6 and 7 of row 7, which must reach the bus behind row 6. The job
+  reports row 6 with ERR_COUNT 2, and row 7 becomes held. After row 6 is
+  restored, the next UPDATE writes row 6 and reports row 7 with ERR_TAG
+  0xC2000007, ERR_ADDR at the row's start, ERR_COUNT 0 and COUNT 1. After
+  row 7 is restored, a third UPDATE completes.
 
 The late victim tests fail a victim write-back after another failure of the
 same BACKWARD, while the victim is on the bus. The specification reports
@@ -684,8 +726,12 @@ run that wrote the row, stepped for every row that the run issued before it.
   rows 1 and 5. Where the memory cannot answer row 5 first because the rows
   share an AWID, the hold ends at its limit and the order is 1, 3 and 5.
 - ``held_row_state_word`` (both builds, seeds 1104 and 1105) uses Adagrad
-  and fails row 1's second burst and row 3's state word alone. The second run
-  reports row 3 with ERR_TAG 0xC3000003 and ERR_ADDR ``STATE + 12``.
+  and fails row 1's second burst and row 3's state word alone. In LB the
+  state words of rows 2 and 3 share one bus word, and the bench's memory
+  fails the whole beat, so row 2's state word fails as well. The second run
+  must report the lowest held row, held for its state word alone, which in LB
+  is row 2 with ERR_TAG 0xC3000002 and ERR_ADDR ``STATE + 8``. Row 3 must be
+  reported by a later run with ERR_TAG 0xC3000003 and ERR_ADDR ``STATE + 12``.
 - ``held_row_backward_evict`` (both builds, seeds 1106 and 1107) holds row 1
   and s0, the first row of set 3, besides row 0. The UPDATE fails on row 1's
   last burst and on all of s0. A BACKWARD of the bag {s1, s2, s3, s4} then
@@ -700,8 +746,8 @@ run that wrote the row, stepped for every row that the run issued before it.
   cycles after row 1's first write address in the run after the first. The
   run must report either the held row 3 or ABORTED.
 - ``held_rows_reset`` (both builds, seeds 1112 and 1113) resets the engine
-  after the first run of the several-rows case. STATUS must read zero, an
-  UPDATE must complete with COUNT 0 and no table traffic, and new rows in
+  after the first run of the several-rows case. STATUS and the four ERR
+  registers must read zero, an UPDATE must complete with COUNT 0 and no table traffic, and new rows in
   the slots of the held ones must be written back by one UPDATE.
 
 In LQ the first failing row loses only its last transfer (bytes 252 to 255)
@@ -712,10 +758,30 @@ the specification leaves to the design. The LQ runs
 therefore check whichever case the bus shows, and only LB requires the held
 rows to form.
 
-``update_rate`` and ``update_rate_lb`` fail every point whose cycles per row
-exceed the rate that the microarchitecture stated while the optimizer wrote
-back several rows at a time. The bounds stand in one table in each test and
-are printed beside the measured figures.
+The model bounds the rows written at once in every test that watches the
+rows of its table, which are the held-row, recovery, abort and late victim
+tests. It takes every answered write burst (LQ transfer) with the cycle of
+its address and that of its response, and counts a row from the address of
+its first burst to the response of its last, its state word included. An
+UPDATE fails the check when more than 8 - H rows, with H the rows held at
+its start, were being written at once, and a BACKWARD when more than one
+was. This holds in every response order. In every test that logs write
+beats, the model also fails an UPDATE in which more than 8 - H rows met a
+write error, because no row starts once the first error response has come
+back.
+
+``update_rate`` (LQ, seed 611) and ``update_rate_lb`` (seed 809) time UPDATE
+from the doorbell to its status block and divide by COUNT. One BACKWARD of
+distinct rows with no eviction fills the slot buffer before each UPDATE. The
+points are dims 8 and 128 with SGD and with Adagrad, on zero-wait memory in
+LQ, and in LB behind 40 and then 4 cycles of read latency with write
+responses 3 cycles after the last beat. LB takes 256 rows a point, and so
+does LQ under ``make opt-rate``, where ``make test-top`` times one window.
+Every point fails when its cycles per row exceed the rate that the
+microarchitecture stated while the optimizer wrote back several rows at a
+time. The bounds stand in one table in each test and are printed beside the
+measured figures, with the busy share of AHB data phases (LQ) or R-channel
+cycles (LB).
 
 Reset
 -----
