@@ -558,8 +558,11 @@ LDM_TEST_LB(held_rows_update_reversed, 1103) { several_failing(bench, true); }
 // STATE WORD ALONE
 // Adagrad rows 0 to 7. The second burst of row 1 (LQ its last transfer) and
 // the state word alone of row 3 (LQ row 2) fail. Row 1 is reported, and the
-// next run reaches the held row and reports WRITE_ERROR with ERR_TAG
-// 0xC3000000 plus the row, ERR_ADDR STATE + r * 4 and ERR_COUNT 0.
+// next run reaches the first held row and reports WRITE_ERROR with ERR_TAG
+// 0xC3000000 plus the row, ERR_ADDR STATE + r * 4 and ERR_COUNT 0. In LB the
+// state words of rows 2 and 3 share one 8-byte word, and the memory answers
+// SLVERR for every beat of that word, so row 2's state word fails as well.
+// Row 2 is then the first held row, and row 3 is reported by the run after.
 LDM_TEST_BOTH(held_row_state_word, 1104, 1105) {
   bool lb = Bench::lb();
   const uint32_t reported = 1;
@@ -584,15 +587,25 @@ LDM_TEST_BOTH(held_row_state_word, 1104, 1105) {
   if (first.reported != kNone) book.restore(first.reported);
   clear_and_resume(bench);
 
+  // The lowest held row is reported, and it is held for its state word alone
+  std::map<uint32_t, uint32_t> held_before = book.held;
+  uint32_t lowest = held_before.empty() ? kNone : held_before.begin()->first;
   Run second = book.update(0x3B12, what);
-  if (lb)
-    bench.check(second.held_report && second.reported == state_only,
-                "%s: second run did not report held row %u (status code 0x%02x)", what, state_only, second.code);
+  if (lb) {
+    bench.check(second.held_report && second.reported == lowest,
+                "%s: second run did not report the lowest held row %d (status code 0x%02x)", what,
+                lowest == kNone ? -1 : static_cast<int>(lowest), second.code);
+    bench.check(lowest != kNone && held_before.at(lowest) == kClientState,
+                "%s: the lowest held row is not held for its state word alone", what);
+  }
   if (second.code == ldm::kWriteError) {
     if (second.reported != kNone) book.restore(second.reported);
     clear_and_resume(bench);
     book.recover(0x3B20, what);
   }
+  if (lb)
+    bench.check(std::find(book.reports.begin(), book.reports.end(), state_only) != book.reports.end(),
+                "%s: row %u never reported", what, state_only);
   book.expect_done(what);
   bench.reg_write(ldm::kRegIrqStatus, ldm::kIrqDone);
   bench.finish();
@@ -757,10 +770,10 @@ LDM_TEST_BOTH(held_row_abort, 1110, 1111) {
 
 // RESET WITH HELD ROWS
 // The first run of the several-rows case leaves held rows. A reset then
-// clears the slot buffer and with it every held row. STATUS must read zero,
-// an UPDATE must complete with COUNT 0 without touching the table, and a
-// BACKWARD of other rows in the same slots must be followed by an UPDATE
-// that completes at once.
+// clears the slot buffer, every held row and the ERR registers. STATUS and
+// the ERR registers must read zero, an UPDATE must complete with COUNT 0
+// without touching the table, and a BACKWARD of other rows in the same slots
+// must be followed by an UPDATE that completes at once.
 LDM_TEST_BOTH(held_rows_reset, 1112, 1113) {
   bool lb = Bench::lb();
   standard_setup(bench, 4);
@@ -785,6 +798,11 @@ LDM_TEST_BOTH(held_rows_reset, 1112, 1113) {
   bench.tick(3);
   bench.release_reset();
   bench.reg_expect(ldm::kRegStatus, 0, "STATUS after reset");
+  bench.reg_expect(ldm::kRegErrCode, 0, "ERR_CODE after reset");
+  bench.reg_expect(ldm::kRegErrTag, 0, "ERR_TAG after reset");
+  bench.reg_expect(ldm::kRegErrAddr, 0, "ERR_ADDR after reset");
+  bench.reg_expect(ldm::kRegErrCount, 0, "ERR_COUNT after reset");
+  bench.check_error_registers();
   book.drop_slots();
   for (uint32_t row : failing) book.restore(row);
   book.expected = book.copy;
