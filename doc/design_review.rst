@@ -719,3 +719,95 @@ specification said otherwise.
      - ``update_abort_write_error`` and ``backward_abort_write_error`` on
        both builds, each followed by the recovery that restores the
        reported row and checked against the model.
+
+Review of the UPDATE write-back and the victim report
+-----------------------------------------------------
+
+Writing back one UPDATE row at a time cost up to 5.4 times the UPDATE rate
+of the tree before it, and a victim write-back could still fail after
+another failure of its BACKWARD without a report. Two reviewers who had no
+part in the repair then read the changed specification and the changed RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - W2
+     - UPDATE of 256 rows at dim 8 on LB, 4 cycles of read latency and
+       write responses 3 cycles after the last beat. Each row waited for
+       the acknowledgement of the row before it, so UPDATE took 13.45
+       cycles per row against 2.5 before, and 50.83 with write responses
+       40 cycles after the last beat.
+     - medium
+     - Up to 8 - H rows, each with its state word, are written back at a
+       time, H being the held rows. A failing row that the job does not
+       report becomes a held row, and the next UPDATE or BACKWARD that
+       reaches its slot reports it (Loudi-EMB interface specification,
+       UPDATE, Held rows). The read engine compares the range of a write
+       in the cycle the write engine accepts it, so a new write entry no
+       longer holds every read for a cycle (Microarchitecture, Read
+       engine).
+     - ``update_rate`` and ``update_rate_lb`` bounded by the rates before
+       the one-row write-back (``make opt-rate`` and CI);
+       ``held_rows_update``, ``held_rows_update_reversed``,
+       ``held_row_state_word``, ``held_row_backward_evict``,
+       ``held_row_rerun_fails``, ``held_row_abort``, ``held_rows_reset``
+       and the ``update_write_error_recovery`` cases on both builds.
+   * - W3
+     - LB BACKWARD whose bag 0 evicts row 0x00 while bag 2's index word
+       read fails. Row 0x00's second burst answers SLVERR 300 cycles
+       later, after the read error, and the job reported READ_ERROR. The
+       recovery then evicted row 0x00 again and its first 64 elements
+       carried the gradient twice. A short gradient packet, a failed bag
+       check or an abort ahead of the failing burst did the same.
+     - high
+     - In BACKWARD and UPDATE a failed row or state word write-back is
+       reported whatever failure of another kind came first, in both
+       builds (Loudi-EMB interface specification, Write bursts and
+       BACKWARD results and failures).
+     - ``victim_late_error_index_read``,
+       ``victim_late_error_short_packet``,
+       ``victim_late_error_short_packet_late`` (LB),
+       ``victim_late_error_index_range``,
+       ``victim_late_error_bag_too_long``, ``victim_late_error_abort``
+       (both builds) and ``victim_late_error_gradient_read`` (LQ), each
+       followed by the recovery and an exact check of every row.
+   * - W4
+     - UPDATE leaves row b held and the next UPDATE ends with READ_ERROR
+       or ABORTED. Software that looped only while UPDATE ended with
+       WRITE_ERROR stopped there, and a GATHER read row b undefined.
+       Software that copied its rows before each run restored a broken
+       copy of b.
+     - medium
+     - The recovery runs UPDATE until one completes with OK, from a copy
+       of the rows taken before the UPDATE whose write failed, and runs no
+       GATHER, SELECT_PACK or MERGE of the table meanwhile (Loudi-EMB
+       interface specification, UPDATE, Recovering from a write error).
+     - The recovery loop of ``dv/tb/row_recovery.h``, used by every
+       held-row and recovery test.
+   * - W5
+     - UPDATE whose row r fails its write-back and whose status block
+       write then fails. The ERR registers show the status block failure
+       only, and row r is neither held nor named by any later job.
+     - low
+     - Stated as a limit (Loudi-EMB interface specification, Status
+       block). Keeping the row held until the status block is acknowledged
+       would let a job leave eight rows held and close the window.
+     - Not tested. Listed in the README's known issues.
+   * - W6
+     - The held-row table was filled from the write engine's count of
+       failed requests, because a request that the engine dropped after
+       the stop was acknowledged as failed like a bus error. The count
+       held only while write clients 2 and 3 were the only writers and the
+       engine selected their units in order.
+     - low
+     - The write engine marks a dropped request at its acknowledgement
+       (``wr_ack_drop``), and a row is held only when its write-back met a
+       bus error (Microarchitecture, Optimizer).
+     - Bound checkers of the write engine and the optimizer; the held-row
+       tests.
