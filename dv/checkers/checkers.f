@@ -19,6 +19,7 @@ dv/checkers/ldm_opt_chk.sv
 dv/checkers/ldm_opt_entries_chk.sv
 dv/checkers/ldm_opt_fetch_chk.sv
 dv/checkers/ldm_opt_held_chk.sv
+dv/checkers/ldm_opt_report_chk.sv
 dv/checkers/ldm_pkt_chk.sv
 dv/checkers/ldm_pool_chk.sv
 dv/checkers/ldm_pool_lane_chk.sv

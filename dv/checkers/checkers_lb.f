@@ -24,6 +24,7 @@ dv/checkers/ldm_opt_chk.sv
 dv/checkers/ldm_opt_entries_chk.sv
 dv/checkers/ldm_opt_fetch_chk.sv
 dv/checkers/ldm_opt_held_chk.sv
+dv/checkers/ldm_opt_report_chk.sv
 dv/checkers/ldm_opt_lane_bf16_chk.sv
 dv/checkers/ldm_opt_param_f32_chk.sv
 dv/checkers/ldm_opt_rsqrt_f32_chk.sv

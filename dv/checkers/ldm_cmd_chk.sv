@@ -263,6 +263,12 @@ module ldm_cmd_chk #(
   a_held_client :
   assert property (@(posedge clk) disable iff (!past_valid)
       held_report |-> (opt_client == LDM_WC_OROW[3:0]) || (opt_client == LDM_WC_OSTATE[3:0]));
+  // The optimizer's write requests carry a row number, so a capture of its
+  // row or state word client holds zero in the top item bits.
+  a_row_capture_item :
+  assert property (@(posedge clk) disable iff (!past_valid)
+      wr_err_valid && ((wr_err_client == LDM_WC_OROW[3:0]) || (wr_err_client == LDM_WC_OSTATE[3:0])) |->
+      wr_err_tag[23:16] == 8'd0);
   // The optimizer reports a held row only once every write-back ahead of it is
   // acknowledged without error.
   a_held_alone :

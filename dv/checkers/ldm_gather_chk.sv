@@ -29,6 +29,8 @@ module ldm_gather_chk #(
     input logic [NHAZ*32-1:0] haz_lo,
     input logic [NHAZ*32-1:0] haz_hi,
     input logic [   NHAZ-1:0] haz_next,
+    input logic [   NHAZ-1:0] haz_seen,
+    input logic [   NHAZ-1:0] haz_announced,
 
     input logic        mem_ar_valid,
     input logic        mem_ar_ready,
@@ -62,6 +64,19 @@ module ldm_gather_chk #(
     if (!rst_n) checking <= 1'b0;
     else checking <= 1'b1;
   end
+
+  // RESET STATE
+  // The hazard history is control state and must be cleared by the reset. It
+  // is checked at the unit's first clock edge, because the clock is gated.
+  logic reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_seen && !checking |-> haz_seen == '0 && haz_announced == '0);
 
   // MEMORY PORT HANDSHAKES
   ar_held :
@@ -330,6 +345,8 @@ bind ldm_gather ldm_gather_chk #(
     .haz_lo      (haz_lo),
     .haz_hi      (haz_hi),
     .haz_next    (haz_next),
+    .haz_seen    (haz_seen),
+    .haz_announced(haz_announced),
     .mem_ar_valid(mem_ar_valid),
     .mem_ar_ready(mem_ar_ready),
     .mem_ar_id   (mem_ar_id),

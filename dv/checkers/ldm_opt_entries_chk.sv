@@ -71,7 +71,7 @@ module ldm_opt_entries_chk #(
   // by the first allocation. They are checked at the unit's first clock edge.
   a_reset_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reset_seen && !past_valid |-> ent_valid == '0 && ent_grad_in == '0);
+      reset_seen && !past_valid |-> ent_valid == '0 && ent_grad_in == '0 && ent_read == '0);
 
   // HELD ROWS
   a_alloc_free :

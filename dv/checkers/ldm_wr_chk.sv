@@ -72,6 +72,19 @@ module ldm_wr_chk #(
     end
   end
 
+  // RESET STATE
+  // The acknowledgements are control state and must be cleared by the reset.
+  // They are checked at the unit's first clock edge.
+  reg reset_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_seen && !past_valid |-> wr_ack_valid == '0 && wr_ack_err == '0 && wr_ack_drop == '0);
+
   `include "ldm_defs.vh"
 
   localparam integer OFFSET_W = $clog2(BUS_BYTES);
