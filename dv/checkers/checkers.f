@@ -37,6 +37,7 @@ dv/checkers/cover/ldm_cmd_cov.sv
 dv/checkers/cover/ldm_gather_cov.sv
 dv/checkers/cover/ldm_idx_dedup_cov.sv
 dv/checkers/cover/ldm_lq_top_cov.sv
+dv/checkers/cover/ldm_opt_cov.sv
 dv/checkers/cover/ldm_pkt_cov.sv
 dv/checkers/cover/ldm_pwr_cov.sv
 dv/checkers/cover/ldm_reset_cov.sv

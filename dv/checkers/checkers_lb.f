@@ -52,6 +52,7 @@ dv/checkers/cover/ldm_fp32_mul_cov.sv
 dv/checkers/cover/ldm_gather_cov.sv
 dv/checkers/cover/ldm_idx_dedup_cov.sv
 dv/checkers/cover/ldm_lb_top_cov.sv
+dv/checkers/cover/ldm_opt_cov.sv
 dv/checkers/cover/ldm_opt_param_f32_cov.sv
 dv/checkers/cover/ldm_opt_rsqrt_f32_cov.sv
 dv/checkers/cover/ldm_pkt_cov.sv

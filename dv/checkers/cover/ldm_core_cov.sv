@@ -1,4 +1,4 @@
-// Cover points of the job mix, the bus error clients, the write barriers and MERGE failures.
+// Cover points of the job mix, the bus error clients, dropped writes, the write barriers and MERGE failures.
 module ldm_core_cov (
     input wire clk,
     input wire rst_n,
@@ -18,6 +18,7 @@ module ldm_core_cov (
     input wire [8:0] wr_req_barrier,
     input wire [8:0] wr_ack_valid,
     input wire [8:0] wr_ack_err,
+    input wire [8:0] wr_ack_drop,
     input wire [7:0] haz_valid,
 
     input wire       ent_start,
@@ -182,6 +183,14 @@ module ldm_core_cov (
   cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_MTAB]);
   c_wr_err_msnap :
   cover property (@(posedge clk) disable iff (!rst_n) wr_fail[LDM_WC_MSNAP]);
+
+  // OPTIMIZER WRITES DROPPED AFTER THE STOP
+  wire [8:0] wr_dropped = wr_ack_valid & wr_ack_drop;
+
+  c_wr_drop_orow :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_dropped[LDM_WC_OROW]);
+  c_wr_drop_ostate :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_dropped[LDM_WC_OSTATE]);
 
   // WRITE BARRIERS
   // A barrier taken while other writes are still in the hazard table must wait for them.

@@ -1,16 +1,23 @@
-// Cover points of the read engine: reorder slots, reservation, return order and hazard holds.
+// Cover points of the read engine: reorder slots, reservation, return order, hazard holds and announced writes.
 module ldm_gather_cov #(
     parameter integer NRC  = 9,
-    parameter integer CNTW = 5
+    parameter integer CNTW = 5,
+    parameter integer NHAZ = 8
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [ NRC-1:0] cand_valid,
-    input wire [ NRC-1:0] slot_ok,
-    input wire [ NRC-1:0] haz_hit_q,
-    input wire [     7:0] slot_busy,
-    input wire [CNTW-1:0] free_count,
+    input wire [   NRC-1:0] cand_valid,
+    input wire [   NRC-1:0] slot_ok,
+    input wire [   NRC-1:0] haz_hit_q,
+    input wire [   NRC-1:0] head_new,
+    input wire [NRC*32-1:0] range_lo,
+    input wire [NRC*32-1:0] range_hi,
+    input wire [  NHAZ-1:0] haz_next,
+    input wire [      31:0] haz_next_lo,
+    input wire [      31:0] haz_next_hi,
+    input wire [       7:0] slot_busy,
+    input wire [  CNTW-1:0] free_count,
 
     input wire       mem_ar_valid,
     input wire       mem_ar_ready,
@@ -54,6 +61,36 @@ module ldm_gather_cov #(
   // SLOTS AND RESERVATION
   wire reserve_hold = |(cand_valid & ~slot_ok & ~haz_hit_q) && (free_count != {CNTW{1'b0}});
 
+  // WRITE ANNOUNCED AS A HEAD LOADS
+  // A head loaded at an edge shows head_new in the next cycle, so the write
+  // accepted in the loading cycle is kept for one cycle.
+  reg announced;
+  reg [31:0] announced_lo;
+  reg [31:0] announced_hi;
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced    <= 1'b0;
+      announced_lo <= 32'd0;
+      announced_hi <= 32'd0;
+    end else begin
+      announced    <= |haz_next;
+      announced_lo <= haz_next_lo;
+      announced_hi <= haz_next_hi;
+    end
+  end
+
+  reg [NRC-1:0] head_over_announced;
+
+  always @* begin
+    for (k = 0; k < NRC; k = k + 1) begin
+      head_over_announced[k] = (range_lo[32*k+:32] <= announced_hi) && (announced_lo <= range_hi[32*k+:32]);
+    end
+  end
+
+  wire [NRC-1:0] head_loaded = head_new & cand_valid;
+
   c_gather_slots_all :
   cover property (@(posedge clk) disable iff (!rst_n) slot_busy == 8'hFF);
   c_gather_reserve_hold :
@@ -62,10 +99,15 @@ module ldm_gather_cov #(
   cover property (@(posedge clk) disable iff (!rst_n) out_of_order);
   c_gather_hazard_hold :
   cover property (@(posedge clk) disable iff (!rst_n) |(cand_valid & haz_hit_q));
+  c_gather_announce_head_load :
+  cover property (@(posedge clk) disable iff (!rst_n) announced && (|head_loaded));
+  c_gather_announce_head_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) announced && (|(head_loaded & head_over_announced)));
 
 endmodule
 
 bind ldm_gather ldm_gather_cov #(
     .NRC (NRC),
-    .CNTW(CNTW)
+    .CNTW(CNTW),
+    .NHAZ(NHAZ)
 ) u_ldm_gather_cov (.*);
