@@ -268,27 +268,27 @@ UPDATE, the lowest slot
 reported
 Abort after an UPDATE read   ``update_abort_read_error``                none
 error
-Recovery from a failed       ``update_write_error_recovery``            none
-UPDATE write-back, every     ``update_write_error_recovery_adagrad``
-gradient applied once        ``update_write_error_recovery_reversed``
+Recovery from a failed       ``update_write_error_recovery``            ``c_opt_held_insert``
+UPDATE write-back, every     ``update_write_error_recovery_adagrad``    ``c_wr_drop_orow``
+gradient applied once        ``update_write_error_recovery_reversed``   ``c_wr_drop_ostate``
                              ``update_write_error_recovery_last_burst``
-Abort ahead of a failing     ``update_abort_write_error``               none
+Abort ahead of a failing     ``update_abort_write_error``               ``c_cmd_row_write_over_abort``
 row write-back               ``backward_abort_write_error``
-Victim write-back failing    ``victim_late_error_index_read``           none
-after another failure of     ``victim_late_error_short_packet``
-its BACKWARD                 ``victim_late_error_short_packet_late``
-                             ``victim_late_error_index_range``
+Victim write-back failing    ``victim_late_error_index_read``           ``c_cmd_row_write_over_read``
+after another failure of     ``victim_late_error_short_packet``         ``c_cmd_row_write_over_stream``
+its BACKWARD                 ``victim_late_error_short_packet_late``    ``c_cmd_row_write_over_check``
+                             ``victim_late_error_index_range``          ``c_cmd_row_write_over_abort``
                              ``victim_late_error_bag_too_long``
                              ``victim_late_error_abort``
                              ``victim_late_error_gradient_read``
-Held rows, reported one by   ``held_rows_update``                       none
-one in the UPDATE recovery   ``held_rows_update_reversed``
-                             ``held_row_state_word``
+Held rows, reported one by   ``held_rows_update``                       ``c_opt_held_report_update``
+one in the UPDATE recovery   ``held_rows_update_reversed``              ``c_opt_held_withheld``
+                             ``held_row_state_word``                    ``c_opt_row_start_held``
                              ``held_row_rerun_fails``
-Held row met by a BACKWARD   ``held_row_backward_evict``                none
+Held row met by a BACKWARD   ``held_row_backward_evict``                ``c_opt_held_evict_backward``
 eviction, an abort and a     ``held_row_abort`` ``held_rows_reset``
 reset
-UPDATE rate                  ``update_rate`` ``update_rate_lb``         none
+UPDATE rate                  ``update_rate`` ``update_rate_lb``         ``c_opt_window_full``
                              (``make opt-rate``)
 Rounds of all four jobs      ``rounds_short``                           none
 ============================ ========================================== =============================
@@ -319,8 +319,9 @@ Reorder buffer, return order ``gather:reorder_interleave``              ``c_gath
 Slot reservation             ``gather:reservation``                     ``c_gather_reserve_hold``
                              ``gather:reservation_join``
 Engine reads after engine    ``gather:hazard_directed``                 ``c_gather_hazard_hold``
-writes                       ``gather:hazard_random`` ``select_equal``
-                             ``gather:hazard_top``
+writes                       ``gather:hazard_random`` ``select_equal``  ``c_gather_announce_head_load``
+                             ``gather:hazard_top``                      ``c_gather_announce_head_overlap``
+                             ``gather:hazard_head_load``
 Write barriers               ``select_basic`` ``err_bus_status``        ``c_wr_barrier_status_wait``
                                                                         ``c_wr_barrier_publish_wait``
 Q-channel accept and deny    ``q_accept_idle`` ``q_deny_bursts``        ``c_q_accept``
@@ -811,8 +812,9 @@ Cover points
 A cover point is hit when its event happens at least once in a passing test
 of any bench. A test that fails adds no coverage. The Tests column names the
 tests that reach the point, the directed one first. Most points sit in the
-checkers bound to ``ldm_core`` and to the units. The write engine and the
-optimizer are seen only at their ports from ``ldm_core``.
+checkers bound to ``ldm_core`` and to the units. The write engine is seen
+only at its ports from ``ldm_core``, and the optimizer's held rows and
+write-back window from a checker bound to ``ldm_opt``.
 
 The tables below are those of the LQ build. Every checker of this section is
 also bound in the LB build, where the same points are counted again over the
@@ -925,6 +927,22 @@ Cover point                          Event                                      
 ``c_wr_err_msnap``                   write client 8 takes an error response       ``merge_write_errors``
 ==================================== ============================================ ================================================
 
+Dropped write-backs
+~~~~~~~~~~~~~~~~~~~
+
+Bound to ``ldm_core``, on ``wr_ack_valid`` with ``wr_ack_drop``. After the
+stop the write engine drops every request of a unit that has not reached the
+bus, and acknowledges it with an error without writing it.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_wr_drop_orow``                   write client 2 takes the acknowledgement of  ``update_write_error_recovery``
+                                     a request dropped after the stop
+``c_wr_drop_ostate``                 write client 3 takes the acknowledgement of  none
+                                     a request dropped after the stop
+==================================== ============================================ ================================================
+
 Write barriers
 ~~~~~~~~~~~~~~
 
@@ -971,10 +989,35 @@ Cover point                          Event                                      
 ``c_status_bad_packet``              a status block with BAD_PACKET               ``merge_bad_packet_check``
 ==================================== ============================================ ================================================
 
+Row write errors over other failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bound to ``ldm_cmd``, on the job's result. A row or state word write-back
+that fails after another failure of the same BACKWARD or UPDATE replaces
+that failure in the status block, because the row is left undefined. A
+failed check is any code other than READ_ERROR, STREAM_ERROR, ABORTED and
+WRITE_ERROR, which in these jobs means INDEX_RANGE or BAG_TOO_LONG.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_cmd_row_write_over_read``        the result turns to a row write error while  ``victim_late_error_gradient_read``
+                                     it holds a READ_ERROR
+``c_cmd_row_write_over_stream``      the result turns to a row write error while  none
+                                     it holds a STREAM_ERROR
+``c_cmd_row_write_over_check``       the result turns to a row write error while  ``victim_late_error_index_range``
+                                     it holds the code of a failed check          ``victim_late_error_bag_too_long``
+``c_cmd_row_write_over_abort``       the result turns to a row write error while  ``victim_late_error_abort``
+                                     it holds ABORTED                             ``update_abort_write_error``
+                                                                                  ``backward_abort_write_error``
+==================================== ============================================ ================================================
+
 Read engine
 ~~~~~~~~~~~
 
-Bound to ``ldm_gather`` in the top level and in the read-engine bench. The
+Bound to ``ldm_gather`` in the top level and in the read-engine bench. A
+head loaded at an edge shows ``head_new`` in the next cycle, so the announce
+points compare it with the write announced in the cycle before. The
 return order is tracked from the memory port alone. AHB returns in order, so
 only the read-engine bench, whose memory model reorders IDs, reaches
 ``c_gather_out_of_order``.
@@ -990,6 +1033,10 @@ Cover point                          Event                                      
                                      earlier still owes beats
 ``c_gather_hazard_hold``             a client's next burst is held because it     ``select_basic`` ``train_errors``
                                      overlaps a hazard table entry                ``gather:hazard_directed``
+``c_gather_announce_head_load``      a write is announced on ``haz_next`` in the  ``gather:hazard_head_load``
+                                     cycle in which a queue head loads            ``gather:hazard_announce_rate`` ``train_modes``
+``c_gather_announce_head_overlap``   the same, with the announced write           ``gather:hazard_head_load``
+                                     overlapping the loaded request
 ==================================== ============================================ ================================================
 
 Deduplicator
@@ -1018,6 +1065,30 @@ Cover point                          Event                                      
                                      while its write-back is outstanding          ``slot:repeat32_d8``
 ``c_dedup_evicted_row_back``         the row evicted last is allocated a slot     ``train_repeat_evict`` ``train_modes``
                                      again
+==================================== ============================================ ================================================
+
+Optimizer
+~~~~~~~~~
+
+Bound to ``ldm_opt`` in the top level and in the slot-pipeline bench. H is
+the number of held rows. A write-back unit is in flight from its row
+request until its row and its state word are both acknowledged.
+
+==================================== ============================================ ================================================
+Cover point                          Event                                        Tests
+==================================== ============================================ ================================================
+``c_opt_held_insert``                a row whose write-back met a bus error       ``held_rows_update`` ``held_row_state_word``
+                                     enters the held-row table                    ``spec_err_count_writebacks``
+``c_opt_held_report_update``         an UPDATE reaches a held row and reports it  ``held_rows_update`` ``held_row_state_word``
+                                                                                  ``update_write_error_recovery_last_burst``
+``c_opt_held_evict_backward``        a BACKWARD eviction reaches a held row       ``held_row_backward_evict``
+``c_opt_held_withheld``              a job that reached a held row ends without   ``held_row_rerun_fails``
+                                     reporting it, because a write-back of the
+                                     same job met a bus error
+``c_opt_window_full``                8 - H write-back units of an UPDATE are in   ``rounds_short`` ``train_modes``
+                                     flight
+``c_opt_row_start_held``             a row write-back starts with H above zero    ``held_rows_update`` ``held_row_rerun_fails``
+                                                                                  ``spec_err_count_writebacks``
 ==================================== ============================================ ================================================
 
 Selection, packets and upload ring
@@ -1154,6 +1225,8 @@ Excluded point                       Reason
 ``c_wr_barrier_status_wait``         The command processor issues the status block only once the write engine is idle, so this
                                      barrier never finds another write in the hazard table. The barrier is kept for the LB build,
                                      and the point shows it if that order changes.
+``c_cmd_row_write_over_stream``      STREAM_ERROR belongs to the LB gradient stream, so no LQ job holds it when a row write error
+                                     arrives. The LB build counts the point under LB cover points.
 ==================================== ==============================================================================================
 
 LB cover points
@@ -1288,6 +1361,10 @@ LB cover point                       Event                                      
 ``c_gather_reserve_hold``            as in the LQ build                           ``gather:soak`` ``gather_mean``
 ``c_gather_out_of_order``            as in the LQ build                           ``gather:boundary`` ``gather_mean``
 ``c_gather_hazard_hold``             as in the LQ build                           ``gather:hazard_directed`` ``update_rate_lb``
+``c_gather_announce_head_load``      as in the LQ build                           ``gather:hazard_head_load`` ``update_rate_lb``
+                                                                                  ``rounds_short_lb``
+``c_gather_announce_head_overlap``   as in the LQ build                           ``gather:hazard_head_load``
+                                                                                  ``stream_tlast_early_full_lb``
 ``c_dedup_hit``                      as in the LQ build                           ``train_repeat_evict`` ``slot:sum_d128``
 ``c_dedup_row_32_in_bag``            as in the LQ build                           ``train_repeat_evict``
                                                                                   ``cover_row_back_after_eviction_lb``
@@ -1313,16 +1390,17 @@ LB cover point                       Event                                      
 ``c_topk_k_above_nonzero``           as in the LQ build                           ``select_k_above`` ``topk:k_above_nonzero``
 ==================================== ============================================ ================================================
 
-Core, command processor, packetizer, upload ring and Q-channel
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Core, command processor, optimizer, packetizer, upload ring and Q-channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The checkers bound to ``ldm_core``, ``ldm_cmd``, ``ldm_pkt``, ``ldm_upq``
-and ``ldm_pwr`` in the LQ build are bound in the LB build as well, so the
-job mix, aborts, bus errors by client, write barriers, status codes, MERGE
-failures, packet limits, the full upload ring and the Q-channel answers are
-counted on LB too. Their events are described under Cover points above. The
-packetizer and upload ring points are also reached in the LB build of the
-packetizer bench.
+The checkers bound to ``ldm_core``, ``ldm_cmd``, ``ldm_opt``, ``ldm_pkt``,
+``ldm_upq`` and ``ldm_pwr`` in the LQ build are bound in the LB build as
+well, so the job mix, aborts, bus errors by client, dropped write-backs,
+write barriers, status codes, row write errors over other failures, held
+rows, the write-back window, MERGE failures, packet limits, the full upload
+ring and the Q-channel answers are counted on LB too. Their events are
+described under Cover points above. The packetizer and upload ring points
+are also reached in the LB build of the packetizer bench.
 
 No other LB test starts a BACKWARD or an UPDATE on a table of dim 32, so
 ``cover_dim32_lb`` runs both on a dim-32 table, once with SGD and once with
@@ -1462,6 +1540,30 @@ LB cover point                       Event                                      
 ``c_q_deny_slots``                   as in the LQ build                           ``train_q_slots`` ``q_flush_resume``
 ``c_q_deny_halted``                  as in the LQ build                           ``q_deny_halted`` ``q_flush_resume``
 ``c_q_deny_irq``                     as in the LQ build                           ``q_deny_irq`` ``q_flush_resume``
+``c_wr_drop_orow``                   as in the LQ build                           ``werr_update_row_burst``
+                                                                                  ``train_row_write_error_lb``
+``c_wr_drop_ostate``                 as in the LQ build                           ``werr_update_row_burst``
+``c_cmd_row_write_over_read``        as in the LQ build                           ``victim_late_error_index_read``
+``c_cmd_row_write_over_stream``      as in the LQ build                           ``victim_late_error_short_packet``
+                                                                                  ``victim_late_error_short_packet_late``
+``c_cmd_row_write_over_check``       as in the LQ build                           ``victim_late_error_index_range``
+                                                                                  ``victim_late_error_bag_too_long``
+``c_cmd_row_write_over_abort``       as in the LQ build                           ``victim_late_error_abort``
+                                                                                  ``update_abort_write_error``
+                                                                                  ``backward_abort_write_error``
+``c_opt_held_insert``                as in the LQ build                           ``held_rows_update``
+                                                                                  ``held_rows_update_reversed``
+                                                                                  ``update_write_error_recovery``
+``c_opt_held_report_update``         as in the LQ build                           ``held_rows_update``
+                                                                                  ``held_rows_update_reversed``
+                                                                                  ``update_write_error_recovery``
+``c_opt_held_evict_backward``        as in the LQ build                           ``held_row_backward_evict``
+``c_opt_held_withheld``              as in the LQ build                           ``held_row_rerun_fails``
+``c_opt_window_full``                as in the LQ build                           ``held_rows_update``
+                                                                                  ``victim_late_error_index_read``
+                                                                                  ``train_random_lb``
+``c_opt_row_start_held``             as in the LQ build                           ``held_rows_update`` ``held_row_rerun_fails``
+                                                                                  ``update_write_error_recovery``
 ==================================== ============================================ ================================================
 
 Reset
@@ -1942,3 +2044,13 @@ These features of the specification have no test yet:
 - Operand isolation of idle pooling and accumulator lanes is checked by
   bound assertions (``ldm_pool_lane_iso_chk`` and ``ldm_gacc_lane_iso_chk``)
   in every top-level test, but has no cover point.
+- A state word dropped after the stop in LQ (``c_wr_drop_ostate``). LB
+  reaches it in ``werr_update_row_burst``, and LQ drops only rows, in
+  ``update_write_error_recovery``. We tried LQ UPDATE jobs of Adagrad rows
+  that did not drop a row or a state word: a write error on each of the 64
+  transfers and on the state word of a row of 128 elements on zero-wait
+  memory, errors on the last transfer of a row's bursts with 40 wait states
+  on the last transfer of every write burst, those wait states swept from 0
+  to 48, and CTRL.ABORT at each of 160 cycles after a row's first write. We
+  have not shown that the point cannot occur, so it is not excluded and the
+  LQ coverage report fails on it.
