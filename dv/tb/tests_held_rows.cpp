@@ -543,6 +543,21 @@ void several_failing(Bench& bench, bool reversed) {
   bench.finish();
 }
 
+// FIRST RUN OF ROWS 0 TO 7
+// Row reported fails on its last burst (LQ transfer) and row other whole, so
+// the run reports the first and holds the second. The reported row is then
+// restored and the ring resumed.
+void leave_one_held(Bench& bench, Book& book, const Table& table, uint32_t reported, uint32_t other,
+                    uint32_t seed, const char* what) {
+  fill_slots(bench, book, table, first_rows(8), 0);
+  fail_row_from(bench, table, reported, late_offset(table));
+  fail_row_from(bench, table, other, 0);
+  Run first = book.update(seed, what);
+  expect_held(bench, book, 1, what);
+  if (first.reported != kNone) book.restore(first.reported);
+  clear_and_resume(bench);
+}
+
 }  // namespace
 
 // In LB the error responses come back in issue order, so row 1 is reported,
@@ -703,16 +718,9 @@ LDM_TEST_BOTH(held_row_rerun_fails, 1108, 1109) {
   slow_writes(bench);
   Table table = held_table(bench, 0, 16);
   Book book(bench, table);
-  fill_slots(bench, book, table, first_rows(8), 0);
-
   const char* what = "row 1 failing twice ahead of a held row";
-  fail_row_from(bench, table, reported, late_offset(table));
-  fail_row_from(bench, table, other, 0);
-  Run first = book.update(0x3D11, what);
-  expect_held(bench, book, 1, what);
+  leave_one_held(bench, book, table, reported, other, 0x3D11, what);
   bool other_held = book.held.count(other) != 0;
-  if (first.reported != kNone) book.restore(first.reported);
-  clear_and_resume(bench);
 
   fail_row_from(bench, table, reported, late_offset(table));
   Run second = book.update(0x3D12, what);
@@ -743,15 +751,8 @@ LDM_TEST_BOTH(held_row_abort, 1110, 1111) {
   slow_writes(bench);
   Table table = held_table(bench, 0, 16);
   Book book(bench, table);
-  fill_slots(bench, book, table, first_rows(8), 0);
-
   const char* what = "UPDATE aborted with a held row in its visit";
-  fail_row_from(bench, table, reported, late_offset(table));
-  fail_row_from(bench, table, other, 0);
-  Run first = book.update(0x3E11, what);
-  expect_held(bench, book, 1, what);
-  if (first.reported != kNone) book.restore(first.reported);
-  clear_and_resume(bench);
+  leave_one_held(bench, book, table, reported, other, 0x3E11, what);
 
   Run second = book.update(0x3E12, what, [&] { book.abort_after_first_write(reported); });
   bench.check(book.aborted(), "%s: the rerun ended before the abort was written", what);
