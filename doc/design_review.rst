@@ -92,16 +92,17 @@ First review
        while the next row is half issued. The second row is left torn and
        unreported.
      - high
-     - A row and its state word issue as one unit, a row's write-back starts
-       only once the row before it has been acknowledged, no row starts after
-       an error or abort, the first failing row is reported with a failure
-       count, and only that row is undefined.
+     - A row and its state word issue as one unit, no row starts after an
+       error or abort, and the first failing row is reported with a failure
+       count. Every other row that fails is held and reported by the next job
+       that reaches its slot (W2).
      - Top-level ``train_errors`` (row write-back error on LQ, every other row
        exact). LB: ``train_row_write_error_lb`` (SLVERR and DECERR in mid-row
        during UPDATE) and ``train_eviction_error_lb`` (on an eviction, then
        continued). Both builds: ``update_write_error_recovery`` and its
        Adagrad, reversed-response (LB) and last-burst (LQ) cases, two rows
-       whose write-backs would fail, recovered by restoring the reported row.
+       whose write-backs would fail, recovered by restoring each reported
+       row until an UPDATE completes; the held-row tests of W2.
    * - R8
      - A reset with eight reads and two writes outstanding left the memory
        model owing responses, which later landed on reused IDs.
@@ -173,9 +174,8 @@ First review
      - medium
      - 512-word row buffers cut into spans of the rounded dimension, so
        LQ holds four to eight rows and LB four to 32, with 16 and 32
-       entries from read-out to slot free. UPDATE writes back one row at a
-       time (R7), so these rows are read ahead and the write round trip of
-       each row sets the UPDATE rate.
+       entries from read-out to slot free. UPDATE writes back up to eight
+       rows at a time (W2).
      - ``make opt-rate``: LQ ``update_rate`` (one window per point in
        ``make test``), then LB ``update_rate_lb`` (256 slots behind 40
        cycles, with the R-channel occupancy, also in ``make test-lb``).

@@ -62,8 +62,8 @@ as 4.0 (see Releases below).
   table, barriers, row write-backs issued as one unit, and an error capture
   that names the failing burst whose error response came first (its first
   byte and that byte's row, bag or element). The units themselves report
-  only read errors, so every failed write reaches the status through this
-  one capture.
+  only read errors and the optimizer's held rows, so every failed write
+  reaches the status through this one capture.
 - AHB-Lite master that keeps the next address phase in the current data
   phase across bursts, clients and directions. AXI4 master with a register
   slice on every channel, read data accepted in any order and interleaved
@@ -79,8 +79,10 @@ as 4.0 (see Releases below).
   (STATUS.FLUSH, CTRL.FLUSH_END).
 - UPDATE: ascending flush of every occupied slot through SGD or row-wise
   Adagrad, with the inverse square root from a table and one Newton step, and
-  rows pipelined through fetch, update and write-back. LQ works in fixed point
-  with stochastic rounding from a job-seeded LFSR. LB works in binary32 and
+  rows pipelined through fetch, update and write-back, up to eight rows
+  written back at a time. A failing row that the job does not report is
+  held and reported by the next job that reaches its slot. LQ works in fixed
+  point with stochastic rounding from a job-seeded LFSR. LB works in binary32 and
   rounds the row to bfloat16 to nearest even.
 - SELECT_PACK: delta and feedback, exact radix top-k with at most four
   histogram passes, packets with LEB128 index deltas, INT8 or raw values and
@@ -121,8 +123,8 @@ the open simulator's coverage build of each top, so one build per top serves
 both its tests and its coverage (`dv/coverage/README.rst`); every other run
 of the top-level tests uses the team's simulator. On the current tree
 (Repairs after release 4.0 below), in a fresh clone with an empty HOME on
-the eight-core build machine, it reported 657 passed, 0 failed, in 19
-minutes of wall time and 70 minutes of user CPU time. The mutants step
+the eight-core build machine, it reported 688 passed, 0 failed, in 19
+minutes of wall time and 69 minutes of user CPU time. The mutants step
 builds each mutant in a kept copy per worker and takes about 5 minutes of
 it.
 Other targets are listed by `make help`; `make model` needs the `rumur`
@@ -603,26 +605,30 @@ padded rows.
 
 ### Repairs after release 4.0
 
-The current tree repairs four faults of the tree after release 4.0 and is
-not a release either:
+The current tree is not a release. Against release 4.0 it differs in these
+points:
 
-- A request whose last byte is 0xFFFFFFFF had an end address of zero, so a
-  read never waited for such a write. The write engine's hazard entries and
-  the read engine's ranges now hold the last byte of a request.
-- UPDATE wrote back later rows while earlier ones still waited for their
-  responses, so a second failing row was left partly written and
-  unreported. A row's write-back, with its state word, now starts only once
-  the row before it has been acknowledged, and BACKWARD writes back one
-  victim at a time as before. A failed write leaves only the reported row
-  undefined, and software restores it before the next UPDATE (interface
-  specification, UPDATE). An UPDATE abort now also stops the optimizer's
-  reads. The cost in UPDATE rate is listed in Known issues.
-- The unit layouts gave every port 30% of the period. A unit port wired to
-  a port of its top now takes the delays of the top's constraints, and
-  `make pnr-table` checks the lists of such ports against the tops.
+- The write engine's hazard entries and the read engine's ranges hold the
+  last byte of a request, so a request that ends at 0xFFFFFFFF is ordered
+  like any other.
+- UPDATE writes back up to eight rows, each with its state word, at a time,
+  and one fewer for every held row. A row whose write-back fails and that
+  the job does not report is held, and the next UPDATE or BACKWARD that
+  reaches its slot reports it, so the recovery of the interface
+  specification (UPDATE, Recovering from a write error) applies every
+  gradient exactly once. An UPDATE abort also stops the optimizer's reads.
+- In BACKWARD and UPDATE a failed row or state word write-back is reported
+  whatever failure of another kind came first.
+- The write engine marks a request that it dropped after a stop at its
+  acknowledgement, and shows the range of every write it accepts to the read
+  engine in the same cycle, so a new write entry no longer holds the reads
+  for a cycle.
+- A unit port wired to a port of its top takes the delays of the top's
+  constraints in the unit layouts, and `make pnr-table` checks the lists of
+  such ports against the tops.
 - Lint no longer waives unused handshakes of the core's clients.
 
-The interface specification also now states several rules that the design
+The interface specification also states several rules that the design
 keeps but the text gave otherwise or left open: the bag charged for a
 bag-list error, a late MERGE abort, the reads left after a SELECT_PACK
 abort, the gradient stream flush after a failed check, the opcode field of
@@ -630,35 +636,37 @@ the status block, FENCE counts, the region check, and aborts around the
 command ring.
 
 Every figure below was measured on this tree, whose RTL is that of commit
-`7cedcb1`.
+`7e0389b`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unit-by-unit layout of both builds, with the tops' port delays on every unit port wired to a top-level port | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 34 units pass (16 LQ, 18 LB); worst setup slack 1.914 ns (LQ APB slave, PRDATA at the top's 50% output budget, slow corner), worst hold slack 0.084 ns (LB accumulator, fast corner); every routed netlist proved equal to its RTL | `make pnr` |
-| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +1.59 ns in the timing report, 0.13 ns to spare in the layout estimate; 359,313 cells, 66,812 registers, 16 SRAM macros | `make synth` |
-| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.38 ns in the timing report, 0.015 ns to spare in the layout estimate; 580,546 cells, 98,720 registers, 24 SRAM macros | `make synth-lb` |
-| LQ synthesized netlist: six rounds of all five jobs, and every control output known after reset from an unknown start | pass | both pass (157,383 cycles; every control output known in the 404 cycles after reset) | `make gls` |
-| LB synthesized netlist: the same | pass | both pass (51,365 cycles; every control output known in the 406 cycles after reset) | `make gls-lb` |
-| LB idle power against a gather window (report_power on the synthesized netlist, typical corner) | under 3% | 0.40% (idle 0.373 mW, gather 94.03 mW) | `make power-lb` |
+| Unit-by-unit layout of both builds, with the tops' port delays on every unit port wired to a top-level port | every net routed, no DRC violation, no negative slack at both corners, routed netlist equal to RTL | all 34 units pass (16 LQ, 18 LB); worst setup slack 1.496 ns (LB read engine, slow corner), worst hold slack 0.084 ns (LB accumulator, fast corner); every routed netlist proved equal to its RTL | `make pnr` |
+| LQ synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.87 ns in the timing report, 0.008 ns to spare in the layout estimate; 363,399 cells, 67,366 registers, 16 SRAM macros | `make synth` |
+| LB synthesis at 64 MHz, SG13G2 slow corner | no negative slack | worst slack +0.53 ns in the timing report, 0.01 ns to spare in the layout estimate; 588,720 cells, 99,722 registers, 24 SRAM macros | `make synth-lb` |
+| LQ synthesized netlist: six rounds of all five jobs, and every control output known after reset from an unknown start | pass | both pass (156,199 cycles; every control output known in the 404 cycles after reset) | `make gls` |
+| LB synthesized netlist: the same | pass | both pass (47,386 cycles; every control output known in the 406 cycles after reset) | `make gls-lb` |
+| LB idle power against a gather window (report_power on the synthesized netlist, typical corner) | under 3% | 0.40% (idle 0.375 mW, gather 94.08 mW) | `make power-lb` |
 | AHB cycles with a data phase, LQ GATHER of 32-lookup bags of 64-element rows, zero-wait memory | at least 90% | 99.9% | `make bw-lq` |
 | AXI R-channel cycles with a beat, LB GATHER of the same bags, 40 cycles of read latency | at least 85% | 99.1% aligned, 98.9% misaligned | `make bw-lb` |
 | LB gradient stream, 24 bags of 32 lookups of 64-element rows, a beat offered every cycle | every offered beat taken but for the slot pipeline's stalls | 384 of 384 beats; 12,925 cycles; no idle pipeline cycle | `make stream-rate-lb` |
-| UPDATE cycles per row, 256 rows | no target in the requirements | LQ zero-wait: 15.45 (dim 8 SGD), 16.54 (dim 8 Adagrad), 135.16 and 137.16 (dim 128). LB behind 4 cycles of read latency: 13.4 and 14.5 at dim 8, 59.1 and 60.6 at dim 128; behind 40 cycles at most 1.7 more | `make opt-rate` |
-| Seeded LQ rounds of GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.18 million cycles) | `make rounds` |
-| Seeded LB rounds of the same five jobs, bit-exact, packets recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.44 million cycles); NumPy check of 200 jobs and 149 packets, 0 differ | `make rounds-lb` |
-| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.5% lines, 98.8% branches, 134 plan points hit, 3 excluded with reasons; LB 95.4% lines, 99.3% branches, 168 plan points hit, 4 excluded with reasons | `make coverage` |
-| Formal proofs and bounded checks | pass | 35 tasks pass, the read and write engines' environments now with requests in the top address window | `make formal` |
-| One-line RTL faults | every row killed or settled, at most two waived | 68 rows: 56 killed, 5 killed by another or an added test, 5 proved equivalent, 2 waived (M08, M18), none open | `make mutants` |
-| CI in a fresh clone with an empty HOME | all pass | 657 passed, 0 failed, in 19 minutes of wall time and 70 minutes of user CPU time on eight cores | `.ci/run` |
+| UPDATE cycles per row, 256 rows, write responses 3 cycles after the last beat | at or below the rates of the tree before the one-row write-back (the bounds of `update_rate` and `update_rate_lb`) | LQ zero-wait: 8.36 (bound 8.37, dim 8 SGD), 10.39 (10.40, dim 8 Adagrad), 129.45 (129.48) and 131.45 (131.48) at dim 128. LB behind 4 cycles of read latency: 2.49 (2.5) and 6.57 (6.6) at dim 8, 34.40 (34.4) and 37.97 (38.0) at dim 128; behind 40 cycles: 6.49 (6.5), 12.38 (12.4), 36.09 (36.1), 40.09 (40.1) | `make opt-rate` |
+| Seeded LQ rounds of GATHER, BACKWARD, UPDATE, SELECT_PACK and MERGE, bit-exact against the model, packets decoded with their CRC checked | 200 pass | 200 passed, 0 failed (4.12 million cycles) | `make rounds` |
+| Seeded LB rounds of the same five jobs, bit-exact, packets recomputed with NumPy | 200 pass | 200 passed, 0 failed (1.38 million cycles); NumPy check of 200 jobs and 149 packets, 0 differ | `make rounds-lb` |
+| Line and branch coverage of each build's RTL, and the test plan's cover points | 90% each per build, every point hit or excluded | LQ 98.5% lines, 98.9% branches, 146 plan points hit, 5 excluded with reasons; LB 95.8% lines, 99.3% branches, 182 plan points hit, 4 excluded with reasons | `make coverage` |
+| Formal proofs and bounded checks | pass | 35 tasks pass, the read engine's hazard environment with the write engine's announcement of each accepted write | `make formal` |
+| One-line RTL faults | every row killed or settled, at most two waived | 81 rows: 66 killed, 6 killed by another or an added test, 7 proved equivalent, 2 waived (M08, M18), none open | `make mutants` |
+| CI in a fresh clone with an empty HOME | all pass | 688 passed, 0 failed, in 19 minutes of wall time and 69 minutes of user CPU time on eight cores | `.ci/run` |
 
-The layouts ran two at a time with two cores each, about 25 minutes for
-all 34 units. The synthesized netlists of the gate-level and power runs
-are those of `make synth` and `make synth-lb` above. `make cost-lq`,
-`make cost-lb`, `make merge-cost`, `make index-wrap` and `make regions-lq`
-were not run on this tree. `make rounds`, `make rounds-lb` and the
-equivalence proofs of the settled mutants (`make mutants-equiv`, all five
-hold) ran on commit `e1faca6`, whose RTL is that of this tree, and only
-tests, the model and documents changed after it.
+The layouts of the command processor, the optimizer, the read engine and the
+write engine of both builds ran on this tree's RTL, two at a time with two
+cores each. The other 26 units' RTL and constraints are those of commit
+`7cedcb1`, and their layouts are from that run. The synthesized netlists of
+the gate-level and power runs are those of `make synth` and `make synth-lb`
+above. The equivalence proofs of the seven settled mutants
+(`make mutants-equiv`) all hold on this tree. `make cost-lq`, `make cost-lb`,
+`make merge-cost`, `make index-wrap` and `make regions-lq` were not run on
+this tree, and `.ci/run` ran on commit `b5c554d`, after which only this
+README changed.
 
 #### Unit layouts
 
@@ -675,18 +683,18 @@ corner of each unit, from `make pnr`:
 | `ldm_axis_out` | | | 2,469 | 3.841 / 0.196 |
 | `ldm_pwr` | 155 | 4.233 / 0.207 | 155 | 4.233 / 0.207 |
 | `ldm_regs` | 1,946 | 4.873 / 0.194 | 1,941 | 4.834 / 0.201 |
-| `ldm_cmd` | 19,295 | 4.613 / 0.149 | 19,466 | 4.814 / 0.141 |
+| `ldm_cmd` | 19,332 | 4.635 / 0.142 | 19,580 | 4.604 / 0.157 |
 | `ldm_idx` | 86,752 | 3.139 / 0.163 | 89,750 | 3.353 / 0.174 |
 | `ldm_pool` | 67,201 | 7.509 / 0.186 | 116,109 | 6.137 / 0.177 |
 | `ldm_gacc` | 32,384 | 4.393 / 0.108 | 66,880 | 2.234 / 0.084 |
-| `ldm_opt` | 63,866 | 4.014 / 0.187 | 201,292 | 2.988 / 0.115 |
+| `ldm_opt` | 67,722 | 3.626 / 0.119 | 210,303 | 2.438 / 0.151 |
 | `ldm_dfb` | 46,293 | 4.087 / 0.172 | 95,718 | 3.466 / 0.171 |
 | `ldm_dnl` | 15,952 | 4.908 / 0.168 | 17,808 | 4.694 / 0.166 |
 | `ldm_topk` | 15,558 | 4.652 / 0.152 | 19,822 | 4.149 / 0.170 |
 | `ldm_pkt` | 33,876 | 5.308 / 0.156 | 36,613 | 5.577 / 0.185 |
 | `ldm_upq` | 1,859 | 4.366 / 0.194 | 1,879 | 4.287 / 0.194 |
-| `ldm_gather` | 64,425 | 2.918 / 0.189 | 50,772 | 2.751 / 0.186 |
-| `ldm_wr` | 25,924 | 4.909 / 0.152 | 34,174 | 5.274 / 0.167 |
+| `ldm_gather` | 65,769 | 3.184 / 0.186 | 52,782 | 1.496 / 0.185 |
+| `ldm_wr` | 26,075 | 2.280 / 0.164 | 34,139 | 2.263 / 0.165 |
 
 ## Known issues
 
@@ -730,14 +738,18 @@ feature that is not built, with its reason.
 - `duplicates` pairs the recovery steps of the UPDATE recovery and abort
   tests with each other, the LB merge check's dump reader with the selection
   check's, the merge datapath's table and SNAP_OUT write blocks with each
-  other, and setup blocks inside `tests_merge_errors.cpp` and the decoder
+  other, the command processor's capture branches with each other, the two
+  copies of the report logic in the command processor's mutant miter, the
+  read engine bench's announced-write tests with each other, and setup blocks
+  inside `tests_merge_errors.cpp`, `tests_held_rows.cpp` and the decoder
   bench.
 - Seven modules have more than 600 lines that are neither blank nor
-  comments, port lists included: `ldm_dfb.v` (786, with the MERGE report and
-  the shared snapshot client beside the delta pass), `ldm_opt.v` (720),
-  `ldm_cmd.v` (682), `ldm_wr.v` (671, with the row of a failing MERGE burst
-  added), `ldm_idx_dedup.v` (619), `ldm_gacc.v` (615) and `ldm_dfb_merge.v`
-  (601). The requirements split a module past about 600 lines of logic,
+  comments, port lists included: `ldm_opt.v` (795, with the held-row table's
+  wiring and the write-back start), `ldm_dfb.v` (786, with the MERGE report
+  and the shared snapshot client beside the delta pass), `ldm_cmd.v` (685),
+  `ldm_wr.v` (685, with the row of a failing MERGE burst, the drop flag and
+  the write announcement added), `ldm_idx_dedup.v` (619), `ldm_gacc.v` (615)
+  and `ldm_dfb_merge.v` (601). The requirements split a module past about 600 lines of logic,
   and these were not split.
 - Eight formal tasks stay bounded (`formal/README.rst`). The read engine's
   per-client beat count is proved only to depth 13 and its response words to
@@ -779,16 +791,18 @@ feature that is not built, with its reason.
 - 60% of the LB idle power is the AXI4-Lite slave's 149 registers on the
   free-running clock. The target is met, and a clock gate that opens on a
   register access would remove most of it.
-- UPDATE writes back one row, with its state word, at a time, so that a bus
-  error leaves only the reported row undefined (interface specification,
-  UPDATE). Each row then costs a whole write round trip, and `make opt-rate`
-  gives 13.4 cycles per row (LB, dim 8, SGD, 4 cycles of read latency) and
-  59.1 at dim 128, with the read channel 15% to 55% busy. The reads of later
-  rows run ahead (design review R13), but the write round trip sets the
-  rate. No requirement sets an UPDATE rate. A write engine that forms the next
-  row's bursts ahead and holds only their issue would win back part of it.
-  The write engine's checker asserts that a row and its state word leave as
-  one unit, but the engine itself does not enforce it.
+- Several UPDATE rates sit within 0.03 cycles per row of the bounds of
+  `update_rate` and `update_rate_lb` (LB 2.49 against 2.5 and 34.40 against
+  34.4, LQ 8.36 against 8.37), so a change of a cycle in the write-back or
+  the reads can fail them. The write engine's checker asserts that a row and
+  its state word leave as one unit, but the engine itself does not enforce
+  it.
+- When the status block write of an UPDATE or BACKWARD fails, the ERR
+  registers show that failure only. A row write error that the block
+  reported then leaves its row undefined, neither held nor named by a later
+  job (interface specification, Status block; design review W5). Keeping
+  the row held until the block is acknowledged could leave eight rows held
+  and close the write-back window.
 - The LB selection cost counts read and write beats together. On the read
   channel alone, points from N 8,192 up would exceed the allowance.
 - With bags of one or two lookups the LB lanes stall between bags, because
@@ -815,13 +829,26 @@ feature that is not built, with its reason.
   state word), BACKWARD (a row and its state word), SELECT_PACK and MERGE,
   but on LQ the second request of SELECT_PACK and of MERGE never reaches the
   bus after the first error, so the report between two requests is checked
-  on LB only there. UPDATE and BACKWARD write back one row at a time, so two
-  failing rows are never in flight together. A fault on an LB bus word that
-  two requests share is not tested.
+  on LB only there. The bench fails a whole LB bus word, so a fault on a word
+  that two state words share fails both (`held_row_state_word` expects the
+  lower row first).
 - After a BACKWARD failure that no victim caused (a bag-list read error or
   a stream error), the model still accepts write-backs of several later
   victims in lookup order, although one victim is written back at a time.
-  After a failed victim it accepts none.
+  After a failed victim it accepts none. It also accepts READ_ERROR or
+  STREAM_ERROR at the lookup that would evict a held row, or a victim that
+  the bus does not show written, because the ports do not show whether that
+  lookup was reached.
+- The model checks that no more than 8 - H rows are being written at once
+  from the bus's write bursts only in the tests that watch rows
+  (`dv/tb/row_recovery.h`). Other UPDATE tests, the rate tests among them,
+  check only that at most 8 - H rows fail. On LQ a row's first address phase
+  falls in the cycle of the previous row's last response, so an overlap of
+  one cycle is not seen.
+- On LQ no test fails a bag-list read while a victim write-back is on the
+  bus, because the index fetcher reads ahead and then waits for the lookups,
+  and none is applied while a lookup waits for its victim. The LQ late-victim
+  tests use a failed check, an abort and a gradient read error instead.
 - The specification does not say what a region, a ring or an array that
   would run past the top of the address space does. The tests place the
   last byte of a request at 0xFFFFFFFF (`addr_top_*`) but never across it.
