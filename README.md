@@ -665,8 +665,8 @@ the gate-level and power runs are those of `make synth` and `make synth-lb`
 above. The equivalence proofs of the seven settled mutants
 (`make mutants-equiv`) all hold on this tree. `make cost-lq`, `make cost-lb`,
 `make merge-cost`, `make index-wrap` and `make regions-lq` were not run on
-this tree, and `.ci/run` ran on commit `b5c554d`, after which only this
-README changed.
+this tree, and `.ci/run` ran on commit `b5c554d`, after which only
+documents changed.
 
 #### Unit layouts
 
