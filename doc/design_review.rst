@@ -725,8 +725,9 @@ Review of the UPDATE write-back and the victim report
 
 Writing back one UPDATE row at a time cost up to 5.4 times the UPDATE rate
 of the tree before it, and a victim write-back could still fail after
-another failure of its BACKWARD without a report. Two reviewers who had no
-part in the repair then read the changed specification and the changed RTL.
+another failure of its BACKWARD without a report. The changed specification
+and the changed RTL were then reviewed apart from the repair, and rows W4 to
+W6 come from those reviews.
 
 .. list-table::
    :header-rows: 1
